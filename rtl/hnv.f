@@ -1,0 +1,19 @@
+-f rtl/hnv_common.f
+rtl/hnv_pkg.sv
+rtl/hnv_regs.sv
+rtl/hnv_recovery.sv
+rtl/hnv_queue_state.sv
+rtl/hnv_sq_arbiter.sv
+rtl/hnv_sq_fetch.sv
+rtl/hnv_cmd_parser.sv
+rtl/hnv_ctx_table.sv
+rtl/hnv_fw_queue.sv
+rtl/hnv_desc_fetch.sv
+rtl/hnv_seg_walk.sv
+rtl/hnv_dispatch.sv
+rtl/hnv_dma_c2h.sv
+rtl/hnv_dma_h2c.sv
+rtl/hnv_host_port.sv
+rtl/hnv_cpl_engine.sv
+rtl/hnv_irq_coalesce.sv
+rtl/hnv_top.sv
