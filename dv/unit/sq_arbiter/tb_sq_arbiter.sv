@@ -1,0 +1,521 @@
+// SQ arbiter: round robin, weighted classes, pool reservations and urgent latency.
+module tb_sq_arbiter;
+  import hnv_pkg::*;
+
+  localparam hnv_cfg_t Cfg = HnvDefaultCfg;
+  localparam int NumQ = Cfg.num_queues;
+  localparam int Watchdog = 400000;
+  localparam int UrgentBound = 40;
+
+  localparam int PoolSizeCtx[NumPools] = '{
+      Cfg.admin_ctx,
+      Cfg.urgent_ctx,
+      Cfg.num_ctx - Cfg.admin_ctx - Cfg.urgent_ctx
+  };
+  localparam int PoolSizeStage[NumPools] = '{
+      Cfg.admin_stage,
+      Cfg.urgent_stage,
+      Cfg.sqe_stage_entries - Cfg.admin_stage - Cfg.urgent_stage
+  };
+
+  typedef struct {
+    longint due;
+    hnv_pool_e pool;
+    int count;
+  } release_t;
+
+  logic clk;
+  logic rst_n;
+  hnv_ctrl_t ctrl;
+  logic wrr;
+  hnv_arb_cfg_t arb_cfg;
+  logic [NumQueuesMax-1:0] sq_ready;
+  hnv_qprio_e [NumQueuesMax-1:0] sq_prio;
+  logic [NumQueuesMax-1:0][2:0] sq_burst;
+  logic grant_valid;
+  hnv_grant_t grant;
+  logic grant_ready;
+  logic [NumPools-1:0][CreditW-1:0] ctx_ret;
+  logic [NumPools-1:0][CreditW-1:0] stage_ret;
+  logic ctx_free_valid;
+  hnv_pool_e ctx_free_pool;
+
+  // MODEL STATE
+  int pending[NumQ];
+  longint cycle;
+  longint quiet_until;  // queues were emptied by the testbench itself
+  int busy_left;
+  hnv_grant_t taken;
+  int fetch_min;
+  int fetch_max;
+  int life_min;
+  int life_max;
+  bit refill;
+  int refill_pct;
+  release_t stage_releases[$];
+  release_t ctx_releases[$];
+  int ctx_out[NumPools];  // reserved by grants and not yet returned
+  int stage_out[NumPools];
+  int last_ret_ctx[NumPools];
+  int last_ret_stage[NumPools];
+  int prev_ret_ctx[NumPools];
+  int prev_ret_stage[NumPools];
+  bit prev_valid;
+  bit prev_hs;
+  int grants[$];
+  int errors;
+  int urgent_qid;
+  longint urgent_start;
+  int urgent_worst;
+  int urgent_samples;
+  bit urgent_armed;
+
+  // CLOCK AND DUT
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  hnv_sq_arbiter #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .ctrl_i          (ctrl),
+      .wrr_i           (wrr),
+      .arb_cfg_i       (arb_cfg),
+      .sq_ready_i      (sq_ready),
+      .sq_prio_i       (sq_prio),
+      .sq_burst_i      (sq_burst),
+      .grant_valid_o   (grant_valid),
+      .grant_o         (grant),
+      .grant_ready_i   (grant_ready),
+      .read_slot_ok_i  ('1),
+      .ctx_ret_i       (ctx_ret),
+      .stage_ret_i     (stage_ret),
+      .ctx_free_valid_i(ctx_free_valid),
+      .ctx_free_pool_i (ctx_free_pool)
+  );
+
+  // HELPERS
+
+  string phase;
+
+  task automatic fail(input string msg);
+    $display("ERROR %0t %s: %s", $time, phase, msg);
+    errors++;
+  endtask
+
+  function automatic hnv_pool_e pool_of(input int q);
+    if (q == 0) return PoolAdmin;
+    if (wrr && sq_prio[q] == QprioUrgent) return PoolUrgent;
+    return PoolNormal;
+  endfunction
+
+  function automatic int burst_of(input int q);
+    int b;
+    b = int'(sq_burst[q]);
+    if (b > 3) b = 3;
+    return 1 << b;
+  endfunction
+
+  task automatic clear_model();
+    foreach (pending[q]) pending[q] = 0;
+    foreach (ctx_out[p]) begin
+      ctx_out[p] = 0;
+      stage_out[p] = 0;
+      last_ret_ctx[p] = 0;
+      last_ret_stage[p] = 0;
+      prev_ret_ctx[p] = 0;
+      prev_ret_stage[p] = 0;
+    end
+    stage_releases.delete();
+    ctx_releases.delete();
+    busy_left = 0;
+    prev_valid = 0;
+    prev_hs = 0;
+    grants.delete();
+  endtask
+
+  // QUEUES, FETCHER AND CONTEXT TABLE MODELS
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      grant_ready <= 1'b0;
+      ctx_ret <= '0;
+      stage_ret <= '0;
+      ctx_free_valid <= 1'b0;
+      sq_ready <= '0;
+    end else begin
+      int ret_ctx  [NumPools];
+      int ret_stage[NumPools];
+
+      // Ledger of reservations, with returns as the arbiter counts them
+      // The arbiter sized a new grant one edge ago, so the returns of that
+      // edge and of this one are added after its sizing
+      for (int p = 0; p < NumPools && !ctrl.reinit; p++) begin
+        ctx_out[p] -= int'(ctx_ret[p]);
+        stage_out[p] -= int'(stage_ret[p]);
+        last_ret_ctx[p]   = prev_ret_ctx[p] + int'(ctx_ret[p]);
+        last_ret_stage[p] = prev_ret_stage[p] + int'(stage_ret[p]);
+        prev_ret_ctx[p]   = int'(ctx_ret[p]);
+        prev_ret_stage[p] = int'(stage_ret[p]);
+      end
+      if (ctx_free_valid && !ctrl.reinit) begin
+        ctx_out[ctx_free_pool]--;
+        last_ret_ctx[ctx_free_pool]++;
+        prev_ret_ctx[ctx_free_pool]++;
+      end
+
+      // A newly loaded grant
+      if (grant_valid && (!prev_valid || prev_hs) && !ctrl.reinit) begin
+        int q;
+        int exp_count;
+        hnv_pool_e p;
+        q = int'(grant.qid);
+        p = pool_of(q);
+        if (pending[q] == 0 && cycle > quiet_until) begin
+          fail($sformatf("grant of queue %0d with nothing posted", q));
+        end
+        if (grant.pool != p) fail("grant pool");
+        exp_count = burst_of(q);
+        if (grant.count == 0 || int'(grant.count) > exp_count) fail("grant count out of range");
+        ctx_out[p] += int'(grant.count);
+        stage_out[p] += int'(grant.count);
+        if (ctx_out[p] > PoolSizeCtx[p] || stage_out[p] > PoolSizeStage[p]) begin
+          fail($sformatf(
+               "pool %0d overbooked: contexts %0d staging %0d", p, ctx_out[p], stage_out[p]));
+        end
+        if (int'(grant.count) < exp_count &&
+            PoolSizeCtx[p] - ctx_out[p] > last_ret_ctx[p] &&
+            PoolSizeStage[p] - stage_out[p] > last_ret_stage[p]) begin
+          fail($sformatf(
+               "grant of %0d below burst %0d with the pool not short", grant.count, exp_count));
+        end
+        grants.push_back(q);
+        if (urgent_armed && q == urgent_qid) begin
+          int wait_cycles;
+          wait_cycles  = int'(cycle - urgent_start);
+          urgent_armed = 0;
+          urgent_samples++;
+          if (wait_cycles > urgent_worst) urgent_worst = wait_cycles;
+        end
+      end
+      prev_valid = grant_valid;
+      prev_hs = grant_valid && grant_ready;
+
+      foreach (ret_ctx[p]) begin
+        ret_ctx[p]   = 0;
+        ret_stage[p] = 0;
+      end
+
+      // Fetcher: one grant at a time, fetch pointer advanced before ready.
+      // It is reinitialized together with the arbiter.
+      if (ctrl.reinit) begin
+        busy_left = 0;
+        grant_ready <= 1'b1;
+      end else if (grant_valid && grant_ready) begin
+        taken = grant;
+        busy_left = $urandom_range(fetch_min, fetch_max);
+        grant_ready <= 1'b0;
+      end else if (busy_left > 1) begin
+        busy_left--;
+      end else if (busy_left == 1) begin
+        int q;
+        int n;
+        busy_left = 0;
+        q = int'(taken.qid);
+        n = pending[q] < int'(taken.count) ? pending[q] : int'(taken.count);
+        pending[q] -= n;
+        ret_ctx[taken.pool] += int'(taken.count) - n;
+        ret_stage[taken.pool] += int'(taken.count) - n;
+        if (n != 0) begin
+          stage_releases.push_back('{due: cycle + longint'($urandom_range(2, 20)),
+                                   pool: taken.pool, count: n});
+          for (int i = 0; i < n; i++) begin
+            int life;
+            life = (taken.pool == PoolNormal) ? $urandom_range(life_min, life_max) :
+                $urandom_range(20, 400);
+            ctx_releases.push_back('{due: cycle + longint'(life), pool: taken.pool, count: 1});
+          end
+        end
+        grant_ready <= 1'b1;
+      end else begin
+        grant_ready <= 1'b1;
+      end
+
+      // Parser takes staged SQEs
+      if (stage_releases.size() != 0 && stage_releases[0].due <= cycle) begin
+        release_t r;
+        r = stage_releases.pop_front();
+        ret_stage[r.pool] += r.count;
+      end
+
+      // Contexts come back one per cycle, in any order
+      ctx_free_valid <= 1'b0;
+      foreach (ctx_releases[i]) begin
+        if (ctx_releases[i].due <= cycle) begin
+          ctx_free_valid <= 1'b1;
+          ctx_free_pool  <= ctx_releases[i].pool;
+          ctx_releases.delete(i);
+          break;
+        end
+      end
+
+      for (int p = 0; p < NumPools; p++) begin
+        ctx_ret[p]   <= CreditW'(ret_ctx[p]);
+        stage_ret[p] <= CreditW'(ret_stage[p]);
+      end
+
+      // Host doorbells, then the registered non-empty vector
+      if (refill) begin
+        for (int q = 0; q < NumQ; q++) begin
+          if (q != urgent_qid && !((q == 0 || q == 77) && phase == "urgent") && $urandom_range(
+                  999
+              ) < refill_pct) begin
+            pending[q] += 1 + $urandom_range(9);
+          end
+        end
+      end
+      for (int q = 0; q < NumQ; q++) sq_ready[q] <= pending[q] != 0;
+    end
+  end
+
+  // PHASES
+
+  task automatic setup(input bit weighted, input int hpw, input int mpw, input int lpw);
+    wrr = weighted;
+    arb_cfg = '{hpw: 8'(hpw), mpw: 8'(mpw), lpw: 8'(lpw)};
+  endtask
+
+  task automatic settle();
+    int timeout;
+    refill = 0;
+    foreach (pending[q]) pending[q] = 0;
+    quiet_until = cycle + 20;
+    timeout = 0;
+    while ((grant_valid || busy_left != 0 || stage_releases.size() != 0 ||
+            ctx_releases.size() != 0) && timeout < 200000) begin
+      @(posedge clk);
+      timeout++;
+    end
+    repeat (10) @(posedge clk);
+    grants.delete();
+  endtask
+
+  // Round robin over every queue, pools never short
+  task automatic phase_round_robin();
+    setup(1'b0, 0, 0, 0);
+    for (int q = 0; q < NumQ; q++) begin
+      sq_prio[q]  = hnv_qprio_e'($urandom_range(3));
+      sq_burst[q] = 3'($urandom_range(7));
+      pending[q]  = 1000000;
+    end
+    life_min = 5;
+    life_max = 20;
+    while (grants.size() < 3 * NumQ) @(posedge clk);
+    for (int i = 1; i < grants.size(); i++) begin
+      if (grants[i] != (grants[i-1] + 1) % NumQ) begin
+        fail($sformatf("round robin: %0d after %0d", grants[i], grants[i-1]));
+        break;
+      end
+    end
+    settle();
+  endtask
+
+  // Weighted classes: the class pattern per round and round robin inside each
+  task automatic phase_weighted(input int hpw, input int mpw, input int lpw);
+    int class_of_q[NumQ];
+    int last_in_class[4];
+    string pattern;
+    string expected;
+    setup(1'b1, hpw, mpw, lpw);
+    for (int q = 1; q < NumQ; q++) begin
+      sq_prio[q] = hnv_qprio_e'(1 + $urandom_range(2));
+      sq_burst[q] = 3'd0;
+      pending[q] = 1000000;
+      class_of_q[q] = int'(sq_prio[q]);
+    end
+    life_min = 5;
+    life_max = 20;
+    while (grants.size() < 400) @(posedge clk);
+    expected = "";
+    for (int i = 0; i <= hpw; i++) expected = {expected, "H"};
+    for (int i = 0; i <= mpw; i++) expected = {expected, "M"};
+    for (int i = 0; i <= lpw; i++) expected = {expected, "L"};
+    pattern = "";
+    foreach (last_in_class[c]) last_in_class[c] = -1;
+    foreach (grants[i]) begin
+      int c;
+      c = class_of_q[grants[i]];
+      pattern = {pattern, c == 1 ? "H" : c == 2 ? "M" : "L"};
+      if (last_in_class[c] >= 0) begin
+        int next;
+        next = last_in_class[c];
+        do next = (next + 1) % NumQ; while (next == 0 || class_of_q[next] != c);
+        if (grants[i] != next)
+          fail($sformatf("class %0d: %0d after %0d", c, grants[i], last_in_class[c]));
+      end
+      last_in_class[c] = grants[i];
+    end
+    // The first grants may start inside a round
+    begin
+      int start;
+      int bad;
+      start = 0;
+      while (start < pattern.len() && pattern.substr(
+          start, start + expected.len() - 1
+      ) != expected)
+      start++;
+      bad = 0;
+      for (int i = start; i + expected.len() <= pattern.len(); i += expected.len()) begin
+        if (pattern.substr(i, i + expected.len() - 1) != expected) bad++;
+      end
+      if (start > expected.len() || bad != 0) begin
+        fail($sformatf("weighted pattern %s, expected rounds of %s", pattern.substr(0, 60), expected
+             ));
+      end
+    end
+    settle();
+  endtask
+
+  // Random load with pools running short, then an urgent queue under full load
+  task automatic phase_random();
+    setup(1'b1, $urandom_range(7), $urandom_range(7), $urandom_range(7));
+    for (int q = 1; q < NumQ; q++) begin
+      sq_prio[q]  = hnv_qprio_e'($urandom_range(3));
+      sq_burst[q] = 3'($urandom_range(7));
+    end
+    urgent_qid = -1;
+    refill = 1;
+    refill_pct = 20;
+    fetch_min = 1;
+    fetch_max = 12;
+    life_min = 50;
+    life_max = 3000;
+    repeat (20000) @(posedge clk);
+    settle();
+  endtask
+
+  // Admin and urgent doorbells under full weighted load
+  task automatic phase_urgent(input bit exhaust);
+    setup(1'b1, 3, 2, 1);
+    for (int q = 1; q < NumQ; q++) begin
+      sq_prio[q]  = (q == 77) ? QprioUrgent : hnv_qprio_e'(1 + $urandom_range(2));
+      sq_burst[q] = 3'd3;
+    end
+    refill = 1;
+    refill_pct = 100;
+    fetch_min = 6;
+    fetch_max = 10;
+    life_min = exhaust ? 20000 : 50;
+    life_max = exhaust ? 40000 : 400;
+    urgent_worst = 0;
+    urgent_samples = 0;
+    urgent_qid = 77;
+    repeat (4000) @(posedge clk);
+    for (int i = 0; i < 60; i++) begin
+      urgent_qid = (i % 3 == 0) ? 0 : 77;
+      repeat ($urandom_range(30, 300)) @(posedge clk);
+      if (exhaust && ctx_out[PoolNormal] < PoolSizeCtx[PoolNormal] - 8) begin
+        fail("normal contexts not exhausted");
+      end
+      @(negedge clk);
+      pending[urgent_qid] += 1;
+      urgent_start = cycle + 1;
+      urgent_armed = 1;
+      while (urgent_armed) @(posedge clk);
+    end
+    $display("admin and urgent grant latency, normal contexts %s: worst %0d cycles over %0d",
+             exhaust ? "exhausted" : "free", urgent_worst, urgent_samples);
+    if (urgent_worst > UrgentBound) fail("urgent grant too late");
+    urgent_qid = -1;
+    settle();
+  endtask
+
+  initial begin
+    errors = 0;
+    phase = "start";
+    cycle = 0;
+    quiet_until = 0;
+    refill = 0;
+    refill_pct = 0;
+    fetch_min = 3;
+    fetch_max = 3;
+    life_min = 5;
+    life_max = 20;
+    urgent_qid = -1;
+    urgent_armed = 0;
+    ctrl = '0;
+    sq_prio = '0;
+    sq_burst = '0;
+    ctx_free_pool = PoolAdmin;
+    setup(1'b0, 0, 0, 0);
+    clear_model();
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    ctrl.enabled <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    phase = "round robin";
+    phase_round_robin();
+    phase = "weighted";
+    phase_weighted(3, 1, 0);
+    phase_weighted(0, 2, 5);
+    phase = "random";
+    phase_random();
+    phase = "urgent";
+    phase_urgent(1'b1);
+    phase_urgent(1'b0);
+    phase = "reinit";
+
+    // Reinit in mid-traffic: every pool is full again, traffic right after
+    refill = 1;
+    refill_pct = 50;
+    fetch_min = 1;
+    fetch_max = 8;
+    life_min = 50;
+    life_max = 500;
+    repeat (3000) @(posedge clk);
+    @(negedge clk);
+    refill = 0;
+    clear_model();
+    ctrl.reinit = 1'b1;
+    @(negedge clk);
+    ctrl.reinit = 1'b0;
+    if (grant_valid) fail("grant valid after reinit");
+    refill = 1;
+    repeat (3000) @(posedge clk);
+    settle();
+
+    // Reset in mid-traffic
+    phase  = "reset";
+    refill = 1;
+    repeat (3000) @(posedge clk);
+    @(negedge clk);
+    refill = 0;
+    clear_model();
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n  = 1'b1;
+    refill = 1;
+    repeat (3000) @(posedge clk);
+    settle();
+    for (int p = 0; p < NumPools; p++) begin
+      if (ctx_out[p] != 0 || stage_out[p] != 0) fail($sformatf("pool %0d not returned", p));
+    end
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    $display("TEST FAILED: watchdog");
+    $finish;
+  end
+
+endmodule
