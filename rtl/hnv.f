@@ -6,11 +6,20 @@ rtl/hnv_queue_state.sv
 rtl/hnv_sq_arbiter.sv
 rtl/hnv_sq_fetch.sv
 rtl/hnv_cmd_parser.sv
+rtl/hnv_tag_alloc.sv
+rtl/hnv_ctx_update.sv
 rtl/hnv_ctx_table.sv
 rtl/hnv_fw_queue.sv
+rtl/hnv_desc_pool.sv
+rtl/hnv_desc_list.sv
+rtl/hnv_desc_fill.sv
 rtl/hnv_desc_fetch.sv
 rtl/hnv_seg_walk.sv
 rtl/hnv_dispatch.sv
+rtl/hnv_lane_shift.sv
+rtl/hnv_dma_split.sv
+rtl/hnv_dma_xfer.sv
+rtl/hnv_reasm_ram.sv
 rtl/hnv_dma_c2h.sv
 rtl/hnv_dma_h2c.sv
 rtl/hnv_host_port.sv

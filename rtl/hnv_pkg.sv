@@ -233,9 +233,9 @@ package hnv_pkg;
   // section 4.6 (CQE), section 4.1.1 (PRP) and section 4.1.2 (SGL).
 
   typedef enum logic [1:0] {
-    PsdtPrp     = 2'b00,
-    PsdtSglBuf  = 2'b01,
-    PsdtSglSeg  = 2'b10,
+    PsdtPrp      = 2'b00,
+    PsdtSglBuf   = 2'b01,
+    PsdtSglSeg   = 2'b10,
     PsdtReserved = 2'b11
   } hnv_psdt_e;
 
@@ -430,20 +430,20 @@ package hnv_pkg;
 
   // Firmware window register layouts
   typedef struct packed {
-    logic [7:0]  id;           // cqid for an SQ, vector for a CQ
+    logic [7:0]  id;            // cqid for an SQ, vector for a CQ
     logic [3:0]  reserved;
-    logic        ien;          // CQ only
-    logic [2:0]  burst;        // SQ only, log2 of SQEs per grant
+    logic        ien;           // CQ only
+    logic [2:0]  burst;         // SQ only, log2 of SQEs per grant
     logic [1:0]  reserved_mid;
-    logic [1:0]  prio;         // SQ only, NVMe QPRIO
-    logic [11:0] size;         // entries minus one
+    logic [1:0]  prio;          // SQ only, NVMe QPRIO
+    logic [11:0] size;          // entries minus one
   } hnv_fw_queue_cfg_reg_t;
 
   typedef struct packed {
     logic [15:0] reserved;
     logic [7:0]  qid;
     logic [3:0]  reserved_low;
-    logic [3:0]  op;           // hnv_qop_e
+    logic [3:0]  op;            // hnv_qop_e
   } hnv_fw_queue_cmd_reg_t;
 
   typedef struct packed {
@@ -451,7 +451,7 @@ package hnv_pkg;
     logic        lba_4k;
     logic        active;
     logic [2:0]  reserved_low;
-    logic [4:0]  index;        // NSID minus one
+    logic [4:0]  index;         // NSID minus one
   } hnv_fw_ns_ctrl_reg_t;
 
   // Same layout as the Arbitration feature, with AB unused
@@ -482,14 +482,14 @@ package hnv_pkg;
     logic        to_device;
     logic [5:0]  reserved_low;
     logic [9:0]  tag;
-  } hnv_fw_tag_dir_reg_t;      // FwXferCtrl and FwFetchCtrl
+  } hnv_fw_tag_dir_reg_t;  // FwXferCtrl and FwFetchCtrl
 
   typedef struct packed {
-    logic        valid;
-    logic [6:0]  reserved;
-    logic [7:0]  sqid;
-    logic [5:0]  reserved_low;
-    logic [9:0]  tag;
+    logic       valid;
+    logic [6:0] reserved;
+    logic [7:0] sqid;
+    logic [5:0] reserved_low;
+    logic [9:0] tag;
   } hnv_fw_rcmd_header_reg_t;
 
   // FwCtrl bits
@@ -508,22 +508,22 @@ package hnv_pkg;
   // EvtFetchError {status code at 23:16, tag}, EvtXferDone {transfer status
   // at 17:16, tag}, EvtShutdown {CC.SHN}, the rest {qid} or {tag}.
   typedef enum logic [7:0] {
-    EvtNone            = 8'h00,
-    EvtDoorbellValue   = 8'h01,  // arg: is_cq, qid
-    EvtDoorbellReg     = 8'h02,  // arg: doorbell index
-    EvtSqeFetchError   = 8'h03,  // arg: sqid, slot
-    EvtCqeWriteError   = 8'h04,  // arg: cqid
-    EvtBackendBreach   = 8'h05,  // arg: tag
-    EvtDescNotReady    = 8'h06,  // arg: tag
-    EvtDisable         = 8'h07,
-    EvtShutdown        = 8'h08,  // arg: CC.SHN
-    EvtSqDeleted       = 8'h09,  // arg: sqid
-    EvtFetchDone       = 8'h0a,  // arg: tag
-    EvtFetchError      = 8'h0b,  // arg: status code, tag
-    EvtXferDone        = 8'h0c,  // arg: transfer status, tag
-    EvtSqResumed       = 8'h0d,  // arg: sqid
-    EvtCqDeleted       = 8'h0e,  // arg: cqid
-    EvtDrainDone       = 8'h0f
+    EvtNone          = 8'h00,
+    EvtDoorbellValue = 8'h01,  // arg: is_cq, qid
+    EvtDoorbellReg   = 8'h02,  // arg: doorbell index
+    EvtSqeFetchError = 8'h03,  // arg: sqid, slot
+    EvtCqeWriteError = 8'h04,  // arg: cqid
+    EvtBackendBreach = 8'h05,  // arg: tag
+    EvtDescNotReady  = 8'h06,  // arg: tag
+    EvtDisable       = 8'h07,
+    EvtShutdown      = 8'h08,  // arg: CC.SHN
+    EvtSqDeleted     = 8'h09,  // arg: sqid
+    EvtFetchDone     = 8'h0a,  // arg: tag
+    EvtFetchError    = 8'h0b,  // arg: status code, tag
+    EvtXferDone      = 8'h0c,  // arg: transfer status, tag
+    EvtSqResumed     = 8'h0d,  // arg: sqid
+    EvtCqDeleted     = 8'h0e,  // arg: cqid
+    EvtDrainDone     = 8'h0f
   } hnv_evt_code_e;
 
   typedef struct packed {
@@ -571,18 +571,18 @@ package hnv_pkg;
     hnv_qop_e             op;
     logic [QidW-1:0]      qid;
     logic [HostAddrW-1:0] base;
-    logic [QPtrW-1:0]     size;      // entries minus one
-    hnv_qprio_e           prio;      // SQ only
-    logic [2:0]           burst;     // SQ only, log2 of SQEs per grant
-    logic                 ien;       // CQ only
-    logic [QidW-1:0]      cqid;      // SQ only
-    logic [VecW-1:0]      vector;    // CQ only
+    logic [QPtrW-1:0]     size;    // entries minus one
+    hnv_qprio_e           prio;    // SQ only
+    logic [2:0]           burst;   // SQ only, log2 of SQEs per grant
+    logic                 ien;     // CQ only
+    logic [QidW-1:0]      cqid;    // SQ only
+    logic [VecW-1:0]      vector;  // CQ only
   } hnv_queue_cmd_t;
 
   typedef struct packed {
-    logic [QidW-1:0]  qid;
-    logic             is_cq;
-    logic [15:0]      value;
+    logic [QidW-1:0] qid;
+    logic            is_cq;
+    logic [15:0]     value;
   } hnv_doorbell_t;
 
   typedef struct packed {
@@ -635,7 +635,7 @@ package hnv_pkg;
 
   typedef struct packed {
     logic [VecW-1:0] vector;
-    logic [7:0]      threshold;  // 0's based count
+    logic [7:0]      threshold;           // 0's based count
     logic [7:0]      time_100us;
     logic            disable_coalescing;
   } hnv_vec_cfg_t;
@@ -665,7 +665,7 @@ package hnv_pkg;
     logic                lba_4k;
     hnv_psdt_e           psdt;
     hnv_dptr_t           dptr;
-    logic [XferLenW-1:0] data_len;  // bytes
+    logic [XferLenW-1:0] data_len;   // bytes
     logic                to_device;  // host to device data
     hnv_pool_e           pool;
     logic                routed;     // firmware owns the command
@@ -716,10 +716,10 @@ package hnv_pkg;
   } hnv_ctx_ev_e;
 
   typedef enum logic [1:0] {
-    XferOk       = 2'd0,
-    XferHostErr  = 2'd1,
-    XferBufErr   = 2'd2,
-    XferAborted  = 2'd3
+    XferOk      = 2'd0,
+    XferHostErr = 2'd1,
+    XferBufErr  = 2'd2,
+    XferAborted = 2'd3
   } hnv_xfer_status_e;
 
   typedef struct packed {
@@ -734,7 +734,8 @@ package hnv_pkg;
 
   typedef struct packed {
     logic [TagW-1:0] tag;
-    logic            ok;  // CtxEvXferStart accepted
+    logic            ok;          // CtxEvXferStart accepted
+    logic            desc_ready;  // descriptors were in the pool
   } hnv_ctx_ev_rsp_t;
 
   typedef enum int unsigned {
@@ -793,13 +794,13 @@ package hnv_pkg;
   // BACK END
 
   typedef struct packed {
-    logic [TagW-1:0]   tag;
-    logic [7:0]        opcode;
-    logic [31:0]       nsid;
-    logic [63:0]       slba;
-    logic [15:0]       nlb;
-    logic              fua;
-    logic              lba_4k;
+    logic [TagW-1:0] tag;
+    logic [7:0]      opcode;
+    logic [31:0]     nsid;
+    logic [63:0]     slba;
+    logic [15:0]     nlb;
+    logic            fua;
+    logic            lba_4k;
   } hnv_be_cmd_t;
 
   typedef struct packed {
@@ -854,10 +855,10 @@ package hnv_pkg;
     logic [TagW-1:0]      tag;
     logic [HostAddrW-1:0] host_addr;
     logic [BufAddrW-1:0]  buf_addr;
-    logic [SegLenW-1:0]   length;  // bytes, inside one host page
+    logic [SegLenW-1:0]   length;      // bytes, inside one host page
     logic                 bit_bucket;
-    logic                 first;   // first segment of the transfer
-    logic                 last;    // last segment of the transfer
+    logic                 first;       // first segment of the transfer
+    logic                 last;        // last segment of the transfer
     logic                 firmware;
   } hnv_seg_t;
 

@@ -12,196 +12,197 @@ module hnv_top
     parameter type be_req_t = hnv_be_req_t,
     parameter type be_rsp_t = hnv_be_rsp_t
 ) (
-    input  logic            clk_i,
-    input  logic            rst_ni,
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
     // register target
-    input  lite_req_t       reg_req_i,
-    output lite_rsp_t       reg_rsp_o,
+    input  lite_req_t            reg_req_i,
+    output lite_rsp_t            reg_rsp_o,
     // host memory
-    output host_req_t       host_req_o,
-    input  host_rsp_t       host_rsp_i,
+    output host_req_t            host_req_o,
+    input  host_rsp_t            host_rsp_i,
     // data buffer
-    output buf_req_t        buf_req_o,
-    input  buf_rsp_t        buf_rsp_i,
+    output buf_req_t             buf_req_o,
+    input  buf_rsp_t             buf_rsp_i,
     // MSI-X
-    output logic            msix_valid_o,
-    output logic [VecW-1:0] msix_vector_o,
-    input  logic            msix_ready_i,
+    output logic                 msix_valid_o,
+    output logic      [VecW-1:0] msix_vector_o,
+    input  logic                 msix_ready_i,
     // back end
-    output be_req_t         be_req_o,
-    input  be_rsp_t         be_rsp_i,
+    output be_req_t              be_req_o,
+    input  be_rsp_t              be_rsp_i,
     // firmware interrupt
-    output logic            fw_irq_o
+    output logic                 fw_irq_o
 );
 
   // CONTROL
 
-  hnv_ctrl_t                          ctrl;
-  hnv_cc_t                            cc;
-  hnv_aqa_t                           aqa;
-  logic            [HostAddrW-1:0]    asq;
-  logic            [HostAddrW-1:0]    acq;
-  logic                               csts_rdy;
-  logic            [7:0]              fw_status;
-  logic                               drain_ack;
-  logic            [NumIdleSrc-1:0]   unit_idle;
+  hnv_ctrl_t                                          ctrl;
+  hnv_cc_t                                            cc;
+  hnv_aqa_t                                           aqa;
+  logic            [      HostAddrW-1:0]              asq;
+  logic            [      HostAddrW-1:0]              acq;
+  logic                                               csts_rdy;
+  logic            [                7:0]              fw_status;
+  logic                                               drain_ack;
+  logic            [     NumIdleSrc-1:0]              unit_idle;
 
   // EVENTS
 
-  logic            [NumEvtSrc-1:0]    evt_valid;
-  hnv_event_t      [NumEvtSrc-1:0]    evt;
-  logic            [NumEvtSrc-1:0]    evt_ready;
+  logic            [      NumEvtSrc-1:0]              evt_valid;
+  hnv_event_t      [      NumEvtSrc-1:0]              evt;
+  logic            [      NumEvtSrc-1:0]              evt_ready;
 
   // QUEUES
 
-  logic                               db_valid;
-  hnv_doorbell_t                      db;
-  logic                               qcmd_fw_valid;
-  hnv_queue_cmd_t                     qcmd_fw;
-  logic                               qcmd_fw_ready;
-  logic                               qcmd_admin_valid;
-  hnv_queue_cmd_t                     qcmd_admin;
-  logic                               qcmd_admin_ready;
-  logic            [NumQueuesMax-1:0] sq_ready;
-  hnv_qprio_e      [NumQueuesMax-1:0] sq_prio;
-  logic            [NumQueuesMax-1:0][2:0] sq_burst;
-  logic            [NumQueuesMax-1:0] sq_deleting;
-  logic            [NumQueuesMax-1:0] sq_idle;
-  logic            [NumQueuesMax-1:0] sq_drop_busy;
-  logic            [NumQueuesMax-1:0][QidW-1:0] sq_cqid;
-  logic            [NumQueuesMax-1:0][QPtrW-1:0] sq_head;
-  logic            [NumQueuesMax-1:0] cq_valid;
-  logic            [NumQueuesMax-1:0][QPtrW-1:0] cq_size;
-  logic            [NumQueuesMax-1:0][QPtrW-1:0] cq_head;
-  logic            [NumQueuesMax-1:0][QPtrW-1:0] cq_tail;
-  logic                               sq_lookup_valid;
-  logic            [QidW-1:0]         sq_lookup_qid;
-  logic                               sq_info_valid;
-  hnv_sq_info_t                       sq_info;
-  logic                               cq_lookup_valid;
-  logic            [QidW-1:0]         cq_lookup_qid;
-  logic                               cq_info_valid;
-  hnv_cq_info_t                       cq_info;
-  logic                               fetch_adv_valid;
-  hnv_sq_adv_t                        fetch_adv;
-  logic                               head_adv_valid;
-  hnv_sq_adv_t                        head_adv;
-  logic                               sq_halt_valid;
-  hnv_sq_halt_t                       sq_halt;
-  hnv_arb_cfg_t                       arb_cfg;
-  logic                               ns_valid;
-  hnv_ns_entry_t                      ns_entry;
-  logic                               vec_valid;
-  hnv_vec_cfg_t                       vec_cfg;
+  logic                                               db_valid;
+  hnv_doorbell_t                                      db;
+  logic                                               qcmd_fw_valid;
+  hnv_queue_cmd_t                                     qcmd_fw;
+  logic                                               qcmd_fw_ready;
+  logic                                               qcmd_admin_valid;
+  hnv_queue_cmd_t                                     qcmd_admin;
+  logic                                               qcmd_admin_ready;
+  logic            [   NumQueuesMax-1:0]              sq_ready;
+  hnv_qprio_e      [   NumQueuesMax-1:0]              sq_prio;
+  logic            [   NumQueuesMax-1:0][        2:0] sq_burst;
+  logic            [   NumQueuesMax-1:0]              sq_deleting;
+  logic            [   NumQueuesMax-1:0]              sq_idle;
+  logic            [   NumQueuesMax-1:0]              sq_drop_busy;
+  logic            [   NumQueuesMax-1:0][   QidW-1:0] sq_cqid;
+  logic            [   NumQueuesMax-1:0][  QPtrW-1:0] sq_head;
+  logic            [   NumQueuesMax-1:0]              cq_valid;
+  logic            [   NumQueuesMax-1:0][  QPtrW-1:0] cq_size;
+  logic            [   NumQueuesMax-1:0][  QPtrW-1:0] cq_head;
+  logic            [   NumQueuesMax-1:0][  QPtrW-1:0] cq_tail;
+  logic                                               sq_lookup_valid;
+  logic            [           QidW-1:0]              sq_lookup_qid;
+  logic                                               sq_info_valid;
+  hnv_sq_info_t                                       sq_info;
+  logic                                               cq_lookup_valid;
+  logic            [           QidW-1:0]              cq_lookup_qid;
+  logic                                               cq_info_valid;
+  hnv_cq_info_t                                       cq_info;
+  logic                                               fetch_adv_valid;
+  hnv_sq_adv_t                                        fetch_adv;
+  logic                                               head_adv_valid;
+  hnv_sq_adv_t                                        head_adv;
+  logic                                               sq_halt_valid;
+  hnv_sq_halt_t                                       sq_halt;
+  hnv_arb_cfg_t                                       arb_cfg;
+  logic                                               ns_valid;
+  hnv_ns_entry_t                                      ns_entry;
+  logic                                               vec_valid;
+  hnv_vec_cfg_t                                       vec_cfg;
 
   // ARBITRATION AND FETCH
 
-  logic                               grant_valid;
-  hnv_grant_t                         grant;
-  logic                               grant_ready;
-  logic            [NumPools-1:0][CreditW-1:0] ctx_ret;
-  logic            [NumPools-1:0][CreditW-1:0] stage_ret;
-  logic                               ctx_free_valid;
-  hnv_pool_e                          ctx_free_pool;
-  logic                               sq_count_inc_valid;
-  hnv_sq_adv_t                        sq_count_inc;
-  logic                               sq_count_dec_valid;
-  hnv_sq_adv_t                        sq_count_dec;
-  logic                               sqe_valid;
-  hnv_staged_sqe_t                    sqe;
-  logic                               sqe_ready;
+  logic                                               grant_valid;
+  hnv_grant_t                                         grant;
+  logic                                               grant_ready;
+  logic            [       NumPools-1:0]              read_slot_ok;
+  logic            [       NumPools-1:0][CreditW-1:0] ctx_ret;
+  logic            [       NumPools-1:0][CreditW-1:0] stage_ret;
+  logic                                               ctx_free_valid;
+  hnv_pool_e                                          ctx_free_pool;
+  logic                                               sq_count_inc_valid;
+  hnv_sq_adv_t                                        sq_count_inc;
+  logic                                               sq_count_dec_valid;
+  hnv_sq_adv_t                                        sq_count_dec;
+  logic                                               sqe_valid;
+  hnv_staged_sqe_t                                    sqe;
+  logic                                               sqe_ready;
 
   // CONTEXTS
 
-  logic                               tag_valid;
-  logic            [TagW-1:0]         tag;
-  logic                               tag_ready;
-  logic                               ctx_new_valid;
-  hnv_ctx_new_t                       ctx_new;
-  logic                               ctx_new_ready;
-  logic                               rcmd_valid;
-  hnv_rcmd_t                          rcmd;
-  logic                               rcmd_ready;
-  logic                               rcmd_head_valid;
-  hnv_rcmd_t                          rcmd_head;
-  logic            [RcmdCountW-1:0]   rcmd_count;
-  logic                               rcmd_pop;
-  logic                               fw_cpl_valid;
-  hnv_fw_cpl_t                        fw_cpl;
-  logic                               fw_cpl_ready;
-  logic                               fw_xfer_valid;
-  hnv_fw_xfer_t                       fw_xfer;
-  logic                               fw_xfer_ready;
-  logic                               fw_fetch_valid;
-  hnv_fw_fetch_t                      fw_fetch;
-  logic                               fw_fetch_ready;
-  logic            [NumFieldClients-1:0] fld_req_valid;
-  logic            [NumFieldClients-1:0][TagW-1:0] fld_req_tag;
-  logic            [NumFieldClients-1:0] fld_req_ready;
-  logic            [NumFieldClients-1:0] fld_rsp_valid;
-  hnv_ctx_fields_t                    fld_rsp;
-  logic            [NumCtxSrc-1:0]    ev_valid;
-  hnv_ctx_ev_t     [NumCtxSrc-1:0]    ev;
-  logic            [NumCtxSrc-1:0]    ev_ready;
-  logic            [NumCtxSrc-1:0]    ev_rsp_valid;
-  hnv_ctx_ev_rsp_t                    ev_rsp;
-  logic                               hw_cmd_valid;
-  logic            [TagW-1:0]         hw_cmd_tag;
-  logic                               hw_cmd_ready;
-  logic                               data_done_valid;
-  logic            [TagW-1:0]         data_done_tag;
-  logic                               data_done_ready;
-  logic                               cpl_valid;
-  hnv_cpl_req_t                       cpl;
-  logic                               cpl_ready;
-  logic                               cqe_done_valid;
-  hnv_cqe_done_t                      cqe_done;
+  logic                                               tag_valid;
+  logic            [           TagW-1:0]              tag;
+  logic                                               tag_ready;
+  logic                                               ctx_new_valid;
+  hnv_ctx_new_t                                       ctx_new;
+  logic                                               ctx_new_ready;
+  logic                                               rcmd_valid;
+  hnv_rcmd_t                                          rcmd;
+  logic                                               rcmd_ready;
+  logic                                               rcmd_head_valid;
+  hnv_rcmd_t                                          rcmd_head;
+  logic            [     RcmdCountW-1:0]              rcmd_count;
+  logic                                               rcmd_pop;
+  logic                                               fw_cpl_valid;
+  hnv_fw_cpl_t                                        fw_cpl;
+  logic                                               fw_cpl_ready;
+  logic                                               fw_xfer_valid;
+  hnv_fw_xfer_t                                       fw_xfer;
+  logic                                               fw_xfer_ready;
+  logic                                               fw_fetch_valid;
+  hnv_fw_fetch_t                                      fw_fetch;
+  logic                                               fw_fetch_ready;
+  logic            [NumFieldClients-1:0]              fld_req_valid;
+  logic            [NumFieldClients-1:0][   TagW-1:0] fld_req_tag;
+  logic            [NumFieldClients-1:0]              fld_req_ready;
+  logic            [NumFieldClients-1:0]              fld_rsp_valid;
+  hnv_ctx_fields_t                                    fld_rsp;
+  logic            [      NumCtxSrc-1:0]              ev_valid;
+  hnv_ctx_ev_t     [      NumCtxSrc-1:0]              ev;
+  logic            [      NumCtxSrc-1:0]              ev_ready;
+  logic            [      NumCtxSrc-1:0]              ev_rsp_valid;
+  hnv_ctx_ev_rsp_t                                    ev_rsp;
+  logic                                               hw_cmd_valid;
+  logic            [           TagW-1:0]              hw_cmd_tag;
+  logic                                               hw_cmd_ready;
+  logic                                               data_done_valid;
+  logic            [           TagW-1:0]              data_done_tag;
+  logic                                               data_done_ready;
+  logic                                               cpl_valid;
+  hnv_cpl_req_t                                       cpl;
+  logic                                               cpl_ready;
+  logic                                               cqe_done_valid;
+  hnv_cqe_done_t                                      cqe_done;
 
   // DESCRIPTORS, TRANSFERS AND SEGMENTS
 
-  logic                               desc_ready_valid;
-  logic            [TagW-1:0]         desc_ready_tag;
-  logic                               desc_ready_ready;
-  logic                               desc_rd_valid;
-  hnv_desc_rd_t                       desc_rd;
-  logic                               desc_rd_ready;
-  logic                               desc_rsp_valid;
-  logic            [DescW-1:0]        desc_rsp;
-  logic                               xfer_valid;
-  hnv_xfer_t                          xfer;
-  logic                               xfer_ready;
-  logic                               c2h_seg_valid;
-  hnv_seg_t                           c2h_seg;
-  logic                               c2h_seg_ready;
-  logic                               h2c_seg_valid;
-  hnv_seg_t                           h2c_seg;
-  logic                               h2c_seg_ready;
-  logic                               c2h_rsp_valid;
-  hnv_xfer_rsp_t                      c2h_rsp;
-  logic                               c2h_rsp_ready;
-  logic                               h2c_rsp_valid;
-  hnv_xfer_rsp_t                      h2c_rsp;
-  logic                               h2c_rsp_ready;
-  logic                               credit_valid;
-  logic            [VecW-1:0]         credit_vector;
+  logic                                               desc_ready_valid;
+  logic            [           TagW-1:0]              desc_ready_tag;
+  logic                                               desc_ready_ready;
+  logic                                               desc_rd_valid;
+  hnv_desc_rd_t                                       desc_rd;
+  logic                                               desc_rd_ready;
+  logic                                               desc_rsp_valid;
+  logic            [          DescW-1:0]              desc_rsp;
+  logic                                               xfer_valid;
+  hnv_xfer_t                                          xfer;
+  logic                                               xfer_ready;
+  logic                                               c2h_seg_valid;
+  hnv_seg_t                                           c2h_seg;
+  logic                                               c2h_seg_ready;
+  logic                                               h2c_seg_valid;
+  hnv_seg_t                                           h2c_seg;
+  logic                                               h2c_seg_ready;
+  logic                                               c2h_rsp_valid;
+  hnv_xfer_rsp_t                                      c2h_rsp;
+  logic                                               c2h_rsp_ready;
+  logic                                               h2c_rsp_valid;
+  hnv_xfer_rsp_t                                      h2c_rsp;
+  logic                                               h2c_rsp_ready;
+  logic                                               credit_valid;
+  logic            [           VecW-1:0]              credit_vector;
 
   // HOST AND BUFFER CHANNELS
 
-  logic            [NumHostRdSrc-1:0] host_ar_valid;
-  hnv_host_ax_t    [NumHostRdSrc-1:0] host_ar;
-  logic            [NumHostRdSrc-1:0] host_ar_ready;
-  logic            [NumHostRdSrc-1:0] host_r_valid;
-  hnv_host_r_t                        host_r;
-  logic            [NumHostRdSrc-1:0] host_r_ready;
-  logic            [NumHostWrSrc-1:0] host_aw_valid;
-  hnv_host_ax_t    [NumHostWrSrc-1:0] host_aw;
-  logic            [NumHostWrSrc-1:0] host_aw_ready;
-  logic            [NumHostWrSrc-1:0] host_w_valid;
-  hnv_host_w_t     [NumHostWrSrc-1:0] host_w;
-  logic            [NumHostWrSrc-1:0] host_w_ready;
-  logic            [NumHostWrSrc-1:0] host_b_valid;
-  hnv_host_b_t                        host_b;
-  logic            [NumHostWrSrc-1:0] host_b_ready;
+  logic            [   NumHostRdSrc-1:0]              host_ar_valid;
+  hnv_host_ax_t    [   NumHostRdSrc-1:0]              host_ar;
+  logic            [   NumHostRdSrc-1:0]              host_ar_ready;
+  logic            [   NumHostRdSrc-1:0]              host_r_valid;
+  hnv_host_r_t                                        host_r;
+  logic            [   NumHostRdSrc-1:0]              host_r_ready;
+  logic            [   NumHostWrSrc-1:0]              host_aw_valid;
+  hnv_host_ax_t    [   NumHostWrSrc-1:0]              host_aw;
+  logic            [   NumHostWrSrc-1:0]              host_aw_ready;
+  logic            [   NumHostWrSrc-1:0]              host_w_valid;
+  hnv_host_w_t     [   NumHostWrSrc-1:0]              host_w;
+  logic            [   NumHostWrSrc-1:0]              host_w_ready;
+  logic            [   NumHostWrSrc-1:0]              host_b_valid;
+  hnv_host_b_t                                        host_b;
+  logic            [   NumHostWrSrc-1:0]              host_b_ready;
 
   // REGISTERS AND RECOVERY
 
@@ -334,6 +335,7 @@ module hnv_top
       .grant_valid_o   (grant_valid),
       .grant_o         (grant),
       .grant_ready_i   (grant_ready),
+      .read_slot_ok_i  (read_slot_ok),
       .ctx_ret_i       (ctx_ret),
       .stage_ret_i     (stage_ret),
       .ctx_free_valid_i(ctx_free_valid),
@@ -351,6 +353,7 @@ module hnv_top
       .grant_valid_i       (grant_valid),
       .grant_i             (grant),
       .grant_ready_o       (grant_ready),
+      .read_slot_ok_o      (read_slot_ok),
       .sq_lookup_valid_o   (sq_lookup_valid),
       .sq_lookup_qid_o     (sq_lookup_qid),
       .sq_info_valid_i     (sq_info_valid),
@@ -563,29 +566,29 @@ module hnv_top
   hnv_seg_walk #(
       .Cfg(Cfg)
   ) u_seg_walk (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .ctrl_i         (ctrl),
-      .xfer_valid_i   (xfer_valid),
-      .xfer_i         (xfer),
-      .xfer_ready_o   (xfer_ready),
-      .fld_req_valid_o(fld_req_valid[FieldClientWalk]),
-      .fld_req_tag_o  (fld_req_tag[FieldClientWalk]),
-      .fld_req_ready_i(fld_req_ready[FieldClientWalk]),
-      .fld_rsp_valid_i(fld_rsp_valid[FieldClientWalk]),
-      .fld_rsp_i      (fld_rsp),
-      .desc_rd_valid_o(desc_rd_valid),
-      .desc_rd_o      (desc_rd),
-      .desc_rd_ready_i(desc_rd_ready),
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ctrl_i          (ctrl),
+      .xfer_valid_i    (xfer_valid),
+      .xfer_i          (xfer),
+      .xfer_ready_o    (xfer_ready),
+      .fld_req_valid_o (fld_req_valid[FieldClientWalk]),
+      .fld_req_tag_o   (fld_req_tag[FieldClientWalk]),
+      .fld_req_ready_i (fld_req_ready[FieldClientWalk]),
+      .fld_rsp_valid_i (fld_rsp_valid[FieldClientWalk]),
+      .fld_rsp_i       (fld_rsp),
+      .desc_rd_valid_o (desc_rd_valid),
+      .desc_rd_o       (desc_rd),
+      .desc_rd_ready_i (desc_rd_ready),
       .desc_rsp_valid_i(desc_rsp_valid),
-      .desc_rsp_i     (desc_rsp),
-      .c2h_seg_valid_o(c2h_seg_valid),
-      .c2h_seg_o      (c2h_seg),
-      .c2h_seg_ready_i(c2h_seg_ready),
-      .h2c_seg_valid_o(h2c_seg_valid),
-      .h2c_seg_o      (h2c_seg),
-      .h2c_seg_ready_i(h2c_seg_ready),
-      .idle_o         (unit_idle[IdleWalk])
+      .desc_rsp_i      (desc_rsp),
+      .c2h_seg_valid_o (c2h_seg_valid),
+      .c2h_seg_o       (c2h_seg),
+      .c2h_seg_ready_i (c2h_seg_ready),
+      .h2c_seg_valid_o (h2c_seg_valid),
+      .h2c_seg_o       (h2c_seg),
+      .h2c_seg_ready_i (h2c_seg_ready),
+      .idle_o          (unit_idle[IdleWalk])
   );
 
   // DMA

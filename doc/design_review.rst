@@ -1,0 +1,196 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and were given only the requirements and the plan. They worked concrete cases
+through it and reported faults they could show. A second reading of the plan
+added six cases. Each fault below was fixed in the plan before the RTL was
+written, or is listed with the reason it stays open.
+
+The last column names the test or run that covers the row. A name marked
+*planned* does not exist yet. The known-issues list in ``doc/known_issues.rst``
+carries every open row.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 28 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - QD1 read. The SQ head moves only when SQE data returns, so during a
+       2 us fetch the SQ still looks non-empty and slot 0 is fetched again,
+       giving duplicate commands and CQEs.
+     - data corruption
+     - Each SQ has a fetch pointer that advances when the SQE read issues.
+       A queue is non-empty while its tail differs from the fetch pointer,
+       and reads are sized at issue.
+     - ``top_qd1_read`` and ``top_random_*`` with 2 us host latency and the
+       exactly-one-CQE checker
+   * - 2
+     - CQ 5 holds only A. B joins (writes A.link) while A is removed (reads
+       A.link as null), so B is lost.
+     - hang, lost completion
+     - The completion engine owns the pending-list links and each CQ's head
+       and tail. Adds and removals are serialized per CQ, and an add that
+       meets the removal of the last entry makes the added tag the new head.
+     - ``make model`` (completion pipeline model) and ``cpl_add_meets_last_remove``
+       (*planned*)
+   * - 3
+     - 128 KiB write with PRP1 at offset 0x004. Each 512-byte host read spans
+       17 beats, and the 17th overwrites the next reassembly slot.
+     - data corruption
+     - Data requests stay inside one 512-byte-aligned block of host addresses.
+     - ``dma_h2c_offsets`` unit test and ``top_prp1_offsets`` (*planned*)
+   * - 4
+     - A 16 KiB Get Log Page routed to firmware has a PRP list that nobody
+       fetches, so firmware transfers walk another command's stale
+       descriptors.
+     - data corruption
+     - Firmware requests a descriptor fetch for a routed command. A transfer
+       for a tag without ready descriptors is answered with an error.
+     - ``top_fw_routed_list`` (*planned*)
+   * - 5
+     - Eight 1 MiB reads waiting on full CQ 9 hold all 32 pool chunks, so
+       list commands of every other queue stall.
+     - hang across queues
+     - Pool chunks are freed when the data phase ends. Commands that need no
+       pool pass commands that wait for it.
+     - ``top_full_cq_lists`` (*planned*)
+   * - 6
+     - SQ 3 is deleted while one of its SQEs is fetched but not parsed. The
+       count is zero, deletion completes, and the CQE later lands in a freed
+       or re-created CQ.
+     - data corruption
+     - Each SQ counts its commands from SQE read issue to CQE B.
+       Deletion-done is a level test of that count after the fetch stop has
+       settled.
+     - ``top_delete_sq_in_flight`` (*planned*)
+   * - 7
+     - SQE read A (slots 0 to 7) fails while read B (8 to 15) succeeds. The
+       head passes slots 0 to 7 and eight commands vanish.
+     - lost commands
+     - On an SQE read error every later read of that SQ is dropped, head and
+       fetch pointer stay at the failed slot, and the SQ halts until
+       firmware resumes it or sets CSTS.CFS.
+     - ``sq_fetch`` unit test ``fetch_error_drops_later_reads``
+   * - 8
+     - The CQ head doorbell is checked against the acknowledged tail. The host
+       consumes a CQE whose B is still in flight, its head write is
+       rejected, and the CQ looks full forever.
+     - hang
+     - The engine exports the issued tail, and any head from the old head up
+       to it is legal.
+     - ``queue_state`` unit test ``cq_head_bound`` and ``top_cq_wrap_slow_b``
+       (*planned*)
+   * - 9
+     - Disable drops pending CQEs but pool chunks, coalescer counts and armed
+       timers survive, so list commands hang after enable and a stray MSI-X
+       fires.
+     - hang, wrong interrupt
+     - One reinitialization pulse returns every listed piece of state to its
+       reset value. CC.EN = 1 acts only after CSTS.RDY falls.
+     - ``top_disable_full_cq`` (*planned*)
+   * - 10
+     - Host write staging on one single-port RAM needs a fill and a drain per
+       beat, so host W gets at most half the cycles.
+     - target missed
+     - Fill and drain never share a RAM port.
+     - ``dma_c2h`` unit throughput check and ``top_perf_seq_read``
+       (*planned*)
+   * - 11
+     - Write IDs tied to staging slots allow 8 writes in flight, about
+       3.8 GB/s at 2 us.
+     - target missed
+     - A staging slot is freed at WLAST. The 64 write IDs are tracked in
+       flops until their B.
+     - ``dma_c2h`` unit throughput check and ``top_perf_seq_read``
+       (*planned*)
+   * - 12
+     - The arbiter grants a normal queue that has no context, and the fetcher
+       waits up to 28,800 cycles while an urgent doorbell waits behind it.
+     - target missed
+     - A class is eligible only when its pool covers an SQE, and the grant
+       takes the reservation. Admin and urgent have their own reserves.
+     - ``sq_arbiter`` unit test and ``top_urgent_latency`` (*planned*)
+   * - 13
+     - An accepted 1 MiB host-to-device transfer keeps issuing reads after
+       disable, and the bound counted only from the last response.
+     - target definition weakened
+     - Nothing issues after the disable, transfers in progress abort, and the
+       bound runs from the CC.EN write.
+     - ``top_disable_outstanding`` (*planned*)
+   * - 14
+     - Reassembly banked by slot puts R beats into the bank being drained a
+       quarter of the time, capping writes near 12.3 GB/s.
+     - target missed
+     - Banks by row (row modulo 4) with a landing buffer of a few beats.
+     - ``dma_h2c`` unit throughput check and ``top_perf_seq_write``
+       (*planned*)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 28 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 15
+     - Tags 5 to 7 sit in the routed-command FIFO at disable. Firmware has not
+       popped them and acknowledges the drain. After enable tag 5 is reused,
+       and the stale FIFO entry later completes the new command.
+     - data corruption
+     - The reinitialization pulse flushes the routed-command FIFO and every
+       queue of parsed commands, and the parser accepts nothing while the
+       disable drains.
+     - ``top_disable_routed_fifo`` (*planned*)
+   * - 16
+     - An SGL with data blocks of 2,046 and 2,050 bytes passes every check and
+       a dword data path misplaces bytes.
+     - data corruption
+     - A data block or bit bucket whose address or length is not a dword
+       multiple completes the command with SGL Data Block Granularity
+       Invalid.
+     - ``desc_walk`` unit test ``sgl_granularity`` (*planned*)
+   * - 17
+     - ``rst_ni`` is pulsed alone while the back end works on tag 5. After
+       enable tag 5 is reused and the old transfer request matches the new
+       context.
+     - data corruption
+     - After a reset the block acts on CC.EN = 1 only once firmware has set
+       the tags-clear bit, which it does after the back end and firmware
+       have discarded every tag and message from before the reset.
+     - ``top_reset_stale_tag`` (*planned*)
+   * - 18
+     - CQ 5 is never serviced. Its 1,000 pending completions hold every normal
+       context and all other queues stop.
+     - hang across queues
+     - See the known-issues list.
+     - ``top_full_cq_isolation`` (*planned*)
+   * - 19
+     - SQ 7 halts on a failed read while a later read is still in flight.
+       Firmware resumes it early, the late data is accepted, and slots 8 to
+       15 run twice.
+     - data corruption
+     - A resume takes effect only after every read of that SQ issued before
+       the halt has returned and been dropped.
+     - ``queue_state`` unit test ``resume_waits_for_drop``
+   * - 20
+     - CQ 3 halts on a CQE write error. Its 19 pending completions are never
+       written, the SQ count stays at 19, and the SQ cannot be deleted.
+     - hang
+     - A halted CQ drains its pending list without writing CQEs. Each drained
+       command frees its context and decrements its SQ count, and raises no
+       interrupt.
+     - ``top_cqe_write_error_delete`` (*planned*)
