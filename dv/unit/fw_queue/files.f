@@ -1,0 +1,4 @@
+rtl/hnv_pkg.sv
+-f rtl/hnv_common.f
+rtl/hnv_fw_queue.sv
+dv/unit/fw_queue/tb_fw_queue.sv
