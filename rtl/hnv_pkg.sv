@@ -496,6 +496,7 @@ package hnv_pkg;
   localparam int unsigned FwCtrlCfsBit = 0;
   localparam int unsigned FwCtrlShstLsb = 2;
   localparam int unsigned FwCtrlDrainAckBit = 8;
+  localparam int unsigned FwCtrlTagsClearBit = 9;  // set once, cleared only by rst_ni
 
   // FwIrqStatus bits
   localparam int unsigned FwIrqEventBit = 0;
@@ -906,10 +907,11 @@ package hnv_pkg;
     IdleC2h      = 7,
     IdleH2c      = 8,
     IdleHostPort = 9,
-    IdleCpl      = 10
+    IdleCpl      = 10,
+    IdleCoalesce = 11
   } hnv_idle_src_e;
 
-  localparam int unsigned NumIdleSrc = 11;
+  localparam int unsigned NumIdleSrc = 12;
 
   // HELPERS
 

@@ -11,6 +11,7 @@ module hnv_recovery
     input  logic           [ HostAddrW-1:0] asq_i,
     input  logic           [ HostAddrW-1:0] acq_i,
     input  logic                            drain_ack_i,
+    input  logic                            tags_clear_i,
     input  logic           [NumIdleSrc-1:0] unit_idle_i,
     output hnv_ctrl_t                       ctrl_o,
     output logic                            csts_rdy_o,
@@ -67,7 +68,9 @@ module hnv_recovery
     state_next = state_q;
     unique case (state_q)
       RecDisabled: begin
-        if (cc_i.en && !life_busy) begin
+        // After a reset the block waits for firmware to confirm that no tag
+        // from before it is still held by the back end or by firmware.
+        if (cc_i.en && !life_busy && tags_clear_i) begin
           state_next = RecCreateCq;
         end
       end

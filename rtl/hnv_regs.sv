@@ -48,6 +48,7 @@ module hnv_regs
     output hnv_fw_fetch_t                   fw_fetch_o,
     input  logic                            fw_fetch_ready_i,
     output logic                            drain_ack_o,
+    output logic                            tags_clear_o,
     // firmware events
     input  logic           [ NumEvtSrc-1:0] evt_valid_i,
     input  hnv_event_t     [ NumEvtSrc-1:0] evt_i,
@@ -155,6 +156,7 @@ module hnv_regs
   logic                  [HostAddrW-1:12] asq_q;
   logic                  [HostAddrW-1:12] acq_q;
   logic                                   cfs_q;
+  logic                                   tags_clear_q;
   logic                  [           1:0] shst_q;
   logic                  [          31:0] cpl_dw0_q;
   hnv_fw_cpl_reg_t                        cpl_ctrl_q;
@@ -366,8 +368,9 @@ module hnv_regs
         FwArbWeights:  read_value = 32'(arb_q);
         FwVectorCtrl:  read_value = 32'(vector_q);
         FwCtrl: begin
-          read_value[FwCtrlCfsBit]     = cfs_q;
-          read_value[FwCtrlShstLsb+:2] = shst_q;
+          read_value[FwCtrlCfsBit]       = cfs_q;
+          read_value[FwCtrlTagsClearBit] = tags_clear_q;
+          read_value[FwCtrlShstLsb+:2]   = shst_q;
         end
         FwStatus:      read_value = 32'(fw_status_i);
         default: begin
@@ -400,6 +403,7 @@ module hnv_regs
       asq_q           <= '0;
       acq_q           <= '0;
       cfs_q           <= 1'b0;
+      tags_clear_q    <= 1'b0;
       shst_q          <= '0;
       cpl_dw0_q       <= '0;
       cpl_ctrl_q      <= '0;
@@ -463,7 +467,8 @@ module hnv_regs
           FwArbWeights: arb_q <= hnv_fw_arb_reg_t'(w_data_q);
           FwVectorCtrl: vector_q <= hnv_fw_vector_reg_t'(w_data_q);
           FwCtrl: begin
-            cfs_q  <= w_data_q[FwCtrlCfsBit];
+            cfs_q <= w_data_q[FwCtrlCfsBit];
+            if (w_data_q[FwCtrlTagsClearBit]) tags_clear_q <= 1'b1;
             shst_q <= w_data_q[FwCtrlShstLsb+:2];
           end
           default: ;
@@ -616,6 +621,7 @@ module hnv_regs
       .count_o    (evt_count)
   );
 
+  assign tags_clear_o = tags_clear_q;
   assign fw_irq_o = evt_fifo_valid || rcmd_valid_i;
 
   // ASSERTIONS

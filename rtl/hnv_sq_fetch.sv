@@ -477,8 +477,10 @@ module hnv_sq_fetch
     end else begin
       fetch_adv_valid_o    <= ar_hs;
       fetch_adv_o          <= '{qid: grant_q.qid, count: count_q};
-      sq_count_inc_valid_o <= ar_hs;
-      sq_count_inc_o       <= '{qid: grant_q.qid, count: count_q};
+      // Counted at the sizing decision, not at the AR handshake, so a deletion
+      // that settles while the AR waits on the host still sees the read.
+      sq_count_inc_valid_o <= state_q == FsDecide && !skip_grant;
+      sq_count_inc_o       <= '{qid: grant_q.qid, count: decide_count};
       head_adv_valid_o     <= rd_pop && !beat_bad;
       head_adv_o           <= '{qid: rd_head.qid, count: rd_head.count};
       sq_count_dec_valid_o <= rd_pop && beat_bad;

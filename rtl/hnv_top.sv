@@ -44,6 +44,7 @@ module hnv_top
   logic                                               csts_rdy;
   logic            [                7:0]              fw_status;
   logic                                               drain_ack;
+  logic                                               tags_clear;
   logic            [     NumIdleSrc-1:0]              unit_idle;
 
   // EVENTS
@@ -204,6 +205,10 @@ module hnv_top
   hnv_host_b_t                                        host_b;
   logic            [   NumHostWrSrc-1:0]              host_b_ready;
 
+  // Only transfer starts from the dispatcher are answered
+  logic                                               unused_ev_rsp;
+  assign unused_ev_rsp = ^{ev_rsp_valid[CtxSrcDesc], ev_rsp_valid[CtxSrcFirmware]};
+
   // REGISTERS AND RECOVERY
 
   hnv_regs #(
@@ -246,6 +251,7 @@ module hnv_top
       .fw_fetch_o      (fw_fetch),
       .fw_fetch_ready_i(fw_fetch_ready),
       .drain_ack_o     (drain_ack),
+      .tags_clear_o    (tags_clear),
       .evt_valid_i     (evt_valid),
       .evt_i           (evt),
       .evt_ready_o     (evt_ready),
@@ -262,6 +268,7 @@ module hnv_top
       .asq_i       (asq),
       .acq_i       (acq),
       .drain_ack_i (drain_ack),
+      .tags_clear_i(tags_clear),
       .unit_idle_i (unit_idle),
       .ctrl_o      (ctrl),
       .csts_rdy_o  (csts_rdy),
@@ -732,7 +739,7 @@ module hnv_top
       .msix_valid_o   (msix_valid_o),
       .msix_vector_o  (msix_vector_o),
       .msix_ready_i   (msix_ready_i),
-      .idle_o         ()
+      .idle_o         (unit_idle[IdleCoalesce])
   );
 
 endmodule

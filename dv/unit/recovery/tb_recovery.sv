@@ -44,6 +44,7 @@ module tb_recovery;
       .asq_i       (asq),
       .acq_i       (acq),
       .drain_ack_i (drain_ack),
+      .tags_clear_i(1'b1),
       .unit_idle_i (unit_idle),
       .ctrl_o      (ctrl),
       .csts_rdy_o  (csts_rdy),

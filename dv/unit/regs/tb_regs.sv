@@ -111,6 +111,7 @@ module tb_regs;
       .fw_fetch_o      (fetch),
       .fw_fetch_ready_i(fetch_ready),
       .drain_ack_o     (drain_ack),
+      .tags_clear_o    (),
       .evt_valid_i     (evt_valid),
       .evt_i           (evt),
       .evt_ready_o     (evt_ready),
