@@ -121,6 +121,7 @@
 #define HNV_FW_CTRL_CFS           (1u << 0)
 #define HNV_FW_CTRL_SHST_SHIFT    2
 #define HNV_FW_CTRL_DRAIN_ACK     (1u << 8)
+#define HNV_FW_CTRL_TAGS_CLEAR    (1u << 9)
 
 /* FwIrqStatus */
 #define HNV_FW_IRQ_EVENT          (1u << 0)

@@ -96,8 +96,6 @@ module hnv_cmd_parser
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ns_table_q <= '0;
-    end else if (ctrl_i.reinit) begin
-      ns_table_q <= '0;
     end else if (ns_valid_i && 32'(ns_i.index) < NumNs) begin
       ns_table_q[ns_i.index] <= '{nsze: ns_i.nsze, active: ns_i.active, lba_4k: ns_i.lba_4k};
     end

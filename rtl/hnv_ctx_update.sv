@@ -225,10 +225,6 @@ module hnv_ctx_update
     return {sct, sc} != {SctGeneric, ScSuccess};
   endfunction
 
-  function automatic logic is_host_error(input logic [2:0] sct, input logic [7:0] sc);
-    return {sct, sc} == {SctGeneric, ScDataTransferError};
-  endfunction
-
   entry_t      current;
   entry_t      updated;
   logic        xfer_ok;
@@ -333,7 +329,7 @@ module hnv_ctx_update
           updated.state.cmd_rsp_seen = 1'b1;
           if (is_error(
                   s2_ev.status.sct, s2_ev.status.sc
-              ) && !is_host_error(
+              ) && !is_error(
                   current.state.status.sct, current.state.status.sc
               )) begin
             updated.state.status = s2_ev.status;
@@ -347,7 +343,7 @@ module hnv_ctx_update
           updated.state.dw0 = s2_ev.dw0;
           if (is_error(
                   s2_ev.status.sct, s2_ev.status.sc
-              ) && !is_host_error(
+              ) && !is_error(
                   current.state.status.sct, current.state.status.sc
               )) begin
             updated.state.status = s2_ev.status;

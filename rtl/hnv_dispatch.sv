@@ -224,7 +224,7 @@ module hnv_dispatch
   ) u_cmd_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (reinit || stop),
+      .flush_i    (reinit),
       .in_valid_i (prod_gnt[ProdCmdIssued]),
       .in_ready_o (issue_in_ready),
       .in_data_i  (wait_cmd),
@@ -547,7 +547,9 @@ module hnv_dispatch
 
   always_comb begin
     be_req_o = '0;
-    be_req_o.cmd_valid = cmd_out_valid && !stop;
+    // A command already offered stays offered under a disable, and the back
+    // end answers it as aborted because abort_all is raised.
+    be_req_o.cmd_valid = cmd_out_valid;
     be_req_o.cmd = cmd_out;
     be_req_o.xrsp_valid = xrsp_valid;
     be_req_o.xrsp = xrsp_out;
@@ -583,7 +585,7 @@ module hnv_dispatch
   // held requests
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       be_req_o.cmd_valid && !be_rsp_i.cmd_ready && !reinit
-      |=> stop || (be_req_o.cmd_valid && $stable(
+      |=> (be_req_o.cmd_valid && $stable(
       be_req_o.cmd
   )));
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -183,10 +183,6 @@ module tb_ctx_table;
     return status.sct != 3'd0 || status.sc != 8'd0;
   endfunction
 
-  function automatic bit is_host_error(input hnv_status_t status);
-    return status.sct == SctGeneric && status.sc == ScDataTransferError;
-  endfunction
-
   // CONTEXT MODEL
 
   function automatic void model_finish(input int unsigned t);
@@ -272,7 +268,7 @@ module tb_ctx_table;
             && !model[t].cmd_rsp_seen) begin
           model[t].cmd_rsp_seen = 1;
           if (e.op == CtxEvFwCpl) model[t].dw0 = e.dw0;
-          if (is_error(e.status) && !is_host_error(model[t].status)) model[t].status = e.status;
+          if (is_error(e.status) && !is_error(model[t].status)) model[t].status = e.status;
         end
       end
       CtxEvAbort: if (!is_error(model[t].status)) model[t].status = e.status;
