@@ -1,0 +1,446 @@
+Architecture
+============
+
+Hualalai-NVMe is the NVMe I/O command and data path of a PCIe Gen5 x4 SSD
+controller. It fetches submission queue entries (SQEs) from host memory,
+checks them, hands Read, Write and Flush on I/O queues to the flash back end,
+moves their data between host memory and the drive's data buffer, writes the
+completion queue entry (CQE) and then asks the PCIe controller for the MSI-X
+interrupt. Admin commands, fused commands and the opcodes we do not run in
+hardware are routed to firmware, which completes them through the same
+completion path.
+
+The block runs on one 480 MHz clock (``clk_i``, 2.083 ns) that it shares with
+the PCIe controller's user interface and the back end, so there is no clock
+crossing inside it. All sizes come from one configuration struct
+(``hnv_cfg_t`` in ``rtl/hnv_pkg.sv``), and the ports are typed by request and
+response structs passed in as type parameters. The signals, registers and
+rules seen at the ports are specified in ``doc/interface.rst``.
+
+.. table:: Default configuration (``HnvDefaultCfg``)
+
+   =======================================  ==============  ================================
+   Item                                     Default         Field
+   =======================================  ==============  ================================
+   I/O queue pairs plus the admin pair      128 + 1         ``num_queues``
+   Largest queue (CAP.MQES + 1)             4,096 entries   ``queue_entries_max``
+   Contexts (commands in flight)            1,024           ``num_ctx``
+   Namespaces, 512-byte or 4 KiB LBAs       32              ``num_ns``
+   MSI-X vectors                            129             ``num_vectors``
+   Memory page size (MPSMIN = MPSMAX)       4 KiB           ``page_bytes``
+   Largest transfer (MDTS)                  1 MiB           ``mdts_bytes``
+   Host data reads, writes outstanding      64, 64          ``host_reads_out``,
+                                                            ``host_writes_out``
+   SQEs per read, SQE reads outstanding     8, 8            ``sqe_per_fetch``,
+                                                            ``sqe_reads_out``
+   SQE staging entries                      128             ``sqe_stage_entries``
+   Descriptor pool                          32 x 512 bytes  ``pool_chunks``
+   SGL data descriptors per command         256             ``sgl_desc_max``
+   Contexts, staging slots kept for admin   8, 8            ``admin_ctx``, ``admin_stage``
+   Contexts, staging slots kept for urgent  16, 16          ``urgent_ctx``, ``urgent_stage``
+   Host write staging                       8 x 512 bytes   ``write_stage_slots``
+   Routed-command FIFO, event queue         32, 32          ``routed_fifo_entries``,
+                                                            ``event_fifo_entries``
+   Transfers tracked per DMA direction      16              ``xfer_slots``
+   =======================================  ==============  ================================
+
+Block diagram
+-------------
+
+::
+
+   AXI4-Lite target (BAR0, firmware window)                   fw_irq_o
+          |                                                      ^
+   +-------------+   CC, AQA, ASQ, ACQ   +--------------+        |
+   |  hnv_regs   |---------------------->| hnv_recovery |--> ctrl to all units
+   +-------------+                       +--------------+
+          | doorbells, queue commands
+          v
+   +-----------------+    +----------------+    +--------------+
+   | hnv_queue_state |--->| hnv_sq_arbiter |--->| hnv_sq_fetch |------+
+   +-----------------+    +----------------+    +--------------+      |
+                                                       | SQEs         |
+                                                       v              |
+   +--------------+       +---------------+     +----------------+    |
+   | hnv_fw_queue |<------| hnv_ctx_table |<----| hnv_cmd_parser |    |
+   +--------------+       +---------------+     +----------------+    |
+                             |         ^ context events               |
+                             v         |                              |
+   +----------------+     +--------------+                            |
+   | hnv_desc_fetch |---->| hnv_dispatch |<----> back end             |
+   +----------------+     +--------------+                            |
+      ^        |             | transfers                              |
+      |        |             v                                        |
+      |        |      +--------------+                                |
+      +--------|------| hnv_seg_walk |                                |
+               |      +--------------+                                |
+               |         |         |                                  |
+               |         v         v                                  |
+               |  +-------------+ +-------------+                     |
+               |  | hnv_dma_c2h | | hnv_dma_h2c |                     |
+               |  +-------------+ +-------------+                     |
+               |     |   |         |   |                              |
+               |     +---|---------|---+--> data buffer AXI4          |
+               |         |         |                                  |
+               v         v         v                                  |
+            +-------------------------------+                         |
+            |         hnv_host_port         |<------------------------+
+            +-------------------------------+
+               ^                 |
+               | CQE writes      v
+   +----------------+      host memory AXI4
+   | hnv_cpl_engine |---> hnv_irq_coalesce ---> MSI-X request
+   +----------------+
+
+Units
+-----
+
+.. table::
+
+   ====================  ==========================================================
+   Module                Job
+   ====================  ==========================================================
+   ``hnv_regs``          AXI4-Lite target, controller registers (CAP, VS, CC, CSTS,
+                         AQA, ASQ, ACQ), doorbell decode, firmware window and
+                         firmware event queue.
+   ``hnv_recovery``      Controller enable (admin queue creation, CSTS.RDY),
+                         disable drain and the reinitialization pulse.
+   ``hnv_queue_state``   SQ and CQ configuration, SQ tail, fetch pointer and head,
+                         CQ head, doorbell checks, queue commands, deletion and
+                         resume.
+   ``hnv_sq_arbiter``    Round robin, or weighted round robin with strict admin and
+                         urgent classes, per-queue bursts, context and staging
+                         reservations.
+   ``hnv_sq_fetch``      Host reads of up to eight SQEs, SQE staging RAM, SQ head
+                         advance and SQE fetch errors.
+   ``hnv_cmd_parser``    Field decode and checks, namespace table, routing to
+                         hardware, to firmware or to an immediate error completion.
+   ``hnv_ctx_table``     Context fields and state RAMs, tag allocator
+                         (``hnv_tag_alloc``), the update pipeline
+                         (``hnv_ctx_update``) and per-SQ command counts.
+   ``hnv_fw_queue``      Routed-command FIFO and firmware completions.
+   ``hnv_desc_fetch``    PRP list and SGL segment prefetch into the descriptor pool
+                         and the descriptor checks (``hnv_desc_list``,
+                         ``hnv_desc_fill``, ``hnv_desc_pool``).
+   ``hnv_seg_walk``      Host segments of a transfer, from PRP pages or SGL data
+                         descriptors.
+   ``hnv_dispatch``      Back-end command requests, transfer intake from the back
+                         end and from firmware, transfer and command responses.
+   ``hnv_dma_c2h``       Device to host: buffer reads, lane shift, host write
+                         staging, host writes and write B tracking.
+   ``hnv_dma_h2c``       Host to device: host reads on 64 IDs, reassembly RAM
+                         (``hnv_reasm_ram``), lane shift and buffer writes.
+   ``hnv_host_port``     AR and AW arbitration, W order, R and B routing by ID.
+   ``hnv_cpl_engine``    Per-CQ pending lists, CQ tail and phase, CQE writes and
+                         the CQE-B FIFO.
+   ``hnv_irq_coalesce``  Per-vector threshold and timer, MSI-X requests.
+   ====================  ==========================================================
+
+Both DMA units share ``hnv_dma_split`` (segments to data requests),
+``hnv_dma_xfer`` (per-transfer counts and responses) and ``hnv_lane_shift``.
+Common blocks in ``rtl/common`` hold the FIFOs, the RAM wrappers, a
+round-robin arbiter and a register slice. RAMs are reached only through a
+wrapper.
+
+Command flow
+------------
+
+A 4 KiB read on an I/O queue goes through the block as follows.
+
+#. The host writes the SQ tail doorbell. The queue state checks the value and
+   stores the new tail. Each SQ keeps three pointers: the tail, a fetch
+   pointer that moves when an SQE read is issued, and a head that moves when
+   that read's data has arrived. A queue asks for service while its tail
+   differs from its fetch pointer.
+#. The arbiter picks an eligible queue and grants it up to ``2^burst`` SQEs.
+   The grant takes contexts and staging slots from the queue's pool in the
+   same cycle, and a fetch does not wait for either.
+#. The fetcher looks up the queue, sizes the read from the tail, the fetch
+   pointer, the queue end and the 4 KiB page, advances the fetch pointer and
+   issues one host read on ID 64. Any unused part of the reservation goes back
+   to the arbiter. R beats land in the staging RAM, and the SQEs become
+   visible to the parser after the read's last beat, when the SQ head also
+   advances.
+#. The parser takes a tag, decodes and checks the SQE and writes a new
+   context. A hardware command goes to the descriptor prefetch, a routed
+   command to the routed-command FIFO, and a command that fails a check
+   completes at once with its status.
+#. The descriptor prefetch fetches the whole PRP list or SGL into the
+   descriptor pool before the command reaches the back end. A command with
+   PRP1 and PRP2 alone, or with a single SGL data descriptor in the SQE, needs
+   no pool space and passes commands that wait for it.
+#. The dispatcher marks the context as issued and sends the command request.
+   The back end answers with transfer requests. Each one is checked against
+   the context and counted there before it goes to the segment walker.
+#. The walker turns the transfer into host segments, each inside one 4 KiB
+   host page and one descriptor. The DMA cuts segments into data requests
+   inside one 512-byte-aligned block of host addresses and moves the data with
+   a lane shift on both sides. The transfer response goes back to the back end
+   after the last write of the transfer is acknowledged.
+#. When the command response has arrived and no transfer is open, the data
+   phase ends. The pool chunks are freed and the command joins its CQ's
+   pending list. The completion engine writes the CQE on ID 64, and on its B
+   the context is freed and the coalescer counts the CQE for its vector. The
+   coalescer then raises an MSI-X request.
+
+Commands of one SQ may complete in any order. The parser takes staged SQEs in
+arrival order.
+
+Pipelines
+---------
+
+RAM reads go through a wrapper with a two-cycle registered read, and wide
+compares and 64-bit sums are split over two stages. The command-rate pipelines
+are listed below.
+
+.. table::
+
+   ===================  ==========================================================
+   Unit                 Stages
+   ===================  ==========================================================
+   Register target      One access at a time. A doorbell write reaches the queue
+                        state one cycle after the write is taken.
+   Doorbell check       Three stages: queue select, ring distances, compare and
+                        write.
+   Arbiter              Four pick stages (eligible queues, class, first request in
+                        each group of 16 queues, combine groups) and a grant
+                        register. The candidate may be four cycles old, so the
+                        grant register checks readiness, the recent-grant mask and
+                        the pool again.
+   SQ fetch             One grant at a time: lookup (answered two cycles later),
+                        sizing, decision, AR issue.
+   Parser               Four stages (capture, decode and namespace lookup, LBA
+                        high word and PRP offsets, status and route), then tag,
+                        context write and routed command.
+   Context fields       A read is answered two cycles after its request handshake.
+                        Parser writes win the port.
+   Context update       Issue with the state RAM read, read latency, modify, write
+                        back. The last three write-backs are forwarded, so
+                        back-to-back events on one tag run without a stall.
+   Descriptor prefetch  Two classify stages, then list reads (up to eight
+                        outstanding on ID 65), packing into the pool and the
+                        checks.
+   Host port            One register slice on each of AR, R, AW, W and B.
+   ===================  ==========================================================
+
+RAMs
+----
+
+ASAP7 has single-port fakeram7 macros without a write mask and 1R1W
+fakeregfile macros. A wrapper keeps an array of up to 4,096 bits in flops and
+maps anything larger onto the macro shape with the smallest area, counting a
+50 um2 halo per macro. Simulation and ``make elab`` use a behavioral array of
+the same shape. RAM contents are not reset, and no unit reads a word that it
+has not written since reset.
+
+.. table::
+
+   ============================  =============  ================  ========================
+   RAM                           Words x bits   Wrapper           ASAP7 tiling
+   ============================  =============  ================  ========================
+   Context fields                1,024 x 274    ``hnv_ram_sp``    4 x 9 fakeram7_256x32
+   Context state                 1,024 x 128    ``hnv_ram_1r1w``  8 x 2 fakeregfile_128x64
+   Free tags                     1,024 x 10     ``hnv_fifo_ram``  8 fakeregfile_128x64
+   SQE staging (128 SQEs)        256 x 256      ``hnv_ram_sp``    1 fakeram7_256x256
+   Descriptor pool (32 chunks)   512 x 256      ``hnv_ram_sp``    2 fakeram7_256x256
+   Pool chunk map                1,024 x 45     ``hnv_ram_sp``    4 x 2 fakeram7_256x32
+   SGL cursors                   1,024 x 41     ``hnv_ram_sp``    4 x 2 fakeram7_256x32
+   Reassembly (64 slots)         4 x 256 x 256  ``hnv_ram_sp``    4 fakeram7_256x256
+   Host write staging (8 slots)  128 x 256      ``hnv_ram_1r1w``  4 fakeregfile_128x64
+   Routed-command FIFO           32 x 530       ``hnv_fifo_ram``  12 fakeregfile_32x46
+   SQ base address               129 x 52       ``hnv_ram_sp``    3 x 2 fakeram7_64x28
+   CQ base, vector and IEN       129 x 61       ``hnv_ram_sp``    2 fakeram7_256x32
+   Host read request table       64 x 51        ``hnv_ram_1r1w``  flops
+   ============================  =============  ================  ========================
+
+The completion engine's pending-list RAMs (a link and an entry per tag) are
+not in the table because that engine is not written yet. Queue pointers,
+sizes, valid bits and the ready vector stay in flops, since several units read
+them in each cycle.
+
+Filling and draining a staging RAM do not share a port. The host write staging
+is a 1R1W RAM. The reassembly RAM is banked by row (row modulo 4) with a
+four-beat landing buffer. An R beat and a drain read then each find a free
+bank.
+
+Ordering
+--------
+
+These rules are what keeps data safe behind a root complex that reorders.
+
+* A CQE is written only when the command's open-transfer count is zero and its
+  command response (or firmware completion) has arrived. A transfer response
+  for data going to the host is sent only after all host B responses of that
+  transfer. We enforce this in the block and do not rely on the back end.
+* All CQE writes use one AXI ID, and a FIFO of outstanding CQE writes credits
+  the vector only on the CQE's B with OKAY. The coalescer requests MSI-X only
+  from credited counts. An interrupt therefore cannot overtake its CQE.
+* A CQ slot is written only if it is free by the CQ head the host last wrote.
+  One slot always stays empty.
+* The phase tag flips each time the CQ tail wraps. The completion engine alone
+  reads and writes CQ tail and phase, with a bypass for back-to-back
+  completions to one CQ. It exports the tail of CQEs it has issued, and the CQ
+  head doorbell is checked against that tail.
+* The pending lists (links and each CQ's head and tail) belong to the
+  completion engine. Adds and removals pass one pipeline that is serialized
+  per CQ. An add that meets the removal of the last entry makes the added tag
+  the new head.
+* A context changes only in the update pipeline, which serializes events on
+  one tag and forwards results between back-to-back events.
+* SQE reads share ID 64 and descriptor reads share ID 65, and their data
+  returns in issue order.
+
+The completion rules are model-checked with ``make model``: a message model of
+back end, DMA, completion engine, coalescer and host, and a cycle model of the
+completion pipeline.
+
+Flow control and reservations
+-----------------------------
+
+Nothing an accepted command needs in order to finish waits for a resource held
+by a command that has not started.
+
+* Contexts and staging slots are taken at the grant, before the SQE read
+  issues. Eight of each are kept for the admin queue and 16 for the urgent
+  class.
+* SQE reads are reserved as well. At most eight are outstanding, the normal
+  classes use at most six and normal plus urgent at most seven. An admin or
+  urgent fetch does not wait behind a host round trip of normal reads.
+* A list fetch starts only when the pool can hold the command's largest list
+  (exact for PRP, eight chunks for SGL). Unused chunks return at the end of
+  the fetch, and the rest when the data phase ends or on a descriptor error. A
+  full CQ therefore holds no pool space.
+* A command reaches the back end only with its descriptors in the pool, and a
+  transfer does not wait for a descriptor fetch.
+* A full CQ holds only its pending list, and other CQs keep completing.
+* The DMA issues a host write only when its whole payload is staged. The host
+  W channel then does not wait on the data buffer. A staging slot is freed at
+  WLAST, and the 64 write IDs are tracked in flops until their B.
+* The routed-command FIFO stalls the parser when it is full, and event sources
+  other than the doorbell checks wait for room in the event queue. Firmware
+  must drain both without waiting on I/O progress.
+
+Error handling
+--------------
+
+Errors found in a command become its CQE status. The parser checks the
+namespace, PSDT, MDTS, LBA range and PRP offsets and completes a failing
+command without a back-end request. The descriptor prefetch checks PRP list
+entries and SGL descriptors and does the same. Host SLVERR or DECERR on a data
+request, a data buffer error, or an aborted transfer is reported in the
+transfer response and recorded in the context. The first error recorded for a
+command is the one its CQE carries, and a back-end status is copied only when
+no error is recorded.
+
+Errors that are not about one command go to firmware as events: a bad
+doorbell, an SQE read error, a CQE write error and a back-end protocol breach.
+An SQE read error halts the SQ. The read's data and that of all later
+outstanding reads of the same SQ are dropped, their reservations return, and
+head and fetch pointer stay on the failed read's first slot. Firmware may
+resume the SQ, which then refetches from the head, or set CSTS.CFS. A CQE
+write error halts the CQ. Its pending commands are then drained without CQE
+writes or interrupts, and its SQs can still be deleted. Codes and arguments
+are listed in ``doc/interface.rst``.
+
+Recovery
+--------
+
+Controller enable
+   CC.EN going from 0 to 1 makes the recovery unit create the admin CQ from
+   ACQ and AQA.ACQS (vector 0, interrupts on) and then the admin SQ from ASQ
+   and AQA.ASQS. It then sets CSTS.RDY and the queues run. After ``rst_ni``
+   the block acts on CC.EN = 1 only once firmware has set the tags-clear bit
+   (see Reset).
+
+Controller disable
+   CC.EN going to 0 raises ``stop`` in all units, and from that cycle no unit
+   issues a new host, buffer or back-end request. The drain then runs as
+   follows.
+
+   * W beats of writes whose AW was taken are sent, and arriving R data is
+     dropped.
+   * Queued and running transfers and new transfer requests are answered as
+     aborted. Staged SQEs and pending CQEs are dropped.
+   * ``abort_all`` goes high to the back end, and firmware gets EvtDisable.
+   * The recovery unit waits until all units report idle, which means that
+     all responses owed to requests issued before the disable have arrived.
+     It also waits for the firmware drain acknowledge, which firmware writes
+     once the back end has answered all its commands and firmware holds no
+     tag.
+   * A one-cycle ``reinit`` pulse returns the allocator, reservations,
+     staging, pool, per-SQ counts, halt flags, pending lists with CQ tail and
+     phase, coalescer counts and timers, the CQE-B FIFO, the routed-command
+     FIFO and the queue state to their reset values. CSTS.RDY falls in the
+     next cycle.
+
+   A CC.EN = 1 written before RDY falls takes effect after it falls. The
+   firmware window registers, the namespace table, the arbitration weights
+   and the vector settings are kept.
+
+Queue deletion
+   Firmware deletes an SQ through the firmware window. Fetching from it stops
+   at once. SQEs that reach the parser after that complete with Command
+   Aborted due to SQ Deletion, and commands already past the parser complete
+   normally. Each SQ counts its commands from the moment an SQE read is sized
+   to the CQE's B. Deletion completes when that count is zero, tested as a
+   level once the fetch stop has settled (32 cycles) and no read of the SQ is
+   being dropped. It therefore also completes when the count was already zero.
+   A CQ is deleted at once, and firmware deletes its SQs first.
+
+Reset
+-----
+
+``rst_ni`` is active low and asynchronous and is released synchronously
+outside the block. It is the only reset. While it is low all ready and valid
+outputs are low, and no port takes or offers a transfer. Some units keep their
+ready outputs low for one more cycle after it rises. Control state is reset,
+RAM contents are not, and nothing reads a RAM word not written since reset.
+After reset the controller is disabled (CC.EN = 0, CSTS.RDY = 0) and all
+queues are deleted.
+
+The AXI interconnects on our ports must be reset with us, because a response
+to a request from before the reset must not arrive after it. The back end and
+firmware may still hold tags and messages from before the reset, and a reused
+tag could then match a stale transfer. After a reset we therefore act on CC.EN
+= 1 only once firmware has set the tags-clear bit in FwCtrl. Firmware sets it
+after the back end and firmware have discarded all tags and messages from
+before the reset. The integrator resets the back end with the block, or
+firmware aborts it.
+
+Budgets
+-------
+
+* Clock. At the ASAP7 slow corner a 32-bit add takes about 1.1 ns of the 2.083
+  ns period, so 64-bit LBA and address sums are split over two stages and the
+  129-entry pickers are pipelined.
+* Data rate. 256 bits at 480 MHz is 15.36 GB/s, so 13.5 GB/s needs a data beat
+  in 88% of cycles. The DMA paths stream one beat per cycle with no bubble
+  between requests.
+* Command rate. 3.0 M commands a second leaves 160 cycles per command.
+  Command-rate units sustain at least one command in 16 cycles and do not wait
+  on a host or back-end round trip one request at a time.
+* Reads in flight. 64 reads of 512 bytes (32 KiB) cover the 28 KB that 2 us of
+  host latency needs at 14 GB/s. Writes also keep 64 outstanding, since B
+  takes as long.
+* Contexts. 3.0 M commands a second at about 64 us each is under 200 contexts,
+  well inside 1,024.
+
+.. table:: Targets
+
+   ==========================  ==========================================================
+   Target                      Definition
+   ==========================  ==========================================================
+   QD1 4 KiB read, 120 cycles  At most 120 cycles from the doorbell handshake to the
+                               MSI-X handshake, with host memory, data buffer and back
+                               end answering in the next cycle at full rate, less the 128
+                               data beats on host W.
+   Urgent SQE, 256 cycles      At most 256 cycles from the doorbell handshake to the AR
+                               handshake of its fetch, in WRR mode with every other I/O
+                               queue loaded, contexts exhausted by the normal classes and
+                               fewer than 16 urgent commands in flight.
+   3.0 M reads a second        4 KiB random reads, 64 queues at QD 32, back end 60 us,
+                               host latency up to 2 us.
+   13.5 GB/s                   128 KiB sequential reads, and separately writes, with 1 us
+                               host latency.
+   Disable                     The bound ``T_drain`` defined in ``doc/interface.rst``.
+   ==========================  ==========================================================

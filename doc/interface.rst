@@ -1,0 +1,641 @@
+Interface
+=========
+
+Hualalai-NVMe has six ports, all on ``clk_i``: an AXI4-Lite register target,
+an AXI4 master to host memory, an AXI4 master to the drive's data buffer, an
+MSI-X request port, the back-end channels and a firmware interrupt. The design
+behind them is in ``doc/architecture.rst``. Field layouts, opcodes and status
+values follow the NVM Express Base Specification, Revision 2.0, and the NVM
+Command Set Specification, and all of them live in ``rtl/hnv_pkg.sv``.
+
+Ports
+-----
+
+.. table::
+
+   =================  ===  ===============  ========================================================
+   Port               Dir  Type             Meaning
+   =================  ===  ===============  ========================================================
+   ``clk_i``          in   ``logic``        480 MHz clock of all ports.
+   ``rst_ni``         in   ``logic``        Asynchronous reset, active low, released synchronously
+                                            outside the block.
+   ``reg_req_i``      in   ``lite_req_t``   AXI4-Lite requests to BAR0 and the firmware window.
+   ``reg_rsp_o``      out  ``lite_rsp_t``   AXI4-Lite responses.
+   ``host_req_o``     out  ``host_req_t``   AXI4 requests to host memory (AW, W, AR, B and R ready).
+   ``host_rsp_i``     in   ``host_rsp_t``   AXI4 responses from host memory.
+   ``buf_req_o``      out  ``buf_req_t``    AXI4 requests to the data buffer.
+   ``buf_rsp_i``      in   ``buf_rsp_t``    AXI4 responses from the data buffer.
+   ``msix_valid_o``   out  ``logic``        MSI-X request valid.
+   ``msix_vector_o``  out  ``logic [7:0]``  MSI-X vector, 0 to 128.
+   ``msix_ready_i``   in   ``logic``        MSI-X request taken by the PCIe controller.
+   ``be_req_o``       out  ``be_req_t``     Command requests, transfer responses, ready of the two
+                                            back-end channels and ``abort_all``.
+   ``be_rsp_i``       in   ``be_rsp_t``     Transfer requests, command responses and ready of the
+                                            two block channels.
+   ``fw_irq_o``       out  ``logic``        Level. High while the firmware event queue or the
+                                            routed-command FIFO holds an entry.
+   =================  ===  ===============  ========================================================
+
+The parameter ``Cfg`` (type ``hnv_cfg_t``) defaults to ``HnvDefaultCfg``, and
+the eight type parameters default to the ``hnv_*_req_t`` and ``hnv_*_rsp_t``
+structs of the package. A replacement type must keep the field names, because
+the block reads fields by name. The structs carry the AXI signals below. AXI
+signals that are not listed (lock, QoS, region, user) are not driven or read.
+
+.. table::
+
+   ===================  ==================================================================
+   Struct               Fields
+   ===================  ==================================================================
+   ``hnv_lite_req_t``,  The five AXI4-Lite channels, flattened (``aw_addr``, ``w_data``,
+   ``hnv_lite_rsp_t``   ``w_strb``, ``b_resp``, ``r_data`` and so on), 32-bit address and
+                        data
+   ``hnv_host_req_t``   ``aw`` and ``ar`` (``id`` [7:0], ``addr`` [63:0], ``len`` [7:0],
+                        ``size`` [2:0], ``burst`` [1:0], ``cache`` [3:0], ``prot`` [2:0]),
+                        ``aw_valid``, ``ar_valid``, ``w`` (``data`` [255:0], ``strb``
+                        [31:0], ``last``), ``w_valid``, ``b_ready``, ``r_ready``
+   ``hnv_host_rsp_t``   ``aw_ready``, ``w_ready``, ``ar_ready``, ``b`` (``id``, ``resp``),
+                        ``b_valid``, ``r`` (``id``, ``data``, ``resp``, ``last``),
+                        ``r_valid``
+   ``hnv_buf_req_t``    As the host request, with ``id`` [1:0], ``addr`` [31:0] and no
+                        ``cache`` or ``prot``
+   ``hnv_buf_rsp_t``    As the host response, with ``id`` [1:0]
+   ===================  ==================================================================
+
+Reset
+-----
+
+``rst_ni`` is the only reset. While it is low, all ready and valid outputs are
+low and no port accepts or offers a transfer. The register target keeps its
+ready outputs low for one more cycle after ``rst_ni`` rises, and an access
+presented in that first cycle is taken one cycle later. The other ports may
+take a transfer from the first cycle. Reset returns the registers to the
+values in the tables below, empties all FIFOs, deletes all queues and leaves
+the controller disabled (CC.EN = 0, CSTS.RDY = 0). RAM contents are not reset.
+
+The interconnects on the host, buffer and register ports must be reset with
+the block, because a response to a request from before the reset must not
+arrive after it. The back end and firmware are not reset by ``rst_ni``. After
+a reset the block acts on CC.EN = 1 only once firmware has written 1 to the
+tags-clear bit of FwCtrl, which it does after the back end and firmware have
+discarded all tags, requests and messages from before the reset. The bit reads
+back as 1 until the next reset. A CC.EN = 1 written earlier takes effect when
+the bit is set.
+
+Register target
+---------------
+
+The target takes one access at a time. When a read and a write wait together,
+reads and writes alternate. Each access is a whole dword. Address bits 1:0 and
+the write strobes are ignored.
+
+* BAR0 is offsets 0x0000 to 0x3FFF. Reserved BAR0 offsets read 0, ignore
+  writes and answer OKAY. The integrator maps only these 16 KiB into the
+  host's BAR0.
+* The firmware window is offsets 0x1_0000 to 0x1_0FFF. An unmapped offset in
+  it answers SLVERR, and a write there has no effect.
+* Any other address answers SLVERR.
+* A write to FwQueueCmd, FwCplCtrl, FwXferCtrl or FwFetchCtrl hands a request
+  to a unit. Its B response waits until that unit has taken the request.
+* Firmware window registers are not changed by a controller disable.
+
+BAR0 registers
+~~~~~~~~~~~~~~
+
+Layouts are those of the NVM Express Base Specification, Revision 2.0, section
+3.1. Unless stated, fields are read-write and reset to 0.
+
+.. table::
+
+   ===========  ========  ================================================================
+   Offset       Name      Fields and behaviour
+   ===========  ========  ================================================================
+   0x0000       CAP low   Read only, 0x1403_0FFF: MQES = 4095, CQR = 1, AMS = 01b
+                          (weighted round robin with urgent), TO = 20 (10 s).
+   0x0004       CAP high  Read only, 0x0000_0020: DSTRD = 0, NSSRS = 0, CSS = 01h (NVM
+                          command set), MPSMIN = MPSMAX = 0 (4 KiB).
+   0x0008       VS        Read only, 0x0001_0400.
+   0x000C       INTMS     Reserved, because the block uses MSI-X only.
+   0x0010       INTMC     Reserved.
+   0x0014       CC        EN (0), CSS (6:4), MPS (10:7), AMS (13:11), SHN (15:14), IOSQES
+                          (19:16), IOCQES (23:20). CSS, MPS and AMS are written only while
+                          CC.EN is 0 before the write. The block always uses 4 KiB pages,
+                          64-byte SQEs and 16-byte CQEs whatever MPS, IOSQES and IOCQES
+                          hold. AMS = 001b selects weighted round robin with urgent, and
+                          any other value round robin.
+   0x001C       CSTS      Read only. RDY (0) from the enable and disable sequence, CFS (1)
+                          and SHST (3:2) as firmware writes them in FwCtrl.
+   0x0020       NSSR      Reserved (NSSRS = 0).
+   0x0024       AQA       ASQS (11:0), ACQS (27:16).
+   0x0028       ASQ low   ASQB bits 31:12. Bits 11:0 read 0.
+   0x002C       ASQ high  ASQB bits 63:32.
+   0x0030       ACQ low   ACQB bits 31:12. Bits 11:0 read 0.
+   0x0034       ACQ high  ACQB bits 63:32.
+   0x1000 + 8y  SQyTDBL   SQ y tail doorbell, y = 0 to 128. Write only, reads 0. Value in
+                          bits 15:0.
+   0x1004 + 8y  CQyHDBL   CQ y head doorbell, y = 0 to 128. Write only, reads 0. Value in
+                          bits 15:0.
+   ===========  ========  ================================================================
+
+Doorbells
+~~~~~~~~~
+
+A doorbell write is checked and applied in the order the target takes it, so
+each one is checked against the pointers left by the one before. The value is
+bits 15:0 of the write. Queue sizes are 0's based (entries minus one).
+
+* While CSTS.RDY = 0 doorbells are ignored without an event.
+* A doorbell of a queue that has not been created, or has been deleted, is
+  ignored and raises EvtDoorbellReg. Offsets above the doorbells of queue 128
+  are reserved and raise nothing.
+* An SQ tail value above the size is ignored and raises EvtDoorbellValue. So
+  is a tail whose advance, (new - old tail) modulo the entries, is larger than
+  the free room, (head - old tail - 1) modulo the entries. The head moves when
+  an SQE read's data has arrived, and slots whose read is still in flight
+  count as occupied.
+* A CQ head value above the size is ignored and raises EvtDoorbellValue. So is
+  a head outside the range from the old head up to the tail of CQEs issued so
+  far, that is when (new - old head) modulo the entries is larger than (issued
+  tail - old head) modulo the entries.
+* A legal value equal to the old one changes nothing.
+
+Firmware window
+~~~~~~~~~~~~~~~
+
+Offsets are from 0x1_0000. All registers reset to 0. Reserved bits of the
+read-write registers are stored and read back, and firmware writes them as 0.
+
+.. table::
+
+   ==========  =============  ======  ============================================================
+   Offset      Name           Access  Fields
+   ==========  =============  ======  ============================================================
+   0x000       FwEvtCount     RO      Events queued, 0 to 32.
+   0x004       FwEvtData      RO      Head event: code (31:24), argument (23:0). Reads 0 when
+                                      empty.
+   0x008       FwEvtPop       WO      Any write removes the head event. Ignored when empty.
+   0x00C       FwIrqStatus    RO      Event queue not empty (0), routed-command FIFO not empty
+                                      (1).
+   0x010       FwRcmdCount    RO      Routed commands queued, 0 to 32.
+   0x014       FwRcmdHeader   RO      Head routed command: tag (9:0), SQID (23:16), valid (31).
+   0x018       FwRcmdPop      WO      Any write removes the head routed command. Ignored when
+                                      empty.
+   0x040 + 4n  FwRcmdSqe      RO      Dword n (0 to 15) of the head routed SQE. Defined only while
+                                      FwRcmdHeader.valid is 1.
+   0x080       FwCplDw0       RW      Dword 0 of the next firmware completion.
+   0x084       FwCplCtrl      RW      Tag (9:0), status (31:17) laid out as CQE dword 3 bits
+                                      31:17: SC (24:17), SCT (27:25), CRD (29:28), M (30), DNR
+                                      (31). A write sends the completion.
+   0x090       FwXferOffset   RW      Byte offset of the next firmware transfer (19:0).
+   0x094       FwXferLength   RW      Byte length of the next firmware transfer (20:0).
+   0x098       FwXferBuffer   RW      Data buffer byte address of the next firmware transfer
+                                      (31:0).
+   0x09C       FwXferCtrl     RW      Tag (9:0), to device (16). A write sends the transfer.
+   0x0A0       FwFetchLength  RW      Data length in bytes for the next descriptor fetch (20:0).
+   0x0A4       FwFetchCtrl    RW      Tag (9:0), to device (16). A write sends the fetch request.
+   0x0B0       FwQueueBaseLo  RW      Queue base address bits 31:12. Bits 11:0 read 0.
+   0x0B4       FwQueueBaseHi  RW      Queue base address bits 63:32.
+   0x0B8       FwQueueCfg     RW      Size, entries minus one (11:0). SQ priority as QPRIO
+                                      (13:12). SQ burst, log2 of SQEs per grant (18:16). CQ
+                                      interrupt enable (19). CQID for an SQ, vector for a CQ
+                                      (31:24).
+   0x0BC       FwQueueCmd     RW      Operation (3:0), QID (15:8). A write sends the queue
+                                      command. Operations: 1 create SQ, 2 create CQ, 3 delete SQ,
+                                      4 delete CQ, 5 resume SQ.
+   0x0C0       FwNsSizeLo     RW      Namespace size in LBAs, bits 31:0.
+   0x0C4       FwNsSizeHi     RW      Namespace size in LBAs, bits 63:32.
+   0x0C8       FwNsCtrl       RW      Index, NSID minus one (4:0). Active (8). 4 KiB LBAs (9). A
+                                      write loads the namespace table entry, which a controller
+                                      disable keeps.
+   0x0D0       FwArbWeights   RW      LPW (15:8), MPW (23:16), HPW (31:24), each 0's based. Bits
+                                      7:0 are unused. Used from the next grant.
+   0x0E0       FwVectorCtrl   RW      Vector (7:0, at most 128), THR (15:8, 0's based), TIME
+                                      (23:16, 100 us units), CD (24). A write loads that vector's
+                                      setting, used from its next request decision.
+   0x0F0       FwCtrl         RW      CFS (0) and SHST (3:2), shown in CSTS. Drain acknowledge
+                                      (8), reads 0. Tags clear (9), set by writing 1 and cleared
+                                      only by rst_ni. A write always loads CFS and SHST, and
+                                      firmware writes their current values with bit 8 or 9.
+   0x0F4       FwStatus       RO      Recovery state (2:0): 0 disabled, 1 creating the admin CQ, 2
+                                      creating the admin SQ, 3 enabled, 4 draining, 5
+                                      reinitializing. Drain acknowledge seen (3). All units idle
+                                      (4).
+   ==========  =============  ======  ============================================================
+
+Firmware events
+~~~~~~~~~~~~~~~
+
+The event queue holds 32 events. Sources wait for room, except the doorbell
+checks, whose queue holds four events and drops later ones while it is full.
+Firmware must read events without waiting on I/O progress, because a full
+queue stalls the units that raise them.
+
+.. table::
+
+   ====  ================  ========================  ========================================
+   Code  Event             Argument (23:0)           Raised when
+   ====  ================  ========================  ========================================
+   0x01  EvtDoorbellValue  QID (7:0), is CQ (16)     A doorbell value was refused.
+   0x02  EvtDoorbellReg    Doorbell dword index, 2   A doorbell of a queue that does not
+                           x QID + is CQ             exist was written.
+   0x03  EvtSqeFetchError  SQID (23:16), slot        An SQE read answered SLVERR or DECERR.
+                           (11:0)                    The SQ is halted at that slot.
+   0x04  EvtCqeWriteError  CQID (7:0)                A CQE write answered SLVERR or DECERR.
+                                                     The CQ is halted.
+   0x05  EvtBackendBreach  Tag (9:0)                 A back-end transfer request broke a rule
+                                                     and was answered as aborted.
+   0x06  EvtDescNotReady   Tag (9:0)                 A back-end transfer request named a tag
+                                                     whose descriptors are not ready.
+   0x07  EvtDisable        0                         A controller disable has started.
+   0x08  EvtShutdown       CC.SHN (1:0)              CC.SHN changed to a value other than 0.
+   0x09  EvtSqDeleted      SQID (7:0)                An SQ deletion has completed.
+   0x0A  EvtFetchDone      Tag (9:0)                 A firmware descriptor fetch succeeded.
+   0x0B  EvtFetchError     SC (23:16), tag (9:0)     A firmware descriptor fetch failed, SCT
+                                                     0.
+   0x0C  EvtXferDone       Transfer status (17:16),  A firmware transfer finished or was
+                           tag (9:0)                 refused.
+   0x0D  EvtSqResumed      SQID (7:0)                A resumed SQ runs again.
+   0x0E  EvtCqDeleted      CQID (7:0)                A CQ was deleted.
+   0x0F  EvtDrainDone      0                         The disable drain has finished and
+                                                     CSTS.RDY is falling.
+   ====  ================  ========================  ========================================
+
+Transfer status values, used in EvtXferDone and in back-end transfer
+responses, are 0 OK, 1 host error (SLVERR or DECERR at the host), 2 data
+buffer error and 3 aborted.
+
+Commands and status
+-------------------
+
+The parser routes each SQE. Commands of the admin SQ (SQID 0), fused commands
+(FUSE not 0), opcodes other than Flush (00h), Write (01h) and Read (02h), and
+Flush with NSID FFFFFFFFh go to the routed-command FIFO. The rest run in
+hardware and are checked in this order, the first failing check giving the
+status:
+
+#. The SQ is being deleted.
+#. NSID is 0, above 32, or names an inactive namespace.
+#. PSDT is 11b.
+#. Read or Write moves more than 1 MiB, that is (NLB + 1) x LBA size.
+#. Read or Write ends beyond the namespace, SLBA + NLB + 1 > NSZE.
+#. With PRP, PRP1 bits 1:0 are not 0. With data spanning exactly two pages,
+   PRP2 bits 11:0 are not 0. With more than two pages, PRP2 bits 2:0 are not
+   0.
+
+The descriptor prefetch then checks the PRP list or SGL. A PRP list page holds
+entries from the list pointer to the end of its 4 KiB page. When more entries
+remain, the last one points to the next list page and must have bits 2:0
+clear. Data entries must have bits 11:0 clear. SGL data descriptors are Data
+Block or Bit Bucket with subtype 0. A Segment ends with a Segment or Last
+Segment descriptor, a Last Segment holds data descriptors only, and segment
+addresses and lengths are multiples of 16 bytes. The SGL must describe at
+least the command's data, and may describe more. Among descriptor errors, a
+failed host read during the fetch (Data Transfer Error) comes first, then the
+first failing entry in list order, then a segment error, then a short SGL.
+
+All statuses the block sets itself have SCT 0 (generic), and DNR, M and CRD 0.
+
+.. table::
+
+   ===  ==================================  ===============================================
+   SC   Status                              Returned when
+   ===  ==================================  ===============================================
+   00h  Successful Completion               No error is recorded and the back end or
+                                            firmware reports success.
+   02h  Invalid Field in Command            PSDT is 11b. A transfer is above 1 MiB. A
+                                            firmware fetch needs more than 256 PRP list
+                                            entries.
+   04h  Data Transfer Error                 A host data read or write answered SLVERR or
+                                            DECERR. A transfer was aborted. A descriptor
+                                            read failed.
+   06h  Internal Error                      The data buffer answered SLVERR or DECERR.
+   08h  Command Aborted due to SQ Deletion  The SQE reached the parser after its SQ began
+                                            deletion.
+   0Bh  Invalid Namespace or Format         NSID is 0, above 32 or inactive.
+   0Dh  Invalid SGL Segment Descriptor      A segment descriptor has a bad address or
+                                            length, is missing at the end of a Segment, or
+                                            appears among data descriptors.
+   0Eh  Invalid Number of SGL Descriptors   More than 256 data descriptors or 256 segments.
+   0Fh  Data SGL Length Invalid             The data descriptors describe less than the
+                                            command's data.
+   11h  SGL Descriptor Type Invalid         Unknown type or subtype, or a Bit Bucket on a
+                                            Write.
+   13h  PRP Offset Invalid                  A PRP check above fails.
+   1Eh  SGL Data Block Granularity Invalid  A Data Block address, or a Data Block or Bit
+                                            Bucket length, is not a dword multiple.
+   80h  LBA Out of Range                    SLBA + NLB + 1 > NSZE.
+   ===  ==================================  ===============================================
+
+The first error recorded for a command is the one its CQE carries. A back-end
+command response or a firmware completion is copied into the CQE, with its SCT
+and SC, only when no error is recorded. A firmware completion with an error
+status also carries DNR, M and CRD as written. When one transfer sees several
+kinds of error, which one its transfer response reports is free.
+
+A CQE carries DW0 (as firmware wrote it for a routed command, 0 otherwise),
+DW1 = 0, SQHD (the SQ head when the CQE is built), SQID, CID, the phase tag
+and the status.
+
+Host memory port
+----------------
+
+.. table::
+
+   =======  =======  ===================================  ============================================
+   Channel  ID       Use                                  Order
+   =======  =======  ===================================  ============================================
+   AR/R     0 to 63  Data reads, one per reassembly slot  Any, R beats of different IDs may interleave
+   AR/R     64       SQE reads                            In order
+   AR/R     65       PRP list and SGL segment reads       In order
+   AW/W/B   0 to 63  Data writes                          Any
+   AW/W/B   64       CQE writes                           In order
+   =======  =======  ===================================  ============================================
+
+* All requests have AxSIZE 5 (32-byte beats), AxBURST INCR, AxCACHE 0 and
+  AxPROT 0.
+* A read is at most 512 bytes (16 beats) and stays inside one 4 KiB page.
+* An SQE read covers n SQEs (1 to 8) from the queue base plus 64 times the
+  fetch pointer, ARLEN = 2n - 1, and does not pass the queue end or a 4 KiB
+  boundary.
+* A descriptor read starts at the list or segment address (a qword multiple,
+  not aligned down) and ends at or before the next 512-byte boundary.
+* A data request stays inside one 512-byte-aligned block of host addresses.
+  Its address is aligned down to 32 bytes and it covers whole beats up to the
+  beat holding its last byte. Reads discard the bytes outside the request.
+  Write strobes mark the bytes of the request and no others.
+* A data read ID is reused only after all beats of its previous read have
+  arrived, and a data write ID only after its B.
+* A CQE write has AWADDR = CQ base + 16 x tail and AWLEN 0, and its strobes
+  cover the 16 bytes of the entry.
+* AR is round robin among SQE, descriptor and data reads. AW is round robin
+  between data and CQE writes, and W follows AW order one burst at a time. A
+  data write's AW is issued only when its whole payload is in the block.
+* A response of SLVERR or DECERR (RESP bit 1 set) on any beat is an error.
+
+The walker cuts a transfer into segments that stay inside one 4 KiB host page
+and one PRP page or SGL descriptor. The DMA cuts a segment into requests that
+end at the segment end, at a 512-byte host block boundary or at a 4 KiB data
+buffer boundary, whichever comes first. For example, a 4 KiB Read whose PRP1
+has offset 0x004 and whose buffer address is 4 KiB aligned is written as
+requests of 508 bytes, seven of 512 bytes and one of 4 bytes. A Bit Bucket
+range produces no request on either port.
+
+Two rules hold at this port however the host reorders:
+
+* A CQE is written only after the B of each data write of its command has
+  arrived, and after the command response or firmware completion.
+* An MSI-X request is made only after the B, with OKAY, of each CQE it covers.
+
+Data buffer port
+----------------
+
+* Reads and writes use ID 0, and the buffer returns R data and B responses in
+  issue order.
+* Bursts have AxSIZE 5 and INCR, start at the request's buffer address aligned
+  down to 32 bytes and do not cross a 4 KiB buffer boundary. A burst is at
+  most 17 beats, when 512 bytes start inside a beat.
+* Reads fetch whole beats and discard bytes outside the request. At most eight
+  reads are outstanding.
+* Write strobes mark the request's bytes and no others. At most 16 writes are
+  outstanding.
+* SLVERR or DECERR on a read beat or a B makes the transfer status a buffer
+  error. Data of a failed read does not reach the host, and data of a failed
+  host read does not reach the buffer.
+
+MSI-X port
+----------
+
+``msix_valid_o`` with ``msix_vector_o`` is a request for one interrupt on that
+vector. It stays valid with a stable vector until ``msix_ready_i``. The PCIe
+controller owns the MSI-X table, masking and pending bits, and the block does
+not see a mask. Only CQs created with interrupts enabled raise requests, on
+the vector given at creation.
+
+Each vector counts the CQEs whose B has arrived with OKAY. A request is made
+when the count is above THR, or when the count is above 0 and the vector's
+timer has run TIME units of 100 us (48,000 cycles, from a prescaler shared by
+all vectors, so the first unit may be short), or when the count is above 0 and
+CD is set or the vector is 0. TIME = 0 lets each credited CQE raise a request.
+The count and the timer are cleared at the handshake, and all CQEs credited
+before the handshake are covered by that request.
+
+Back-end port
+-------------
+
+.. table::
+
+   =================  =============  ========================  ======================================
+   Channel            Direction      Valid, ready              Fields
+   =================  =============  ========================  ======================================
+   Command request    to back end    ``be_req_o.cmd_valid``,   ``cmd``: tag (10), opcode (8), NSID
+                                     ``be_rsp_i.cmd_ready``    (32), SLBA (64), NLB (16, 0's based),
+                                                               FUA, 4 KiB LBAs
+   Transfer request   from back end  ``be_rsp_i.xreq_valid``,  ``xreq``: tag, byte offset in the
+                                     ``be_req_o.xreq_ready``   command's data (20), byte length (21),
+                                                               data buffer byte address (32)
+   Transfer response  to back end    ``be_req_o.xrsp_valid``,  ``xrsp``: tag, transfer status (2)
+                                     ``be_rsp_i.xrsp_ready``
+   Command response   from back end  ``be_rsp_i.crsp_valid``,  ``crsp``: tag, SCT (3), SC (8)
+                                     ``be_req_o.crsp_ready``
+   Abort all          to back end    ``be_req_o.abort_all``    Level, high while a controller disable
+                                                               drains
+   =================  =============  ========================  ======================================
+
+The tag is the context index. Opcode 02h (Read) moves data to the host, 01h
+(Write) from the host, and 00h (Flush) moves none. A Flush carries SQE dwords
+10 to 12 in SLBA, NLB and FUA, and they mean nothing. A command's data length
+is (NLB + 1) x 512 bytes, or x 4096 bytes with 4 KiB LBAs. A transfer's
+direction is its command's. A transfer response with status OK means that all
+writes of that transfer have been acknowledged at their destination, by the
+host for a Read and by the buffer for a Write. The back end may then free its
+buffer.
+
+Rules the back end must follow:
+
+* Transfer requests of a tag come only between its command request and its
+  command response.
+* Transfers of one tag start at offset 0 and follow each other without gap or
+  overlap, each starting where the previous one ended, and end within the
+  command's data length. Tags interleave freely and commands complete in any
+  order.
+* Offsets, lengths and buffer addresses are dword multiples, and lengths are
+  not 0.
+* At most 255 transfers of one tag are open, counted from the request to its
+  response.
+* The command response comes only after the transfer responses of all
+  transfers of that tag.
+* While ``abort_all`` is high the back end starts no new work, and it still
+  sends the command response of each command it accepted.
+
+What the block does when a rule is broken:
+
+* A transfer request with a zero length or an offset, length or address that
+  is not a dword multiple is answered as aborted and raises EvtBackendBreach.
+* A transfer request for a tag whose descriptors are not ready is answered as
+  aborted and raises EvtDescNotReady.
+* A transfer request that is out of order or past the data length, arrives
+  after the command response or before the command request, or would be the
+  256th open one, is answered as aborted and raises EvtBackendBreach.
+* A refused transfer does not change the command, which completes with the
+  status of its command response.
+* A command response for a tag without a command at the back end, or a second
+  one, is ignored.
+* A command response that arrives while transfers are open is kept, and the
+  CQE waits until the last of them has been answered.
+
+Transfer requests that arrive while ``abort_all`` is high are answered as
+aborted without an event.
+
+Firmware procedures
+-------------------
+
+Bring-up
+   After ``rst_ni`` firmware loads the namespace table, the arbitration
+   weights and the vector settings, has the back end discard everything from
+   before the reset, and writes FwCtrl with the tags-clear bit set. The host
+   then writes AQA, ASQ and ACQ and sets CC.EN. The block creates the admin CQ
+   (vector 0, interrupts on) and the admin SQ with a burst of eight, and sets
+   CSTS.RDY.
+
+Queue create
+   Firmware writes FwQueueBaseLo, FwQueueBaseHi and FwQueueCfg and then
+   FwQueueCmd with the operation and QID. The base is page aligned and the
+   queue is physically contiguous. A CQ is created before any SQ that names
+   it. The B of the FwQueueCmd write returns once the queue state has taken
+   the command. Creating a queue that exists is not checked and must not be
+   done.
+
+Queue delete
+   Delete SQ stops its fetching at once and completes with EvtSqDeleted once
+   all commands of the SQ have their CQEs acknowledged. Delete CQ takes effect
+   at once and raises EvtCqDeleted, and firmware issues it only after all SQs
+   on that CQ are deleted. After a Delete SQ the next queue command waits 32
+   cycles.
+
+SQ resume
+   After EvtSqeFetchError firmware either sets CSTS.CFS or writes Resume SQ.
+   The resume takes effect once all reads of that SQ issued before the halt
+   have returned, and then the SQ refetches from its head and EvtSqResumed is
+   raised. A resume of an SQ that is being deleted is ignored.
+
+Arbitration
+   CC.AMS selects round robin, in which the admin SQ and all I/O SQs take
+   turns, or weighted round robin, in which the admin SQ, then urgent SQs, are
+   served strictly before the high, medium and low classes. These classes take
+   turns in that order, with HPW + 1, MPW + 1 and LPW + 1 grants per turn, and
+   an empty class is skipped. Inside a class SQs take turns by QID. The urgent
+   class and its reserved contexts exist only in weighted round robin.
+
+Per-queue burst
+   A grant fetches at most 2^burst SQEs (FwQueueCfg bits 18:16, capped at
+   eight), fewer when the class has fewer free contexts or staging slots, or
+   when fewer are posted before the queue end or the 4 KiB page.
+
+Routed commands
+   On ``fw_irq_o`` or FwIrqStatus bit 1, firmware reads FwRcmdHeader and the
+   16 FwRcmdSqe dwords and then writes FwRcmdPop. The tag names the command's
+   context until firmware completes it. Firmware must empty the FIFO without
+   waiting on I/O progress, because a full FIFO stalls the parser.
+
+Descriptor fetch
+   Before any transfer of a routed command, firmware writes FwFetchLength with
+   the command's data length and FwFetchCtrl with the tag and direction. The
+   answer is EvtFetchDone, or EvtFetchError with the status code, in which
+   case firmware completes the command with that status.
+
+Firmware transfer
+   Firmware writes FwXferOffset, FwXferLength and FwXferBuffer and then
+   FwXferCtrl with the tag and direction. The same rules as for back-end
+   transfers hold, with the fetched length as the data length. The answer is
+   EvtXferDone with the transfer status. A refused transfer answers status 3
+   and does not change the command.
+
+Firmware completion
+   Firmware writes FwCplDw0 and then FwCplCtrl with the tag and status. The
+   CQE is written once all firmware transfers of the tag have been answered. A
+   completion for a tag that is not a routed command, or a second one, is
+   ignored.
+
+Disable and drain acknowledge
+   On EvtDisable firmware stops the back end (``abort_all`` is already high),
+   waits for the command responses of all commands the back end accepted,
+   drops its routed commands without completing them, and then writes FwCtrl
+   with bit 8 set. An acknowledge written before EvtDisable is lost.
+   EvtDrainDone follows, and CSTS.RDY falls.
+
+Controller status
+   Firmware sets CSTS.CFS after a fatal error it cannot recover and reports
+   shutdown progress in CSTS.SHST after EvtShutdown, both through FwCtrl. The
+   block does nothing else on a shutdown request.
+
+Requests that meet
+------------------
+
+.. table::
+
+   ==========================  ==============================================================
+   Requests                    Outcome
+   ==========================  ==============================================================
+   Two doorbells to one queue  The target takes one access at a time, and each doorbell is
+                               checked against the pointers left by the previous one.
+   SQ tail doorbell and an     The fetcher sizes its read from the tail it reads two cycles
+   SQE fetch of that SQ        after its lookup. A later doorbell leaves the SQ ready and a
+                               later grant fetches it. The overrun check uses the head, which
+                               passes a slot only when its SQE data has arrived.
+   CQ head doorbell and a CQE  The head is checked against the tail of CQEs issued when the
+   write to that CQ            doorbell is checked. A CQE is written only into a slot that is
+                               free by the head after all earlier doorbells.
+   Two completions to one CQ   The completion pipeline serializes them. Their order in the CQ
+                               is free, each takes a slot of its own, and the phase tag flips at
+                               each wrap.
+   Firmware and back end on    Transfers from both are checked against the same offset in the
+   one tag                     order the dispatcher takes them (round robin between the two),
+                               so each must start where the accepted one before it ended. A
+                               back-end command response for a routed command and a firmware
+                               completion for a hardware command are ignored.
+   Doorbell and queue command  Order free. A doorbell checked before a create sees no queue
+   on one queue                and raises EvtDoorbellReg. A create resets the queue's
+                               pointers to 0.
+   Doorbell to an SQ being     Checked and applied as usual, but nothing is fetched. After
+   deleted                     EvtSqDeleted the SQ does not exist.
+   Namespace or vector write   Order free. Each command or request decision uses the setting
+   and commands in flight      it meets.
+   Disable and a doorbell      Doorbells are still checked and applied while the drain runs,
+                               since CSTS.RDY is still 1, and nothing is fetched. The queue
+                               state is cleared when RDY falls.
+   Disable and a host or       No new request valid rises later than ``N_stop`` cycles after
+   buffer request              BVALID of the CC write. A request already valid stays valid
+                               until taken. W beats of a taken AW are sent. Later R data is
+                               dropped.
+   Disable and a CQE write     A CQE write whose AW was taken completes. Pending completions
+                               are dropped without CQE.
+   Disable and a transfer      Queued and running transfers end as aborted, answered to the
+                               back end or firmware. New transfer requests are answered as
+                               aborted without an event.
+   Disable and a firmware      A completion is taken and dropped. A transfer is answered
+   request                     EvtXferDone with status 3. A fetch that needs list reads is
+                               answered EvtFetchError with Data Transfer Error, and one that
+                               needs none EvtFetchDone. A queue command is applied and
+                               cleared when RDY falls.
+   Disable and CC.EN = 1       A CC.EN = 1 written before RDY falls takes effect after RDY
+                               falls.
+   ==========================  ==============================================================
+
+Controller disable
+------------------
+
+When the host writes CC.EN = 0 the block starts the drain and raises
+EvtDisable. Two bounds are stated for it:
+
+* ``N_stop``: no new request valid rises at the host, buffer or back-end port
+  later than ``N_stop`` cycles after BVALID of the CC.EN = 0 write. Its value
+  is measured by the disable test.
+* ``T_drain``: CSTS.RDY falls within ``T_drain`` cycles of the last response
+  owed to a request issued before the disable, the back end's command
+  responses and the firmware drain acknowledge included, with 64 host reads
+  outstanding. Its value is measured by the disable test.
+
+After the drain the block is in its reset state, except that the register
+target, the firmware window, the namespace table, the arbitration weights and
+the vector settings keep their values, and the tags-clear rule of a reset does
+not apply.
