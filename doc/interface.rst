@@ -546,7 +546,9 @@ Descriptor fetch
 Firmware transfer
    Firmware writes FwXferOffset, FwXferLength and FwXferBuffer and then
    FwXferCtrl with the tag and direction. The same rules as for back-end
-   transfers hold, with the fetched length as the data length. The answer is
+   transfers hold, except that the block does not bound a routed command's
+   transfers by a data length, because its SQE gives none. Firmware must keep
+   them inside the length it asked the descriptor fetch to cover. The answer is
    EvtXferDone with the transfer status. A refused transfer answers status 3
    and does not change the command.
 
