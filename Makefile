@@ -1,0 +1,120 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+
+JOBS ?= $(shell nproc)
+TOP := hnv_top
+DESIGN_F := rtl/hnv.f
+COMMON_F := rtl/hnv_common.f
+COMMON_TOPS := hnv_fifo hnv_fifo_ram hnv_ram_sp hnv_ram_1r1w hnv_rr_arb hnv_reg_slice
+WAIVERS := rtl/lint_waivers.vlt
+
+VERILATOR_LINT := verilator --lint-only -Wall --quiet $(WAIVERS)
+SLANG := slang --quiet -Werror
+
+# Stops the recipe when a listed input is missing, so a target never passes
+# on a design that is not there.
+require = for file in $(1); do \
+	  test -f "$$file" || { echo "$@: $$file is missing" >&2; exit 1; }; done
+
+.PHONY: all format lint lint-common lint-top elab test test-one model synth pnr clean
+
+all: lint test elab
+
+# FORMAT
+format:
+	verible-verilog-format --inplace $$(find rtl dv -name '*.sv')
+
+# LINT
+lint: lint-common lint-top
+
+lint-common:
+	@$(call require,$(COMMON_F) $(WAIVERS))
+	for top in $(COMMON_TOPS); do \
+	  $(VERILATOR_LINT) -f $(COMMON_F) --top-module $$top; done
+	$(SLANG) -f $(COMMON_F)
+	$(SLANG) -D SYNTHESIS --ignore-unknown-modules -f $(COMMON_F)
+
+lint-top:
+	@$(call require,$(DESIGN_F) $(WAIVERS))
+	$(VERILATOR_LINT) -f $(DESIGN_F) --top-module $(TOP)
+	$(SLANG) -f $(DESIGN_F) --top $(TOP)
+	$(SLANG) -D SYNTHESIS --ignore-unknown-modules -f $(DESIGN_F) --top $(TOP)
+
+# ELABORATION
+# Yosys reads the simulation view (SYNTHESIS undefined), in which every macro
+# is an array of its own shape behind the same tiling logic. The macros have
+# no Verilog model and their Liberty belongs to the flow, not to a clone.
+# Concurrent assertions are dropped because the frontend does not read them.
+ELAB_TOP ?= $(TOP)
+ELAB_F ?= $(DESIGN_F)
+
+elab:
+	@$(call require,$(ELAB_F))
+	mkdir -p build/elab
+	TMPDIR=/tmp yosys -q -l build/elab/$(ELAB_TOP).log \
+	  -p 'read_slang -U SYNTHESIS --ignore-assertions -f $(ELAB_F) --top $(ELAB_TOP)' \
+	  -p 'hierarchy -check -top $(ELAB_TOP)' \
+	  -p 'proc' \
+	  -p 'flatten' \
+	  -p 'select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr' \
+	  -p 'check -assert' || \
+	  { grep -iE -B2 -A6 'error|warning' build/elab/$(ELAB_TOP).log | head -60; exit 1; }
+	@echo "elab: $(ELAB_TOP) has no latch, loop, undriven or multiply driven net"
+
+# SIMULATION
+test:
+	python3 scripts/run_tests.py --jobs $(JOBS)
+
+test-one:
+	@test -n "$(T)" || { echo "usage: make test-one T='<test name> ...'" >&2; exit 1; }
+	python3 scripts/run_tests.py --jobs $(JOBS) --only $(T)
+
+# MODEL CHECKING
+MODELS := $(wildcard model/*.m)
+
+model:
+	@command -v rumur >/dev/null || { echo "model: rumur is not installed" >&2; exit 1; }
+	@test -n "$(MODELS)" || { echo "model: no model/*.m" >&2; exit 1; }
+	mkdir -p build/model
+	failed=0; \
+	for source in $(MODELS); do \
+	  name=build/model/$$(basename $$source .m); \
+	  if rumur --output $$name.c $$source && \
+	     cc -O2 -mcx16 -o $$name $$name.c -lpthread && \
+	     timeout 300 $$name > $$name.log 2>&1; then \
+	    echo "PASS   $$source"; \
+	  else \
+	    echo "FAIL   $$source (see $$name.log)"; failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
+
+# SYNTHESIS AND LAYOUT
+# SYN_TOP and SYN_F select a block, for example SYN_TOP=hnv_fifo_ram
+# SYN_F=rtl/hnv_common.f. SYN_PARAMS sets top parameters as name value pairs.
+SYN_TOP ?= $(TOP)
+SYN_F ?= $(DESIGN_F)
+SYN_PARAMS ?=
+empty :=
+space := $(empty) $(empty)
+SYN_VARIANT = $(subst $(space),_,$(strip $(SYN_TOP) $(SYN_PARAMS)))
+FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(CURDIR)/build/syn FLOW_VARIANT=$(SYN_VARIANT) \
+	SYN_TOP=$(SYN_TOP) SYN_F=$(SYN_F) SYN_PARAMS='$(SYN_PARAMS)'
+
+synth:
+	@test -n "$${FLOW_HOME:-}" -a -f "$${FLOW_HOME:-}/Makefile" || \
+	  { echo "synth: FLOW_HOME does not point to the OpenROAD flow" >&2; exit 1; }
+	@$(call require,$(SYN_F) syn/config.mk syn/constraints.sdc)
+	$(FLOW) synth
+
+pnr:
+	@test -n "$${FLOW_HOME:-}" -a -f "$${FLOW_HOME:-}/Makefile" || \
+	  { echo "pnr: FLOW_HOME does not point to the OpenROAD flow" >&2; exit 1; }
+	@$(call require,$(SYN_F) syn/config.mk syn/constraints.sdc)
+	$(FLOW) finish
+	python3 scripts/check_pnr.py build/syn/logs/asap7/hnv/$(SYN_VARIANT)
+
+clean:
+	rm -rf build

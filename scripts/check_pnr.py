@@ -1,0 +1,37 @@
+#!/usr/bin/env python3
+import json
+import sys
+from pathlib import Path
+
+# Metrics that the flow writes at the end of routing and of the final report.
+# Its slack figures are the worst over the WC and BC corners.
+CHECKS = [
+    ("finish__timing__setup__ws", lambda value: value >= 0, "setup slack"),
+    ("finish__timing__hold__ws", lambda value: value >= 0, "hold slack"),
+    ("globalroute__design__violations", lambda value: value == 0, "global route violations"),
+    ("detailedroute__route__drc_errors", lambda value: value == 0, "router DRC violations"),
+    ("detailedroute__antenna__violating__nets", lambda value: value == 0, "antenna violations"),
+]
+
+
+def main():
+    log_dir = Path(sys.argv[1])
+    metrics = {}
+    for path in sorted(log_dir.glob("*.json")):
+        metrics.update(json.loads(path.read_text()))
+
+    failed = False
+    for name, passes, meaning in CHECKS:
+        if name not in metrics:
+            print(f"FAIL   {meaning}: {name} not found in {log_dir}")
+            failed = True
+        elif passes(metrics[name]):
+            print(f"PASS   {meaning}: {metrics[name]}")
+        else:
+            print(f"FAIL   {meaning}: {metrics[name]}")
+            failed = True
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

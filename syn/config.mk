@@ -1,0 +1,46 @@
+export PLATFORM = asap7
+
+HNV_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+SYN_TOP ?= hnv_top
+SYN_F ?= rtl/hnv.f
+SYN_PARAMS ?=
+
+# Source files of a file list, with nested -f lists expanded in place. The
+# flow expands every variable once without arguments, hence the outer test.
+hnv_sources = $(if $(1),$(foreach entry,\
+  $(shell sed -e 's|//.*||' -e 's|^[[:space:]]*-f[[:space:]]*|@|' $(HNV_ROOT)/$(1)),\
+  $(if $(filter @%,$(entry)),\
+    $(call hnv_sources,$(patsubst @%,%,$(entry))),\
+    $(filter %.sv %.v,$(HNV_ROOT)/$(entry)))))
+
+export DESIGN_NAME = $(SYN_TOP)
+export DESIGN_NICKNAME = hnv
+export VERILOG_FILES = $(call hnv_sources,$(SYN_F))
+export VERILOG_TOP_PARAMS = $(SYN_PARAMS)
+export SDC_FILE = $(HNV_ROOT)/syn/constraints.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_MEMORY_MAX_BITS = 4096
+export ADDER_MAP_FILE :=
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Every macro shape the RAM wrappers can pick. The fakeram Liberty files
+# carry one corner only, so both corners read them.
+HNV_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x32 \
+  fakeram7_256x34 fakeram7_128x64 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(HNV_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(HNV_MACROS),$(LIB_DIR)/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2

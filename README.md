@@ -1,0 +1,90 @@
+# Hualalai-NVMe
+
+Hualalai-NVMe is the NVMe I/O command and data path of a PCIe Gen5 x4 SSD
+controller, written in SystemVerilog for one 480 MHz clock on ASAP7. It
+fetches SQEs, runs Read, Write and Flush on I/O queues in hardware, moves the
+data between host memory and the drive's data buffer, and completes commands
+with a CQE and an MSI-X request. Admin commands and everything unusual go to
+firmware, which completes them through the same path.
+
+```
+ AXI4-Lite --> regs, recovery --> queue state --> arbiter --> SQ fetch
+                                                                 |
+ firmware <-- routed FIFO <-- context table <-- parser <---------+
+                                   |
+ back end <--> dispatcher <-- descriptor prefetch
+                   |
+            segment walker --> DMA c2h, h2c <--> data buffer AXI4
+                                     |
+ host AXI4 <------------------- host port <-- completion engine --> MSI-X
+```
+
+## Features
+
+- 128 I/O queue pairs plus the admin pair, up to 4,096 entries each, with
+  doorbell value and queue checks reported to firmware.
+- Round robin, or weighted round robin with strict admin and urgent classes
+  and per-queue bursts, fetching up to eight SQEs per host read. Contexts,
+  staging and SQE read slots are reserved at the grant.
+- 1,024 commands in flight, with field checks (namespace, MDTS, LBA range,
+  PSDT, PRP offsets) and routing of admin, fused and other commands to a
+  firmware FIFO.
+- PRP lists that chain at page ends, and SGL Data Block, Bit Bucket, Segment
+  and Last Segment descriptors, prefetched into a descriptor pool before a
+  command reaches the back end.
+- 256-bit host AXI4 master with 64 data reads reassembled by ID and 64 data
+  writes, requests inside one 512-byte block, dword-unaligned addresses on
+  both sides.
+- Back-end command, transfer and response channels with protocol checks, and
+  firmware transfer, descriptor fetch and completion requests.
+- Controller enable, gated after a reset by a firmware tags-clear bit,
+  disable drain, SQ and CQ deletion, SQE fetch error halt and resume.
+- Planned: the completion engine (CQ-full backpressure, phase tags, CQE and
+  then MSI-X ordering) and per-vector interrupt coalescing.
+
+The design is described in `doc/architecture.rst`, the ports and registers in
+`doc/interface.rst`, and the register map for software in
+`include/hnv_regs.h`.
+
+## Layout
+
+| Path | Contents |
+| --- | --- |
+| `rtl/` | RTL, file lists `hnv.f` and `hnv_common.f`, lint waivers |
+| `rtl/common/` | FIFOs, RAM wrappers, arbiter, register slice |
+| `dv/unit/` | Unit testbenches, each with `files.f` and `tests.txt` |
+| `dv/top/` | Top-level testbench, behavioral models and reference model |
+| `include/` | Register header for host and firmware software |
+| `doc/` | Architecture, interface and design review |
+| `model/` | Murphi models of the completion ordering |
+| `syn/` | OpenROAD flow configuration and SDC |
+| `scripts/` | Test runner |
+
+## Running
+
+```
+make lint test elab        # Verilator and slang lint, simulation, Yosys checks
+make test-one T='dma_c2h_throughput dma_h2c_throughput'
+make model                 # needs rumur
+make synth                 # needs FLOW_HOME set to the OpenROAD flow scripts
+make pnr
+```
+
+`make synth` and `make pnr` take the whole design by default. `SYN_TOP`,
+`SYN_F` and `SYN_PARAMS` select another block, file list or parameter set
+from the same configuration and SDC. No synthesis or layout result is listed
+here yet.
+
+## Measured results
+
+DMA throughput in data beats per cycle on the 256-bit path, from the unit
+testbenches.
+
+| Figure | Result | Measured by |
+| --- | --- | --- |
+| Device to host, aligned, zero-latency memories | 1.000 | `make test`, `dma_c2h_throughput` |
+| Host to device, aligned, zero-latency memories | 1.000 | `make test`, `dma_h2c_throughput` |
+| Device to host, random dword offsets | 0.948 | `make test`, `dma_c2h_throughput_offset` |
+| Host to device, random dword offsets | 0.993 | `make test`, `dma_h2c_throughput_offset` |
+| Device to host, 128 KiB transfers, host B after 1 us | 1.000 | `make test`, `dma_c2h_latency` |
+| Host to device, 128 KiB transfers, host R after 1 us | 0.984 | `make test`, `dma_h2c_latency` |
