@@ -4,44 +4,684 @@ module hnv_cpl_engine
 #(
     parameter hnv_cfg_t Cfg = HnvDefaultCfg
 ) (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
-    input  hnv_ctrl_t                                  ctrl_i,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  hnv_ctrl_t                                   ctrl_i,
     // completion requests
-    input  logic                                       cpl_valid_i,
-    input  hnv_cpl_req_t                               cpl_i,
-    output logic                                       cpl_ready_o,
+    input  logic                                        cpl_valid_i,
+    input  hnv_cpl_req_t                                cpl_i,
+    output logic                                        cpl_ready_o,
     // queue state
-    input  logic           [NumQueuesMax-1:0][QidW-1:0]  sq_cqid_i,
-    input  logic           [NumQueuesMax-1:0][QPtrW-1:0] sq_head_i,
-    input  logic           [NumQueuesMax-1:0]          cq_valid_i,
-    input  logic           [NumQueuesMax-1:0][QPtrW-1:0] cq_size_i,
-    input  logic           [NumQueuesMax-1:0][QPtrW-1:0] cq_head_i,
-    output logic           [NumQueuesMax-1:0][QPtrW-1:0] cq_tail_o,
-    output logic                                       cq_lookup_valid_o,
-    output logic           [QidW-1:0]                  cq_lookup_qid_o,
-    input  logic                                       cq_info_valid_i,
-    input  hnv_cq_info_t                               cq_info_i,
+    input  logic          [NumQueuesMax-1:0][ QidW-1:0] sq_cqid_i,
+    input  logic          [NumQueuesMax-1:0][QPtrW-1:0] sq_head_i,
+    input  logic          [NumQueuesMax-1:0]            cq_valid_i,
+    input  logic          [NumQueuesMax-1:0][QPtrW-1:0] cq_size_i,
+    input  logic          [NumQueuesMax-1:0][QPtrW-1:0] cq_head_i,
+    output logic          [NumQueuesMax-1:0][QPtrW-1:0] cq_tail_o,
+    output logic                                        cq_lookup_valid_o,
+    output logic          [        QidW-1:0]            cq_lookup_qid_o,
+    input  logic                                        cq_info_valid_i,
+    input  hnv_cq_info_t                                cq_info_i,
     // host writes on the CQE ID
-    output logic                                       aw_valid_o,
-    output hnv_host_ax_t                               aw_o,
-    input  logic                                       aw_ready_i,
-    output logic                                       w_valid_o,
-    output hnv_host_w_t                                w_o,
-    input  logic                                       w_ready_i,
-    input  logic                                       b_valid_i,
-    input  hnv_host_b_t                                b_i,
-    output logic                                       b_ready_o,
+    output logic                                        aw_valid_o,
+    output hnv_host_ax_t                                aw_o,
+    input  logic                                        aw_ready_i,
+    output logic                                        w_valid_o,
+    output hnv_host_w_t                                 w_o,
+    input  logic                                        w_ready_i,
+    input  logic                                        b_valid_i,
+    input  hnv_host_b_t                                 b_i,
+    output logic                                        b_ready_o,
     // acknowledged CQEs
-    output logic                                       cqe_done_valid_o,
-    output hnv_cqe_done_t                              cqe_done_o,
-    output logic                                       credit_valid_o,
-    output logic           [VecW-1:0]                  credit_vector_o,
+    output logic                                        cqe_done_valid_o,
+    output hnv_cqe_done_t                               cqe_done_o,
+    output logic                                        credit_valid_o,
+    output logic          [        VecW-1:0]            credit_vector_o,
     // firmware event
-    output logic                                       evt_valid_o,
-    output hnv_event_t                                 evt_o,
-    input  logic                                       evt_ready_i,
-    output logic                                       idle_o
+    output logic                                        evt_valid_o,
+    output hnv_event_t                                  evt_o,
+    input  logic                                        evt_ready_i,
+    output logic                                        idle_o
 );
+
+  localparam int unsigned NumQ = Cfg.num_queues;
+  localparam int unsigned NumTags = Cfg.num_ctx;
+  localparam int unsigned CqIdxW = NumQ > 1 ? $clog2(NumQ) : 1;
+  localparam int unsigned TagAddrW = $clog2(NumTags);
+  localparam int unsigned CountW = $clog2(NumTags + 1);
+  localparam int unsigned CqeWritesOut = 64;  // CQE-B FIFO entries
+  localparam int unsigned IssueDepth = 6;  // CQEs waiting for the AW/W register
+  localparam int unsigned NumStages = 4;  // S1 to S4 between R0 and the issue FIFO
+  localparam int unsigned InFlightW = $clog2(CqeWritesOut + NumStages + 1);
+
+  if (NumQ > NumQueuesMax || NumTags < 2) begin : g_bad_cfg
+    $error("hnv_cpl_engine: unsupported queue or context count");
+  end
+
+  typedef struct packed {
+    logic [QidW-1:0] sqid;
+    logic [15:0]     cid;
+    hnv_status_t     status;
+    logic [31:0]     dw0;
+    hnv_pool_e       pool;
+  } entry_t;
+
+  typedef struct packed {
+    logic              drop;   // halted or deleted CQ, no CQE
+    logic [TagW-1:0]   tag;
+    logic [CqIdxW-1:0] cq;
+    logic [QPtrW-1:0]  slot;
+    logic              phase;
+  } stage_t;
+
+  typedef struct packed {
+    logic              drop;
+    logic [TagW-1:0]   tag;
+    logic [CqIdxW-1:0] cq;
+    logic [VecW-1:0]   vector;
+    logic              ien;
+    hnv_pool_e         pool;
+    logic [QidW-1:0]   sqid;
+  } ack_t;
+
+  typedef struct packed {
+    ack_t                 ack;
+    hnv_cqe_t             cqe;
+    logic [HostAddrW-1:0] addr;
+  } issue_t;
+
+  function automatic logic [CqIdxW-1:0] cq_index(input logic [QidW-1:0] qid);
+    return CqIdxW'(qid);
+  endfunction
+
+  // PER-CQ STATE
+  logic [CountW-1:0] list_count_q[NumQ];
+  logic [TagW-1:0] list_head_q[NumQ];
+  logic [TagW-1:0] list_tail_q[NumQ];
+  logic [NumQ-1:0] list_busy_q;
+  logic [QPtrW-1:0] cq_tail_q[NumQ];
+  logic [NumQ-1:0] cq_phase_q;
+  logic [NumQ-1:0] cq_halted_q;
+  logic [NumQ-1:0] cq_drop;
+  logic [NumQ-1:0] cq_ready;
+  logic [QPtrW-1:0] next_slot[NumQ];
+  logic [NumQ-1:0] cq_remove;
+  logic [NumQ-1:0] cq_add;
+  logic [NumQ-1:0] cq_load;
+  logic [CountW-1:0] list_left[NumQ];
+
+  // ADD PATH
+  logic running_q;
+  logic add_valid_q;
+  logic [CqIdxW-1:0] add_cq_q;
+  logic [TagW-1:0] add_tag_q;
+  entry_t add_entry_q;
+  logic add_meets_remove;
+  logic [CountW-1:0] add_count;
+  logic add_link;
+
+  // REMOVE PATH
+  logic pick_valid;
+  logic [CqIdxW-1:0] pick_cq;
+  logic r0_fire;
+  logic [CqIdxW-1:0] r0_cq;
+  logic [TagW-1:0] r0_tag;
+  logic r0_more;
+  logic [InFlightW-1:0] stages_used;
+  logic [InFlightW-1:0] issue_used;
+  logic [InFlightW-1:0] ack_used;
+  logic room;
+  logic [1:0] link_valid_q;
+  logic [CqIdxW-1:0] link_cq_q[2];
+  logic [TagW-1:0] link_rdata;
+  entry_t entry_rdata;
+
+  // CQE STAGES
+  logic s1_valid_q;
+  stage_t s1_q;
+  logic s2_valid_q;
+  stage_t s2_q;
+  logic s3_valid_q;
+  stage_t s3_q;
+  entry_t s3_entry_q;
+  logic [QPtrW-1:0] s3_sqhd_q;
+  logic s4_valid_q;
+  stage_t s4_q;
+  entry_t s4_entry_q;
+  logic [QPtrW-1:0] s4_sqhd_q;
+  logic [31:0] s4_addr_low_q;
+  logic s4_carry_q;
+  logic [31:0] s4_base_high_q;
+  logic [VecW-1:0] s4_vector_q;
+  logic s4_ien_q;
+  logic [32:0] addr_low_sum;
+  issue_t issue_in;
+
+  // ISSUE AND ACKNOWLEDGE
+  logic issue_ready;
+  logic issue_valid;
+  issue_t issue_head;
+  logic [$clog2(IssueDepth+1)-1:0] issue_count;
+  logic issue_pop;
+  logic issue_drop;
+  logic out_free;
+  logic out_load;
+  logic aw_pending_q;
+  logic w_pending_q;
+  hnv_host_ax_t aw_q;
+  hnv_cqe_t out_cqe_q;
+  logic out_upper_q;
+  logic ack_push;
+  ack_t ack_in;
+  logic ack_ready;
+  logic ack_valid;
+  ack_t ack_head;
+  logic [$clog2(CqeWritesOut+1)-1:0] ack_count;
+  logic ack_pop;
+  logic b_take;
+  logic b_error;
+  logic evt_valid_q;
+  logic [CqIdxW-1:0] evt_cq_q;
+  logic cqe_done_valid_q;
+  hnv_cqe_done_t cqe_done_q;
+  logic credit_valid_q;
+  logic [VecW-1:0] credit_vector_q;
+
+  logic unused_enabled;
+  logic unused_slot;
+
+  assign unused_enabled = ctrl_i.enabled;
+  assign unused_slot = ^s4_q.slot;
+
+  // READY VECTOR
+  // A halted or deleted CQ drains its list without a slot.
+  always_comb begin
+    for (int unsigned q = 0; q < NumQ; q++) begin
+      next_slot[q] = cq_tail_q[q] == cq_size_i[q] ? '0 : cq_tail_q[q] + 1'b1;
+      cq_drop[q] = cq_halted_q[q] || !cq_valid_i[q];
+      cq_ready[q]  = list_count_q[q] != '0 && !list_busy_q[q] &&
+          (cq_drop[q] || next_slot[q] != cq_head_i[q]);
+    end
+  end
+
+  hnv_rr_pick #(
+      .N(NumQ)
+  ) u_pick (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(ctrl_i.reinit),
+      .hold_i (1'b0),
+      .req_i  (cq_ready),
+      .drop_i ('0),
+      .valid_o(pick_valid),
+      .index_o(pick_cq)
+  );
+
+  // R0
+  // Room is counted from R0 to B, so every CQE past R0 already owns its
+  // CQE-B FIFO entry and its place in the issue FIFO.
+  assign stages_used = InFlightW'(s1_valid_q) + InFlightW'(s2_valid_q) +
+      InFlightW'(s3_valid_q) + InFlightW'(s4_valid_q);
+  assign issue_used = stages_used + InFlightW'(issue_count);
+  assign ack_used = issue_used + InFlightW'(ack_count);
+  assign room = issue_used < InFlightW'(IssueDepth) && ack_used < InFlightW'(CqeWritesOut);
+
+  assign r0_cq = pick_cq;
+  assign r0_fire = pick_valid && cq_ready[r0_cq] && room && running_q && !ctrl_i.stop &&
+      !ctrl_i.reinit;
+  assign r0_tag = list_head_q[r0_cq];
+  assign r0_more = list_count_q[r0_cq] > CountW'(1);
+
+  // ADD
+  // The add sees the count after this cycle's removal, so an add that meets
+  // the removal of the last entry becomes the new head.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q   <= 1'b0;
+      add_valid_q <= 1'b0;
+      add_cq_q    <= '0;
+      add_tag_q   <= '0;
+      add_entry_q <= '0;
+    end else begin
+      running_q   <= !ctrl_i.reinit;
+      add_valid_q <= cpl_valid_i && cpl_ready_o && !ctrl_i.stop && !ctrl_i.reinit;
+      if (cpl_valid_i && cpl_ready_o) begin
+        add_cq_q <= cq_index(sq_cqid_i[cpl_i.sqid]);
+        add_tag_q <= cpl_i.tag;
+        add_entry_q <= '{
+            sqid: cpl_i.sqid,
+            cid: cpl_i.cid,
+            status: cpl_i.status,
+            dw0: cpl_i.dw0,
+            pool: cpl_i.pool
+        };
+      end
+    end
+  end
+
+  assign cpl_ready_o = running_q;
+  assign add_meets_remove = r0_fire && r0_cq == add_cq_q;
+  assign add_count = list_count_q[add_cq_q] - CountW'(add_meets_remove);
+  assign add_link = add_valid_q && add_count != '0;
+
+  // LIST RAMS
+  hnv_ram_1r1w #(
+      .Depth(NumTags),
+      .Width(TagW)
+  ) u_link_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (add_link),
+      .waddr_i(list_tail_q[add_cq_q][TagAddrW-1:0]),
+      .wdata_i(add_tag_q),
+      .re_i   (r0_fire && r0_more),
+      .raddr_i(r0_tag[TagAddrW-1:0]),
+      .rdata_o(link_rdata)
+  );
+
+  hnv_ram_1r1w #(
+      .Depth(NumTags),
+      .Width($bits(entry_t))
+  ) u_entry_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (add_valid_q),
+      .waddr_i(add_tag_q[TagAddrW-1:0]),
+      .wdata_i(add_entry_q),
+      .re_i   (r0_fire),
+      .raddr_i(r0_tag[TagAddrW-1:0]),
+      .rdata_o(entry_rdata)
+  );
+
+  // R1 AND R2
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_valid_q <= '0;
+      link_cq_q[0] <= '0;
+      link_cq_q[1] <= '0;
+    end else begin
+      link_valid_q <= ctrl_i.reinit ? '0 : {link_valid_q[0], r0_fire && r0_more};
+      link_cq_q[0] <= r0_cq;
+      link_cq_q[1] <= link_cq_q[0];
+    end
+  end
+
+  // LISTS AND CQ POINTERS
+  always_comb begin
+    for (int unsigned q = 0; q < NumQ; q++) begin
+      cq_remove[q] = r0_fire && 32'(r0_cq) == q;
+      cq_add[q]    = add_valid_q && 32'(add_cq_q) == q;
+      cq_load[q]   = link_valid_q[1] && 32'(link_cq_q[1]) == q;
+      list_left[q] = list_count_q[q] - CountW'(cq_remove[q]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned q = 0; q < NumQ; q++) begin
+        list_count_q[q] <= '0;
+        list_head_q[q]  <= '0;
+        list_tail_q[q]  <= '0;
+        cq_tail_q[q]    <= '0;
+      end
+      list_busy_q <= '0;
+      cq_phase_q  <= '1;
+      cq_halted_q <= '0;
+    end else if (ctrl_i.reinit) begin
+      for (int unsigned q = 0; q < NumQ; q++) begin
+        list_count_q[q] <= '0;
+        list_head_q[q]  <= '0;
+        list_tail_q[q]  <= '0;
+        cq_tail_q[q]    <= '0;
+      end
+      list_busy_q <= '0;
+      cq_phase_q  <= '1;
+      cq_halted_q <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NumQ; q++) begin
+        list_count_q[q] <= list_left[q] + CountW'(cq_add[q]);
+        if (cq_add[q] && list_left[q] == '0) begin
+          list_head_q[q] <= add_tag_q;
+        end else if (cq_load[q]) begin
+          list_head_q[q] <= link_rdata;
+        end
+        if (cq_add[q]) begin
+          list_tail_q[q] <= add_tag_q;
+        end
+        if (cq_remove[q] && list_count_q[q] > CountW'(1)) begin
+          list_busy_q[q] <= 1'b1;
+        end else if (cq_load[q]) begin
+          list_busy_q[q] <= 1'b0;
+        end
+
+        // A CQ that is not valid holds the pointers a create starts from.
+        if (!cq_valid_i[q]) begin
+          cq_tail_q[q]   <= '0;
+          cq_phase_q[q]  <= 1'b1;
+          cq_halted_q[q] <= 1'b0;
+        end else begin
+          if (cq_remove[q] && !cq_drop[q]) begin
+            cq_tail_q[q] <= next_slot[q];
+            if (next_slot[q] == '0) begin
+              cq_phase_q[q] <= !cq_phase_q[q];
+            end
+          end
+          if (b_take && b_error && 32'(ack_head.cq) == q) begin
+            cq_halted_q[q] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    cq_tail_o = '0;
+    for (int unsigned q = 0; q < NumQ; q++) begin
+      cq_tail_o[q] = cq_tail_q[q];
+    end
+  end
+
+  // S1 TO S4
+  // S1 asks the queue state for the CQ base, which arrives in S3 with the
+  // entry RAM data one stage earlier. The 64-bit slot address takes S3 and S4.
+  assign addr_low_sum = {1'b0, cq_info_i.base[31:0]} + 33'({s3_q.slot, 4'h0});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
+    end else if (ctrl_i.reinit) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= r0_fire;
+      s2_valid_q <= s1_valid_q;
+      s3_valid_q <= s2_valid_q;
+      s4_valid_q <= s3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_q <= '{
+        drop: cq_drop[r0_cq],
+        tag: r0_tag,
+        cq: r0_cq,
+        slot: cq_tail_q[r0_cq],
+        phase: cq_phase_q[r0_cq]
+    };
+    s2_q <= s1_q;
+    s3_q <= s2_q;
+    s3_entry_q <= entry_rdata;
+    s3_sqhd_q <= 32'(entry_rdata.sqid) < NumQ ? sq_head_i[entry_rdata.sqid] : '0;
+    s4_q <= s3_q;
+    s4_entry_q <= s3_entry_q;
+    s4_sqhd_q <= s3_sqhd_q;
+    s4_addr_low_q <= addr_low_sum[31:0];
+    s4_carry_q <= addr_low_sum[32];
+    s4_base_high_q <= cq_info_i.base[63:32];
+    s4_vector_q <= cq_info_i.vector;
+    s4_ien_q <= cq_info_i.ien;
+  end
+
+  assign cq_lookup_valid_o = s1_valid_q && !s1_q.drop;
+  assign cq_lookup_qid_o   = QidW'(s1_q.cq);
+
+  always_comb begin
+    issue_in.ack = '{
+        drop: s4_q.drop,
+        tag: s4_q.tag,
+        cq: s4_q.cq,
+        vector: s4_vector_q,
+        ien: s4_ien_q,
+        pool: s4_entry_q.pool,
+        sqid: s4_entry_q.sqid
+    };
+    issue_in.cqe = '{
+        status: s4_entry_q.status,
+        phase: s4_q.phase,
+        cid: s4_entry_q.cid,
+        sqid: 16'(s4_entry_q.sqid),
+        sqhd: 16'(s4_sqhd_q),
+        dw1: '0,
+        dw0: s4_entry_q.dw0
+    };
+    issue_in.addr = {s4_base_high_q + 32'(s4_carry_q), s4_addr_low_q};
+  end
+
+  // ISSUE FIFO
+  // A disable drops every CQE whose AW has not been raised yet.
+  hnv_fifo #(
+      .T    (issue_t),
+      .Depth(IssueDepth)
+  ) u_issue_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (ctrl_i.stop || ctrl_i.reinit),
+      .in_valid_i (s4_valid_q),
+      .in_ready_o (issue_ready),
+      .in_data_i  (issue_in),
+      .out_valid_o(issue_valid),
+      .out_ready_i(issue_pop),
+      .out_data_o (issue_head),
+      .count_o    (issue_count)
+  );
+
+  // A CQE of a CQ that halted after its R0 is dropped here, so no write
+  // starts on a halted CQ later than one cycle after the failing B.
+  assign issue_drop = issue_head.ack.drop || cq_halted_q[issue_head.ack.cq];
+  assign out_free   = (!aw_pending_q || aw_ready_i) && (!w_pending_q || w_ready_i);
+  assign issue_pop  = issue_valid && !ctrl_i.stop && (issue_drop || out_free);
+  assign out_load   = issue_pop && !issue_drop;
+
+  // AW AND W
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_pending_q <= 1'b0;
+      w_pending_q  <= 1'b0;
+    end else if (ctrl_i.reinit) begin
+      aw_pending_q <= 1'b0;
+      w_pending_q  <= 1'b0;
+    end else if (out_load) begin
+      aw_pending_q <= 1'b1;
+      w_pending_q  <= 1'b1;
+    end else begin
+      if (aw_ready_i) begin
+        aw_pending_q <= 1'b0;
+      end
+      if (w_ready_i) begin
+        w_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_load) begin
+      aw_q <= '{
+          id: HostIdCqe,
+          addr: issue_head.addr,
+          len: 8'd0,
+          size: AxiSizeBeat,
+          burst: AxiBurstIncr,
+          cache: 4'd0,
+          prot: 3'd0
+      };
+      out_cqe_q <= issue_head.cqe;
+      out_upper_q <= issue_head.addr[4];
+    end
+  end
+
+  assign aw_valid_o = aw_pending_q;
+  assign aw_o       = aw_q;
+  assign w_valid_o  = w_pending_q;
+  assign w_o.data   = out_upper_q ? {out_cqe_q, 128'd0} : {128'd0, out_cqe_q};
+  assign w_o.strb   = out_upper_q ? {16'hffff, 16'h0000} : {16'h0000, 16'hffff};
+  assign w_o.last   = 1'b1;
+
+  // CQE-B FIFO
+  // Entries are pushed in issue order. A dropped CQE has no B and leaves the
+  // FIFO when it reaches the head.
+  assign ack_push   = issue_pop;
+  always_comb begin
+    ack_in      = issue_head.ack;
+    ack_in.drop = issue_drop;
+  end
+
+  hnv_fifo #(
+      .T    (ack_t),
+      .Depth(CqeWritesOut)
+  ) u_ack_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (ctrl_i.reinit),
+      .in_valid_i (ack_push),
+      .in_ready_o (ack_ready),
+      .in_data_i  (ack_in),
+      .out_valid_o(ack_valid),
+      .out_ready_i(ack_pop),
+      .out_data_o (ack_head),
+      .count_o    (ack_count)
+  );
+
+  // An error B waits while the previous error event is still offered.
+  assign b_ready_o = ack_valid && !ack_head.drop && !evt_valid_q;
+  assign b_take = b_valid_i && b_ready_o;
+  assign b_error = b_i.resp != AxiRespOkay;
+  assign ack_pop = b_take || (ack_valid && ack_head.drop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cqe_done_valid_q <= 1'b0;
+      cqe_done_q       <= '0;
+      credit_valid_q   <= 1'b0;
+      credit_vector_q  <= '0;
+      evt_valid_q      <= 1'b0;
+      evt_cq_q         <= '0;
+    end else if (ctrl_i.reinit) begin
+      cqe_done_valid_q <= 1'b0;
+      credit_valid_q   <= 1'b0;
+      evt_valid_q      <= 1'b0;
+    end else begin
+      cqe_done_valid_q <= ack_pop;
+      cqe_done_q       <= '{tag: ack_head.tag, sqid: ack_head.sqid, pool: ack_head.pool};
+      credit_valid_q   <= b_take && !b_error && ack_head.ien && !cq_halted_q[ack_head.cq];
+      credit_vector_q  <= ack_head.vector;
+      if (b_take && b_error) begin
+        evt_valid_q <= 1'b1;
+        evt_cq_q    <= ack_head.cq;
+      end else if (evt_ready_i) begin
+        evt_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign cqe_done_valid_o = cqe_done_valid_q;
+  assign cqe_done_o = cqe_done_q;
+  assign credit_valid_o = credit_valid_q;
+  assign credit_vector_o = credit_vector_q;
+  assign evt_valid_o = evt_valid_q;
+  assign evt_o.code = EvtCqeWriteError;
+  assign evt_o.arg = 24'(evt_cq_q);
+
+  assign idle_o = !add_valid_q && stages_used == '0 && !issue_valid && !aw_pending_q &&
+      !w_pending_q && !ack_valid && !cqe_done_valid_q && !evt_valid_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [NumTags-1:0] listed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      listed_q <= '0;
+    end else if (ctrl_i.reinit) begin
+      listed_q <= '0;
+    end else begin
+      if (r0_fire) begin
+        listed_q[r0_tag[TagAddrW-1:0]] <= 1'b0;
+      end
+      if (add_valid_q) begin
+        listed_q[add_tag_q[TagAddrW-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  a_add_unlisted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) add_valid_q |->
+      !listed_q[add_tag_q[TagAddrW-1:0]]);
+
+  a_remove_listed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r0_fire |->
+      listed_q[r0_tag[TagAddrW-1:0]]);
+
+  a_tag_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid_i |-> 32'(cpl_i.tag) < NumTags);
+
+  a_cq_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid_i |->
+      32'(cpl_i.sqid) < NumQ && 32'(sq_cqid_i[cpl_i.sqid]) < NumQ);
+
+  a_cpl_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cpl_valid_i && !cpl_ready_o |=> cpl_valid_i && $stable(
+      cpl_i
+  ));
+
+  a_head_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(add_valid_q && add_count == '0 && link_valid_q[1] && link_cq_q[1] == add_cq_q));
+
+  a_pick_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_valid |-> 32'(pick_cq) < NumQ);
+
+  a_info_on_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_valid_q && !s3_q.drop |-> cq_info_valid_i);
+
+  a_issue_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s4_valid_q |-> issue_ready);
+
+  a_ack_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_push |-> ack_ready);
+
+  a_b_id :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_take |-> b_i.id == HostIdCqe);
+
+  a_b_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_i |-> ack_valid);
+
+  a_credit_with_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_valid_o |-> cqe_done_valid_o);
+
+  a_aw_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aw_valid_o && !aw_ready_i && !ctrl_i.reinit |=> aw_valid_o && $stable(
+      aw_o
+  ));
+
+  a_w_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      w_valid_o && !w_ready_i && !ctrl_i.reinit |=> w_valid_o && $stable(
+      w_o
+  ));
+
+  a_evt_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      evt_valid_o && !evt_ready_i && !ctrl_i.reinit |=> evt_valid_o && $stable(
+      evt_o
+  ));
+
+  for (genvar q = 0; q < NumQ; q++) begin : g_list_checks
+    a_busy_nonempty :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        list_busy_q[q] |-> list_count_q[q] != '0);
+
+    a_one_slot_empty :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        r0_fire && 32'(r0_cq) == q && !cq_drop[q] |-> next_slot[q] != cq_head_i[q]);
+  end
+`endif
 
 endmodule

@@ -1,0 +1,457 @@
+// Interrupt coalescer against a per-vector model of counts, thresholds and the shared timer.
+module tb_irq_coalesce;
+  import hnv_pkg::*;
+
+  localparam hnv_cfg_t Cfg = '{
+      num_queues: 8,
+      queue_entries_max: 4096,
+      num_ctx: 64,
+      num_ns: 32,
+      num_vectors: 8,
+      page_bytes: 4096,
+      mdts_bytes: 1048576,
+      host_reads_out: 64,
+      host_writes_out: 64,
+      sqe_per_fetch: 8,
+      sqe_reads_out: 8,
+      sqe_stage_entries: 128,
+      pool_chunks: 32,
+      sgl_desc_max: 256,
+      admin_ctx: 8,
+      urgent_ctx: 16,
+      admin_stage: 8,
+      urgent_stage: 16,
+      write_stage_slots: 8,
+      routed_fifo_entries: 32,
+      event_fifo_entries: 32,
+      xfer_slots: 16
+  };
+  localparam int unsigned NumVec = Cfg.num_vectors;
+  localparam longint TickCycles = 48000;
+  localparam longint Latency = 6;  // condition to request, with the port free
+  localparam longint ConfigLag = 4;  // cycles a new setting may take to apply
+  localparam longint Watchdog = 3000000;
+
+  // DUT SIGNALS
+
+  logic                    clk;
+  logic                    rst_n;
+  hnv_ctrl_t               ctrl;
+  logic                    credit_valid;
+  logic         [VecW-1:0] credit_vector;
+  logic                    vec_valid;
+  hnv_vec_cfg_t            vec;
+  logic                    msix_valid;
+  logic         [VecW-1:0] msix_vector;
+  logic                    msix_ready;
+  logic                    idle;
+
+  hnv_irq_coalesce #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .ctrl_i         (ctrl),
+      .credit_valid_i (credit_valid),
+      .credit_vector_i(credit_vector),
+      .vec_valid_i    (vec_valid),
+      .vec_i          (vec),
+      .msix_valid_o   (msix_valid),
+      .msix_vector_o  (msix_vector),
+      .msix_ready_i   (msix_ready),
+      .idle_o         (idle)
+  );
+
+  // TEST KNOBS
+
+  string                   test_name;
+  int unsigned             credit_rate;  // per thousand cycles
+  int unsigned             credit_mask;  // vectors that receive credits
+  int unsigned             ready_rate;
+  int unsigned             config_rate;  // per hundred thousand cycles
+  int unsigned             thr_max;
+  bit                      config_pending;
+  hnv_vec_cfg_t            config_next;
+  int unsigned             time_max;
+
+  // MODEL STATE
+
+  int unsigned             count                                        [NumVec];
+  int unsigned             ticks                                        [NumVec];
+  longint                  first_credit                                 [NumVec];
+  int unsigned             thr                                          [NumVec];
+  int unsigned             time_units                                   [NumVec];
+  bit                      cd                                           [NumVec];
+  longint                  config_at                                    [NumVec];
+  int unsigned             waited                                       [NumVec];
+  int unsigned             passed_over                                  [NumVec];
+  longint                  prescaler;
+  longint                  last_tick;
+  longint                  cycle;
+  longint                  stop_at;
+  bit                      stopping;
+  bit                      msix_valid_last;
+  bit                      msix_taken_last;
+  logic         [VecW-1:0] msix_vector_last;
+  int unsigned             errors;
+  int unsigned             count_credit;
+  int unsigned             count_msix;
+  int unsigned             count_msix_after_reinit;
+  int unsigned             count_timer_fire;
+  int unsigned             count_same_cycle;
+  longint                  delay_min;
+  longint                  delay_max;
+
+  task automatic fail(input string why);
+    $display("ERROR cycle %0d: %s", cycle, why);
+    errors++;
+    if (errors > 10) begin
+      $display("TEST FAILED");
+      $finish;
+    end
+  endtask
+
+  function automatic bit fires(input int unsigned v);
+    if (count[v] == 0) return 0;
+    return v == 0 || cd[v] || time_units[v] == 0 || count[v] > thr[v] || ticks[v] >= time_units[v];
+  endfunction
+
+  // The shared prescaler may put a tick one cycle either way of the model's.
+  function automatic bit fires_loosely(input int unsigned v);
+    if (fires(v)) return 1;
+    return count[v] != 0 && ticks[v] + 1 >= time_units[v] &&
+        (cycle - last_tick <= 2 || prescaler + 3 >= TickCycles);
+  endfunction
+
+  function automatic void clear_model();
+    for (int v = 0; v < NumVec; v++) begin
+      count[v] = 0;
+      ticks[v] = 0;
+      waited[v] = 0;
+      passed_over[v] = 0;
+    end
+    prescaler = 0;
+    stopping  = 0;
+  endfunction
+
+  function automatic void clear_settings();
+    for (int v = 0; v < NumVec; v++) begin
+      thr[v] = 0;
+      time_units[v] = 0;
+      cd[v] = 0;
+      config_at[v] = 0;
+    end
+  endfunction
+
+  // MONITOR
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > Watchdog) begin
+      $display("TEST FAILED: watchdog");
+      $finish;
+    end
+    if (!rst_n || ctrl.reinit) begin
+      msix_valid_last = 0;
+      msix_taken_last = 0;
+      if (rst_n && msix_valid) fail("request during the reinit");
+    end else begin
+      automatic bit handshake = msix_valid && msix_ready;
+      automatic int unsigned v = int'(msix_vector);
+
+      // a new request needs a credit before it and a reason to fire
+      if (msix_valid && (!msix_valid_last || msix_taken_last)) begin
+        if (v >= NumVec) fail($sformatf("request on vector %0d", v));
+        else begin
+          if (count[v] == 0) fail($sformatf("vector %0d requested without a credit", v));
+          else if (!fires_loosely(v) && cycle > config_at[v] + ConfigLag)
+            fail($sformatf(
+                 "vector %0d requested early: count %0d thr %0d ticks %0d time %0d",
+                 v,
+                 count[v],
+                 thr[v],
+                 ticks[v],
+                 time_units[v]
+                 ));
+          if (stopping && cycle > stop_at + 1) fail("request after the stop");
+          if (count[v] <= thr[v] && v != 0 && !cd[v] && time_units[v] != 0) begin
+            automatic longint delay = cycle - first_credit[v];
+            count_timer_fire++;
+            if (delay < delay_min) delay_min = delay;
+            if (delay > delay_max) delay_max = delay;
+            if (delay < longint'(time_units[v]) * TickCycles - TickCycles)
+              fail($sformatf("vector %0d timer fired after %0d cycles", v, delay));
+          end
+          for (int k = 0; k < NumVec; k++) if (k != v && fires(k)) passed_over[k]++;
+        end
+      end
+      if (msix_valid && !msix_taken_last && msix_valid_last && msix_vector_last != msix_vector)
+        fail("request vector changed before the handshake");
+      msix_valid_last  = msix_valid;
+      msix_vector_last = msix_vector;
+      msix_taken_last  = handshake;
+
+      // a vector that should fire gets the port within a few free cycles
+      for (int k = 0; k < NumVec; k++) begin
+        if (fires(k) && !stopping) begin
+          if (!msix_valid) waited[k]++;
+          if (longint'(waited[k]) > Latency)
+            fail($sformatf("vector %0d waits with the port free", k));
+          if (passed_over[k] > 2 * NumVec)
+            fail($sformatf("vector %0d passed over %0d times", k, passed_over[k]));
+        end else begin
+          waited[k] = 0;
+          passed_over[k] = 0;
+        end
+      end
+
+      // timer expiry and delay bound
+      for (int k = 0; k < NumVec; k++) begin
+        if (count[k] != 0 && !stopping && time_units[k] != 0 &&
+            cycle - first_credit[k] > longint'(time_units[k]) * TickCycles + Latency + 1 &&
+            cycle > config_at[k] + ConfigLag && !(msix_valid && int'(msix_vector) == k)) begin
+          if (!msix_valid) fail($sformatf("vector %0d timer did not fire", k));
+        end
+      end
+
+      // handshake clears, then this cycle's credit counts
+      if (handshake && v < NumVec) begin
+        count[v] = 0;
+        ticks[v] = 0;
+        waited[v] = 0;
+        passed_over[v] = 0;
+        count_msix++;
+        count_msix_after_reinit++;
+        if (credit_valid && credit_vector == msix_vector) count_same_cycle++;
+      end
+      if (prescaler == TickCycles - 1) begin
+        prescaler = 0;
+        last_tick = cycle;
+        for (int k = 0; k < NumVec; k++) if (count[k] != 0) ticks[k]++;
+      end else begin
+        prescaler++;
+      end
+      if (credit_valid) begin
+        automatic int unsigned c = int'(credit_vector);
+        if (count[c] == 0) first_credit[c] = cycle;
+        count[c]++;
+        count_credit++;
+      end
+      if (vec_valid && int'(vec.vector) < NumVec) begin
+        automatic int unsigned k = int'(vec.vector);
+        thr[k] = int'(vec.threshold);
+        time_units[k] = int'(vec.time_100us);
+        cd[k] = vec.disable_coalescing;
+        config_at[k] = cycle;
+      end
+    end
+  end
+
+  // DRIVERS
+
+  always @(negedge clk) begin
+    if (!rst_n || ctrl.reinit) begin
+      credit_valid = 0;
+      vec_valid = 0;
+      msix_ready = 0;
+    end else begin
+      credit_valid = 0;
+      if ($urandom_range(999) < credit_rate) begin
+        automatic int unsigned c = $urandom_range(NumVec - 1);
+        if (credit_mask[c]) begin
+          credit_valid  = 1;
+          credit_vector = VecW'(c);
+        end
+      end
+      vec_valid = 0;
+      if (config_pending) begin
+        vec_valid = 1;
+        vec = config_next;
+        config_pending = 0;
+      end else if ($urandom_range(99999) < config_rate) begin
+        vec_valid = 1;
+        vec.vector = VecW'($urandom_range(NumVec));
+        vec.threshold = 8'($urandom_range(thr_max));
+        vec.time_100us = 8'($urandom_range(time_max));
+        vec.disable_coalescing = $urandom_range(3) == 0;
+      end
+      msix_ready = $urandom_range(99) < ready_rate;
+    end
+  end
+
+  // SEQUENCES
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  task automatic reset_block();
+    rst_n = 0;
+    ctrl  = '0;
+    clear_model();
+    clear_settings();
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1;
+  endtask
+
+  task automatic set_vector(input int unsigned v, input int unsigned threshold,
+                            input int unsigned time_100us, input bit disable_coalescing);
+    while (config_pending) @(posedge clk);
+    config_next.vector = VecW'(v);
+    config_next.threshold = 8'(threshold);
+    config_next.time_100us = 8'(time_100us);
+    config_next.disable_coalescing = disable_coalescing;
+    config_pending = 1;
+    while (config_pending) @(posedge clk);
+  endtask
+
+  task automatic settle();
+    longint guard = 0;
+    bit busy = 1;
+    credit_rate = 0;
+    config_rate = 0;
+    while (busy && guard < 3 * TickCycles) begin
+      @(posedge clk);
+      guard++;
+      busy = msix_valid;
+      for (int v = 0; v < NumVec; v++) if (count[v] != 0) busy = 1;
+    end
+    if (busy) fail("credits left without a request");
+  endtask
+
+  task automatic disable_block(input int unsigned wait_cycles);
+    repeat (wait_cycles) @(posedge clk);
+    @(negedge clk);
+    ctrl.stop = 1;
+    stopping  = 1;
+    stop_at   = cycle + 1;
+    repeat (10) @(posedge clk);
+    while (!idle) @(posedge clk);
+    @(negedge clk);
+    ctrl.reinit = 1;
+    @(negedge clk);
+    ctrl = '0;
+    clear_model();
+    count_msix_after_reinit = 0;
+  endtask
+
+  initial begin
+    cycle = 0;
+    errors = 0;
+    ctrl = '0;
+    rst_n = 0;
+    credit_valid = 0;
+    credit_vector = '0;
+    vec_valid = 0;
+    vec = '0;
+    msix_ready = 0;
+    config_pending = 0;
+    credit_rate = 20;
+    credit_mask = '1;
+    ready_rate = 50;
+    config_rate = 0;
+    thr_max = 7;
+    time_max = 0;
+    last_tick = 0;
+    delay_min = '1;
+    delay_max = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "coal_random";
+    reset_block();
+
+    case (test_name)
+      // Random settings, credits and port stalls, with no timer.
+      "coal_random": begin
+        config_rate = 200;
+        repeat (60000) @(posedge clk);
+        credit_rate = 300;
+        ready_rate  = 20;
+        repeat (60000) @(posedge clk);
+        disable_block(1000);
+        credit_rate = 100;
+        ready_rate  = 90;
+        repeat (60000) @(posedge clk);
+        settle();
+        if (count_same_cycle == 0) fail("no credit met the handshake of its vector");
+      end
+
+      // Thresholds only: a vector fires when its count passes THR, vector 0 on every credit.
+      "coal_threshold": begin
+        for (int v = 0; v < NumVec; v++) set_vector(v, v == 1 ? 0 : v == 0 ? 200 : 2 * v, 255, 0);
+        credit_rate = 50;
+        repeat (100000) @(posedge clk);
+        ready_rate = 5;
+        repeat (50000) @(posedge clk);
+        ready_rate = 100;
+        for (int v = 1; v < NumVec; v++) set_vector(v, 0, 0, 0);
+        settle();
+      end
+
+      // Timer only: thresholds are out of reach, so requests come from the aggregation time.
+      "coal_timer": begin
+        for (int v = 1; v < NumVec; v++) set_vector(v, 255, (v % 3) + 1, 0);
+        credit_mask = 'hfe;
+        credit_rate = 1;
+        ready_rate  = 100;
+        repeat (1400000) @(posedge clk);
+        settle();
+        if (count_timer_fire < 20) fail($sformatf("only %0d timer requests", count_timer_fire));
+        $display("timer requests %0d, delay from first credit %0d to %0d cycles", count_timer_fire,
+                 delay_min, delay_max);
+      end
+
+      // Coalescing disabled per vector.
+      "coal_disabled": begin
+        for (int v = 1; v < NumVec; v++) set_vector(v, 255, 255, v % 2 == 1);
+        credit_mask = 'haa;
+        credit_rate = 200;
+        repeat (50000) @(posedge clk);
+        settle();
+      end
+
+      // Credits that arrive while a disable drains are cleared by the reinitialization.
+      "cpl_disable_clears_coalescer": begin
+        for (int round = 0; round < 8; round++) begin
+          for (int v = 1; v < NumVec; v++) set_vector(v, 200, 255, 0);
+          credit_rate = 300;
+          repeat ($urandom_range(2000, 100)) @(posedge clk);
+          disable_block(0);
+          credit_rate = 0;
+          repeat (2000) @(posedge clk);
+          if (count_msix_after_reinit != 0)
+            fail("request after the reinitialization without a credit");
+          for (int v = 1; v < NumVec; v++) set_vector(v, 0, 0, 0);
+          credit_rate = 100;
+          repeat (1000) @(posedge clk);
+          settle();
+        end
+      end
+
+      // Disable and reset in mid-traffic, with credits in the first cycle after each.
+      "coal_reset": begin
+        config_rate = 200;
+        credit_rate = 200;
+        for (int round = 0; round < 6; round++) begin
+          repeat ($urandom_range(5000, 100)) @(posedge clk);
+          disable_block($urandom_range(100));
+          repeat ($urandom_range(5000, 100)) @(posedge clk);
+          #3 rst_n = 0;
+          clear_model();
+          clear_settings();
+          repeat (2) @(posedge clk);
+          #1 rst_n = 1;
+        end
+        settle();
+      end
+
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    $display("credits %0d, requests %0d, same-cycle credit and handshake %0d", count_credit,
+             count_msix, count_same_cycle);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
