@@ -17,7 +17,7 @@ SLANG := slang --quiet -Werror
 require = for file in $(1); do \
 	  test -f "$$file" || { echo "$@: $$file is missing" >&2; exit 1; }; done
 
-.PHONY: all format lint lint-common lint-top elab test test-one model synth pnr clean
+.PHONY: all format lint lint-common lint-top elab test test-one mutants model formal synth pnr clean
 
 all: lint test elab
 
@@ -70,6 +70,11 @@ test-one:
 	@test -n "$(T)" || { echo "usage: make test-one T='<test name> ...'" >&2; exit 1; }
 	python3 scripts/run_tests.py --jobs $(JOBS) --only $(T)
 
+# MUTATION
+mutants:
+	@$(call require,dv/mutants.tsv)
+	python3 scripts/mutants.py run --jobs $(JOBS)
+
 # MODEL CHECKING
 MODELS := $(wildcard model/*.m)
 
@@ -86,6 +91,31 @@ model:
 	    echo "PASS   $$source"; \
 	  else \
 	    echo "FAIL   $$source (see $$name.log)"; failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
+
+# FORMAL
+# sby takes the paths in [files] from its working directory, so every proof
+# runs inside formal/. Anything but PASS fails, an undecided proof included.
+PROOFS := $(wildcard formal/*.sby)
+FORMAL_TOOLS := sby yosys yosys-abc bitwuzla
+
+formal:
+	@for tool in $(FORMAL_TOOLS); do command -v $$tool >/dev/null || \
+	  { echo "formal: $$tool is not installed" >&2; exit 1; }; done
+	@test -n "$(PROOFS)" || { echo "formal: no formal/*.sby" >&2; exit 1; }
+	mkdir -p build/formal
+	failed=0; \
+	for proof in $(PROOFS); do \
+	  name=$$(basename $$proof .sby); \
+	  start=$$(date +%s); \
+	  if (cd formal && TMPDIR=/tmp timeout 600 sby -f -d ../build/formal/$$name $$name.sby \
+	      > ../build/formal/$$name.log 2>&1) && \
+	     grep -q 'DONE (PASS, rc=0)' build/formal/$$name.log; then \
+	    echo "PASS   $$proof ($$(( $$(date +%s) - start )) s)"; \
+	  else \
+	    echo "FAIL   $$proof (see build/formal/$$name.log)"; failed=1; \
 	  fi; \
 	done; \
 	exit $$failed
