@@ -42,6 +42,9 @@ module hnv_queue_state
     output logic           [NumQueuesMax-1:0]            cq_valid_o,
     output logic           [NumQueuesMax-1:0][QPtrW-1:0] cq_size_o,
     output logic           [NumQueuesMax-1:0][QPtrW-1:0] cq_head_o,
+    output logic                                         cq_free_valid_o,
+    output logic           [        QidW-1:0]            cq_free_qid_o,
+    output logic           [       QPtrW-1:0]            cq_free_count_o,
     input  logic           [NumQueuesMax-1:0][QPtrW-1:0] cq_tail_i,
     input  logic                                         cq_lookup_valid_i,
     input  logic           [        QidW-1:0]            cq_lookup_qid_i,
@@ -396,6 +399,20 @@ module hnv_queue_state
   assign db_bad_queue = db2_valid_q && !db2_exists_q;
   assign db_bad_value = db2_valid_q && db2_exists_q && !(db2_in_size_q && db2_step_q <= db2_room_q);
   assign db_write = db2_valid_q && !db_bad_queue && !db_bad_value && !ctrl_i.reinit;
+
+  // CQ HEAD ADVANCE
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cq_free_valid_o <= 1'b0;
+      cq_free_qid_o   <= '0;
+      cq_free_count_o <= '0;
+    end else begin
+      cq_free_valid_o <= db_write && db2_is_cq_q && db2_step_q != '0;
+      cq_free_qid_o   <= db2_qid_q;
+      cq_free_count_o <= db2_step_q;
+    end
+  end
 
   // FETCH POINTER AND HEAD ADVANCE
 

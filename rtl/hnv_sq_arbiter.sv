@@ -13,6 +13,12 @@ module hnv_sq_arbiter
     input  logic         [NumQueuesMax-1:0]              sq_ready_i,
     input  hnv_qprio_e   [NumQueuesMax-1:0]              sq_prio_i,
     input  logic         [NumQueuesMax-1:0][        2:0] sq_burst_i,
+    input  logic         [NumQueuesMax-1:0][   QidW-1:0] sq_cqid_i,
+    input  logic         [NumQueuesMax-1:0]              cq_valid_i,
+    input  logic         [NumQueuesMax-1:0][  QPtrW-1:0] cq_size_i,
+    input  logic                                         cq_free_valid_i,
+    input  logic         [        QidW-1:0]              cq_free_qid_i,
+    input  logic         [       QPtrW-1:0]              cq_free_count_i,
     // grant to the fetcher
     output logic                                         grant_valid_o,
     output hnv_grant_t                                   grant_o,
@@ -22,7 +28,12 @@ module hnv_sq_arbiter
     input  logic         [    NumPools-1:0][CreditW-1:0] stage_ret_i,
     input  logic         [    NumPools-1:0]              read_slot_ok_i,
     input  logic                                         ctx_free_valid_i,
-    input  hnv_pool_e                                    ctx_free_pool_i
+    input  hnv_pool_e                                    ctx_free_pool_i,
+    // CQ slots returned by the fetcher
+    input  logic                                         size_ret_valid_i,
+    input  hnv_sq_adv_t                                  size_ret_i,
+    input  logic                                         drop_ret_valid_i,
+    input  hnv_sq_adv_t                                  drop_ret_i
 );
 
   localparam int unsigned NumQ = Cfg.num_queues;
@@ -43,6 +54,7 @@ module hnv_sq_arbiter
   localparam int unsigned StageFreeW = $clog2(Cfg.sqe_stage_entries + 1);
   localparam int unsigned BurstMax = $clog2(Cfg.sqe_per_fetch);
   localparam int unsigned SettleCycles = 3;
+  localparam int unsigned CqSumW = QPtrW + 2;
 
   typedef enum logic [2:0] {
     ClsAdmin  = 3'd0,
@@ -61,6 +73,20 @@ module hnv_sq_arbiter
   logic [NumPools-1:0][CtxFreeW-1:0] ctx_free_q;
   logic [NumPools-1:0][StageFreeW-1:0] stage_free_q;
   logic [NumPools-1:0] pool_ok;
+
+  // CQ SLOT CREDITS
+  logic [NumQ-1:0][QPtrW-1:0] cq_credit_q;  // size - used - in flight
+  logic [NumQ-1:0] cq_live_q;  // created, credit loaded
+  logic [NumQ-1:0][SqeBurstW-1:0] cq_cap;
+  logic [NumQ-1:0] sq_credit_ok_q;
+  logic [NumQ-1:0][CqSumW-1:0] cq_gain;
+  logic [NumQ-1:0][SqeBurstW-1:0] cq_charge;
+  logic size_ret_valid_q;
+  logic [QidW-1:0] size_ret_cqid_q;
+  logic [SqeBurstW-1:0] size_ret_count_q;
+  logic drop_ret_valid_q;
+  logic [QidW-1:0] drop_ret_cqid_q;
+  logic [SqeBurstW-1:0] drop_ret_count_q;
 
   // RECENT GRANTS
   logic fetch_busy_q;  // handshaken grant still in the fetcher
@@ -105,9 +131,11 @@ module hnv_sq_arbiter
   logic d_valid_q;
   class_e d_cls_q;
   logic [QIdxW-1:0] d_qid_q;
+  logic [QidW-1:0] d_cqid_q;
 
   // GRANT
   hnv_pool_e cand_pool;
+  logic [SqeBurstW-1:0] cand_credit;
   logic [SqeBurstW-1:0] cand_count;
   logic cand_ok;
   logic handshake;
@@ -134,6 +162,14 @@ module hnv_sq_arbiter
     if (qid == 0) return PoolAdmin;
     if (wrr && prio == QprioUrgent) return PoolUrgent;
     return PoolNormal;
+  endfunction
+
+  function automatic logic [QidW-1:0] cq_of(input int unsigned qid);
+    return (qid < NumQ) ? sq_cqid_i[qid] : '0;
+  endfunction
+
+  function automatic logic cq_in_range(input logic [QidW-1:0] cqid);
+    return 32'(cqid) < NumQ;
   endfunction
 
   function automatic class_e next_weighted(input class_e cls);
@@ -209,7 +245,8 @@ module hnv_sq_arbiter
   always_comb begin
     any_class = '0;
     for (int q = 0; q < NumQ; q++) begin
-      elig[q] = sq_ready_i[q] && !recent_mask[q] && pool_ok[pool_of(q, sq_prio_i[q], wrr_i)];
+      elig[q] = sq_ready_i[q] && !recent_mask[q] && sq_credit_ok_q[q] &&
+          pool_ok[pool_of(q, sq_prio_i[q], wrr_i)];
       if (elig[q]) any_class[class_of(q, sq_prio_i[q], wrr_i)] = 1'b1;
     end
   end
@@ -352,20 +389,23 @@ module hnv_sq_arbiter
       d_valid_q <= 1'b0;
       d_cls_q   <= ClsAll;
       d_qid_q   <= '0;
+      d_cqid_q  <= '0;
     end else if (ctrl_i.reinit || load) begin
       d_valid_q <= 1'b0;
       d_cls_q   <= ClsAll;
       d_qid_q   <= '0;
+      d_cqid_q  <= '0;
     end else begin
       d_valid_q <= c_valid_q && d_found;
       d_cls_q   <= c_cls_q;
       d_qid_q   <= d_qid;
+      d_cqid_q  <= cq_of(32'(d_qid));
     end
   end
 
   // GRANT LOAD
-  // The candidate is up to four cycles old, so readiness, the mask and the
-  // pool are checked again here against current state.
+  // The candidate is up to four cycles old, so readiness, the mask, the pool
+  // and the CQ credit are checked again here against current state.
 
   always_comb begin
     logic [SqeBurstW-1:0] burst_count;
@@ -383,12 +423,15 @@ module hnv_sq_arbiter
     stage_cap = (stage_free_q[cand_pool] >= StageFreeW'(Cfg.sqe_per_fetch)) ?
         SqeBurstW'(Cfg.sqe_per_fetch) : SqeBurstW'(stage_free_q[cand_pool]);
 
+    cand_credit = cq_in_range(d_cqid_q) ? cq_cap[d_cqid_q] : '0;
+
     cand_count = burst_count;
     if (ctx_cap < cand_count) cand_count = ctx_cap;
     if (stage_cap < cand_count) cand_count = stage_cap;
+    if (cand_credit < cand_count) cand_count = cand_credit;
 
     cand_ok = d_valid_q && run && sq_ready_i[d_qid_q] && !recent_mask[d_qid_q] &&
-        pool_ok[cand_pool];
+        pool_ok[cand_pool] && cand_credit != '0;
   end
 
   assign load = cand_ok && !grant_valid_o;
@@ -474,6 +517,100 @@ module hnv_sq_arbiter
     end
   end
 
+  // CQ SLOT CREDITS
+  // A grant takes one CQ slot per SQE, so a CQ that the host does not service
+  // holds no more contexts than it has slots. A CQE issue moves a slot from
+  // in flight to used and leaves the credit alone.
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      size_ret_valid_q <= 1'b0;
+      size_ret_cqid_q  <= '0;
+      size_ret_count_q <= '0;
+      drop_ret_valid_q <= 1'b0;
+      drop_ret_cqid_q  <= '0;
+      drop_ret_count_q <= '0;
+    end else if (ctrl_i.reinit) begin
+      size_ret_valid_q <= 1'b0;
+      size_ret_cqid_q  <= '0;
+      size_ret_count_q <= '0;
+      drop_ret_valid_q <= 1'b0;
+      drop_ret_cqid_q  <= '0;
+      drop_ret_count_q <= '0;
+    end else begin
+      size_ret_valid_q <= size_ret_valid_i;
+      size_ret_cqid_q  <= cq_of(32'(size_ret_i.qid));
+      size_ret_count_q <= size_ret_i.count;
+      drop_ret_valid_q <= drop_ret_valid_i;
+      drop_ret_cqid_q  <= cq_of(32'(drop_ret_i.qid));
+      drop_ret_count_q <= drop_ret_i.count;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumQ; c++) begin
+      cq_gain[c] = CqSumW'(cq_credit_q[c]);
+      if (cq_free_valid_i && cq_free_qid_i == QidW'(c)) begin
+        cq_gain[c] = cq_gain[c] + CqSumW'(cq_free_count_i);
+      end
+      if (size_ret_valid_q && size_ret_cqid_q == QidW'(c)) begin
+        cq_gain[c] = cq_gain[c] + CqSumW'(size_ret_count_q);
+      end
+      if (drop_ret_valid_q && drop_ret_cqid_q == QidW'(c)) begin
+        cq_gain[c] = cq_gain[c] + CqSumW'(drop_ret_count_q);
+      end
+      cq_charge[c] = (load && d_cqid_q == QidW'(c)) ? cand_count : '0;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumQ; c++) begin
+      cq_cap[c] = '0;
+      if (cq_valid_i[c] && cq_live_q[c]) begin
+        cq_cap[c] = (cq_credit_q[c] >= QPtrW'(Cfg.sqe_per_fetch)) ?
+            SqeBurstW'(Cfg.sqe_per_fetch) : SqeBurstW'(cq_credit_q[c]);
+      end
+    end
+  end
+
+  // A deleted CQ keeps no credit, so its SQs stay ineligible until the CQ is
+  // created again and the credit is loaded with its size.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cq_credit_q <= '0;
+      cq_live_q   <= '0;
+    end else if (ctrl_i.reinit) begin
+      cq_credit_q <= '0;
+      cq_live_q   <= '0;
+    end else begin
+      for (int c = 0; c < NumQ; c++) begin
+        cq_live_q[c] <= cq_valid_i[c];
+        if (!cq_valid_i[c]) begin
+          cq_credit_q[c] <= '0;
+        end else if (!cq_live_q[c]) begin
+          cq_credit_q[c] <= cq_size_i[c];
+        end else begin
+          cq_credit_q[c] <= QPtrW'(cq_gain[c] - CqSumW'(cq_charge[c]));
+        end
+      end
+    end
+  end
+
+  // The map from SQ to CQ is a wide mux, so eligibility takes a registered
+  // copy. It can be two cycles stale, and the load check above uses the
+  // current credit.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sq_credit_ok_q <= '0;
+    end else if (ctrl_i.reinit) begin
+      sq_credit_ok_q <= '0;
+    end else begin
+      for (int q = 0; q < NumQ; q++) begin
+        sq_credit_ok_q[q] <= cq_in_range(sq_cqid_i[q]) && cq_cap[sq_cqid_i[q]] != '0;
+      end
+    end
+  end
+
   // ASSERTIONS
 
 `ifndef SYNTHESIS
@@ -513,6 +650,23 @@ module hnv_sq_arbiter
 
   a_load_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> d_qid_q < QIdxW'(NumQ));
+
+  a_grant_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> cq_in_range(
+      d_cqid_q
+  ) && d_cqid_q == cq_of(
+      32'(d_qid_q)
+  ) && QPtrW'(cand_count) <= cq_credit_q[d_cqid_q]);
+
+  for (genvar c = 0; c < NumQ; c++) begin : g_credit_checks
+    a_credit_no_underflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || ctrl_i.reinit)
+        cq_valid_i[c] && cq_live_q[c] |-> cq_gain[c] >= CqSumW'(cq_charge[c]));
+
+    a_credit_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cq_valid_i[c] && cq_live_q[c] |-> cq_credit_q[c] <= cq_size_i[c]);
+  end
 
   a_no_regrant :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

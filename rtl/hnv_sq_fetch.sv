@@ -27,6 +27,8 @@ module hnv_sq_fetch
     // reservations returned to the arbiter
     output logic            [    NumPools-1:0][CreditW-1:0] ctx_ret_o,
     output logic            [    NumPools-1:0][CreditW-1:0] stage_ret_o,
+    output logic                                            size_ret_valid_o,
+    output hnv_sq_adv_t                                     size_ret_o,
     // per-SQ command counts
     output logic                                            sq_count_inc_valid_o,
     output hnv_sq_adv_t                                     sq_count_inc_o,
@@ -167,6 +169,7 @@ module hnv_sq_fetch
   // RETURNS
   logic [NumPools-1:0][CreditW-1:0] ctx_ret_d;
   logic [NumPools-1:0][CreditW-1:0] stage_ret_d;
+  logic [SqeBurstW-1:0] unused_count;
 
   // GRANT INTAKE
   // Admin and urgent grants keep read slots that normal grants never take,
@@ -564,9 +567,9 @@ module hnv_sq_fetch
   // Unused grant SQEs, dropped reads and SQEs taken by the parser can meet in
   // one cycle, so each pool gets the sum.
 
+  assign unused_count = skip_grant ? grant_q.count : grant_q.count - decide_count;
+
   always_comb begin
-    logic [SqeBurstW-1:0] unused_count;
-    unused_count = skip_grant ? grant_q.count : grant_q.count - decide_count;
     for (int p = 0; p < NumPools; p++) begin
       ctx_ret_d[p]   = '0;
       stage_ret_d[p] = '0;
@@ -584,16 +587,24 @@ module hnv_sq_fetch
     end
   end
 
+  // The CQ slots of a dropped read go back to the arbiter on sq_count_dec,
+  // which names the same SQEs.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctx_ret_o   <= '0;
-      stage_ret_o <= '0;
+      ctx_ret_o        <= '0;
+      stage_ret_o      <= '0;
+      size_ret_valid_o <= 1'b0;
+      size_ret_o       <= '0;
     end else if (ctrl_i.reinit) begin
-      ctx_ret_o   <= '0;
-      stage_ret_o <= '0;
+      ctx_ret_o        <= '0;
+      stage_ret_o      <= '0;
+      size_ret_valid_o <= 1'b0;
+      size_ret_o       <= '0;
     end else begin
-      ctx_ret_o   <= ctx_ret_d;
-      stage_ret_o <= stage_ret_d;
+      ctx_ret_o        <= ctx_ret_d;
+      stage_ret_o      <= stage_ret_d;
+      size_ret_valid_o <= state_q == FsDecide && unused_count != '0;
+      size_ret_o       <= '{qid: grant_q.qid, count: unused_count};
     end
   end
 
@@ -667,6 +678,10 @@ module hnv_sq_fetch
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (RowW + 1)'(commit_row_q - rd_row_q) <= (RowW + 1)'(wr_row_q - rd_row_q) &&
       (RowW + 1)'(wr_row_q - rd_row_q) <= (RowW + 1)'(StageRows));
+
+  a_grant_split :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == FsDecide |-> unused_count <= grant_q.count);
 
   a_config :
   assert property (@(posedge clk_i) ReadsOut >= 3 && StageRows <= 256 && OutDepth >= 1);

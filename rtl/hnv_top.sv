@@ -75,6 +75,9 @@ module hnv_top
   logic            [   NumQueuesMax-1:0][  QPtrW-1:0] cq_size;
   logic            [   NumQueuesMax-1:0][  QPtrW-1:0] cq_head;
   logic            [   NumQueuesMax-1:0][  QPtrW-1:0] cq_tail;
+  logic                                               cq_free_valid;
+  logic            [           QidW-1:0]              cq_free_qid;
+  logic            [          QPtrW-1:0]              cq_free_count;
   logic                                               sq_lookup_valid;
   logic            [           QidW-1:0]              sq_lookup_qid;
   logic                                               sq_info_valid;
@@ -109,6 +112,8 @@ module hnv_top
   hnv_sq_adv_t                                        sq_count_inc;
   logic                                               sq_count_dec_valid;
   hnv_sq_adv_t                                        sq_count_dec;
+  logic                                               size_ret_valid;
+  hnv_sq_adv_t                                        size_ret;
   logic                                               sqe_valid;
   hnv_staged_sqe_t                                    sqe;
   logic                                               sqe_ready;
@@ -318,6 +323,9 @@ module hnv_top
       .cq_valid_o        (cq_valid),
       .cq_size_o         (cq_size),
       .cq_head_o         (cq_head),
+      .cq_free_valid_o   (cq_free_valid),
+      .cq_free_qid_o     (cq_free_qid),
+      .cq_free_count_o   (cq_free_count),
       .cq_tail_i         (cq_tail),
       .cq_lookup_valid_i (cq_lookup_valid),
       .cq_lookup_qid_i   (cq_lookup_qid),
@@ -339,6 +347,12 @@ module hnv_top
       .sq_ready_i      (sq_ready),
       .sq_prio_i       (sq_prio),
       .sq_burst_i      (sq_burst),
+      .sq_cqid_i       (sq_cqid),
+      .cq_valid_i      (cq_valid),
+      .cq_size_i       (cq_size),
+      .cq_free_valid_i (cq_free_valid),
+      .cq_free_qid_i   (cq_free_qid),
+      .cq_free_count_i (cq_free_count),
       .grant_valid_o   (grant_valid),
       .grant_o         (grant),
       .grant_ready_i   (grant_ready),
@@ -346,7 +360,11 @@ module hnv_top
       .ctx_ret_i       (ctx_ret),
       .stage_ret_i     (stage_ret),
       .ctx_free_valid_i(ctx_free_valid),
-      .ctx_free_pool_i (ctx_free_pool)
+      .ctx_free_pool_i (ctx_free_pool),
+      .size_ret_valid_i(size_ret_valid),
+      .size_ret_i      (size_ret),
+      .drop_ret_valid_i(sq_count_dec_valid),
+      .drop_ret_i      (sq_count_dec)
   );
 
   // FETCH AND PARSE
@@ -374,6 +392,8 @@ module hnv_top
       .sq_drop_busy_o      (sq_drop_busy),
       .ctx_ret_o           (ctx_ret),
       .stage_ret_o         (stage_ret),
+      .size_ret_valid_o    (size_ret_valid),
+      .size_ret_o          (size_ret),
       .sq_count_inc_valid_o(sq_count_inc_valid),
       .sq_count_inc_o      (sq_count_inc),
       .sq_count_dec_valid_o(sq_count_dec_valid),

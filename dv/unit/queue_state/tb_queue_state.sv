@@ -98,6 +98,9 @@ module tb_queue_state;
   logic [NumQueuesMax-1:0][QPtrW-1:0] cq_size;
   logic [NumQueuesMax-1:0][QPtrW-1:0] cq_head;
   logic [NumQueuesMax-1:0][QPtrW-1:0] cq_tail;
+  logic cq_free_valid;
+  logic [QidW-1:0] cq_free_qid;
+  logic [QPtrW-1:0] cq_free_count;
   logic cq_lookup_valid;
   logic [QidW-1:0] cq_lookup_qid;
   logic cq_info_valid;
@@ -141,6 +144,9 @@ module tb_queue_state;
       .cq_valid_o        (cq_valid),
       .cq_size_o         (cq_size),
       .cq_head_o         (cq_head),
+      .cq_free_valid_o   (cq_free_valid),
+      .cq_free_qid_o     (cq_free_qid),
+      .cq_free_count_o   (cq_free_count),
       .cq_tail_i         (cq_tail),
       .cq_lookup_valid_i (cq_lookup_valid),
       .cq_lookup_qid_i   (cq_lookup_qid),
@@ -202,6 +208,7 @@ module tb_queue_state;
       idle_from[q] = 0;
       delete_cycle[q] = 0;
     end
+    free_expected.delete();
   endfunction
 
   // DRIVEN INPUTS
@@ -228,8 +235,16 @@ module tb_queue_state;
     hnv_cq_info_t info;
   } cq_expect_t;
 
+  typedef struct {
+    int due;
+    int qid;
+    int count;
+  } free_expect_t;
+
   sq_expect_t sq_expected[$];
   cq_expect_t cq_expected[$];
+  free_expect_t free_expected[$];
+  int frees_checked;
 
   // MONITOR
 
@@ -274,6 +289,29 @@ module tb_queue_state;
       end else if (cq_expected.size() != 0 && cq_expected[0].due <= cycle) begin
         fail("CQ lookup answer missing");
         void'(cq_expected.pop_front());
+      end
+
+      // CQ slots released by head doorbells, three cycles after the write
+      if (cq_free_valid) begin
+        if (free_expected.size() == 0 || free_expected[0].due != cycle) begin
+          fail($sformatf("unexpected CQ %0d head advance of %0d", cq_free_qid, cq_free_count));
+        end else begin
+          if (32'(cq_free_qid) != free_expected[0].qid ||
+              32'(cq_free_count) != free_expected[0].count) begin
+            fail($sformatf(
+                 "CQ head advance %0d by %0d, expected %0d by %0d",
+                 cq_free_qid,
+                 cq_free_count,
+                 free_expected[0].qid,
+                 free_expected[0].count
+                 ));
+          end
+          frees_checked++;
+          void'(free_expected.pop_front());
+        end
+      end else if (free_expected.size() != 0 && free_expected[0].due <= cycle) begin
+        fail($sformatf("CQ %0d head advance missing", free_expected[0].qid));
+        void'(free_expected.pop_front());
       end
 
       // Events, matched in any order against the expected list
@@ -541,6 +579,10 @@ module tb_queue_state;
         doorbell_errors++;
       end else begin
         if (value < cq[q].head) wraps++;
+        if (value != cq[q].head) begin
+          free_expected.push_back('{due: cycle + 3, qid: q, count: ring(value - cq[q].head, size)
+                                  });
+        end
         cq[q].head = value;
       end
     end
@@ -817,6 +859,7 @@ module tb_queue_state;
     doorbell_errors = 0;
     events_seen = 0;
     lookups_checked = 0;
+    frees_checked = 0;
     wraps = 0;
     resumes = 0;
     deletes = 0;
@@ -907,8 +950,9 @@ module tb_queue_state;
       end
     end
 
+    $display("%0d CQ head advances checked", frees_checked);
     if (doorbell_errors == 0 || wraps == 0 || resumes == 0 || deletes == 0 ||
-        lookups_checked < 1000) begin
+        lookups_checked < 1000 || frees_checked < 100) begin
       fail("random traffic missed a case");
     end
     if (errors == 0) begin

@@ -1,4 +1,4 @@
-// SQ arbiter: round robin, weighted classes, pool reservations and urgent latency.
+// SQ arbiter: round robin, weighted classes, pool and CQ slot reservations, urgent latency.
 module tb_sq_arbiter;
   import hnv_pkg::*;
 
@@ -6,6 +6,10 @@ module tb_sq_arbiter;
   localparam int NumQ = Cfg.num_queues;
   localparam int Watchdog = 400000;
   localparam int UrgentBound = 40;
+  localparam int NumCq = 16;  // CQs in use, SQ q maps to CQ q mod NumCq unless a phase says otherwise
+  localparam int StuckCq = 5;
+  localparam int StuckSq = 9;
+  localparam longint CreditLag = 5;  // cycles for a returned slot to reach the grant check
 
   localparam int PoolSizeCtx[NumPools] = '{
       Cfg.admin_ctx,
@@ -22,7 +26,15 @@ module tb_sq_arbiter;
     longint due;
     hnv_pool_e pool;
     int count;
+    int cq;
   } release_t;
+
+  typedef struct {
+    longint due;
+    hnv_pool_e pool;
+    int qid;
+    int count;
+  } drop_t;
 
   logic clk;
   logic rst_n;
@@ -39,6 +51,16 @@ module tb_sq_arbiter;
   logic [NumPools-1:0][CreditW-1:0] stage_ret;
   logic ctx_free_valid;
   hnv_pool_e ctx_free_pool;
+  logic [NumQueuesMax-1:0][QidW-1:0] sq_cqid;
+  logic [NumQueuesMax-1:0] cq_valid;
+  logic [NumQueuesMax-1:0][QPtrW-1:0] cq_size;
+  logic cq_free_valid;
+  logic [QidW-1:0] cq_free_qid;
+  logic [QPtrW-1:0] cq_free_count;
+  logic size_ret_valid;
+  hnv_sq_adv_t size_ret;
+  logic drop_ret_valid;
+  hnv_sq_adv_t drop_ret;
 
   // MODEL STATE
   int pending[NumQ];
@@ -70,6 +92,23 @@ module tb_sq_arbiter;
   int urgent_samples;
   bit urgent_armed;
 
+  // CQ MODEL
+  // The credit of a CQ is derived from the slots the host has not released
+  // (used) and the SQEs granted whose CQE is not yet written (in flight).
+  int cq_of[NumQ];
+  int cq_entries[NumQ];  // usable slots, entries minus one
+  bit cq_on[NumQ];
+  bit cq_stuck[NumQ];  // host never advances the head
+  int cq_used[NumQ];
+  int cq_inflight[NumQ];
+  longint cq_gain_cycle[NumQ];
+  int cq_peak[NumQ];
+  drop_t drops[$];
+  int drop_pct;
+  int credit_grants;  // grants cut short by the CQ credit
+  int stuck_grants;
+  int other_grants;
+
   // CLOCK AND DUT
   initial begin
     clk = 1'b0;
@@ -94,7 +133,17 @@ module tb_sq_arbiter;
       .ctx_ret_i       (ctx_ret),
       .stage_ret_i     (stage_ret),
       .ctx_free_valid_i(ctx_free_valid),
-      .ctx_free_pool_i (ctx_free_pool)
+      .ctx_free_pool_i (ctx_free_pool),
+      .sq_cqid_i       (sq_cqid),
+      .cq_valid_i      (cq_valid),
+      .cq_size_i       (cq_size),
+      .cq_free_valid_i (cq_free_valid),
+      .cq_free_qid_i   (cq_free_qid),
+      .cq_free_count_i (cq_free_count),
+      .size_ret_valid_i(size_ret_valid),
+      .size_ret_i      (size_ret),
+      .drop_ret_valid_i(drop_ret_valid),
+      .drop_ret_i      (drop_ret)
   );
 
   // HELPERS
@@ -119,8 +168,35 @@ module tb_sq_arbiter;
     return 1 << b;
   endfunction
 
+  function automatic int credit_of(input int c);
+    return cq_entries[c] - cq_used[c] - cq_inflight[c];
+  endfunction
+
+  // CQ create and delete as the queue state shows them
+  task automatic cq_config(input int c, input bit on, input int entries);
+    if (on && cq_inflight[c] != 0) fail($sformatf("CQ %0d created with SQEs in flight", c));
+    cq_on[c] = on;
+    cq_entries[c] = entries;
+    cq_used[c] = 0;
+    cq_inflight[c] = 0;
+    cq_valid[c] = on;
+    cq_size[c] = QPtrW'(entries);
+  endtask
+
+  task automatic map_sq(input int q, input int c);
+    cq_of[q]   = c;
+    sq_cqid[q] = QidW'(c);
+  endtask
+
   task automatic clear_model();
     foreach (pending[q]) pending[q] = 0;
+    foreach (cq_used[c]) begin
+      cq_used[c] = 0;
+      cq_inflight[c] = 0;
+      cq_stuck[c] = 0;
+      cq_gain_cycle[c] = 0;
+    end
+    drops.delete();
     foreach (ctx_out[p]) begin
       ctx_out[p] = 0;
       stage_out[p] = 0;
@@ -147,6 +223,9 @@ module tb_sq_arbiter;
       stage_ret <= '0;
       ctx_free_valid <= 1'b0;
       sq_ready <= '0;
+      cq_free_valid <= 1'b0;
+      size_ret_valid <= 1'b0;
+      drop_ret_valid <= 1'b0;
     end else begin
       int ret_ctx  [NumPools];
       int ret_stage[NumPools];
@@ -167,6 +246,9 @@ module tb_sq_arbiter;
         last_ret_ctx[ctx_free_pool]++;
         prev_ret_ctx[ctx_free_pool]++;
       end
+      cq_free_valid  <= 1'b0;
+      size_ret_valid <= 1'b0;
+      drop_ret_valid <= 1'b0;
 
       // A newly loaded grant
       if (grant_valid && (!prev_valid || prev_hs) && !ctrl.reinit) begin
@@ -181,6 +263,29 @@ module tb_sq_arbiter;
         if (grant.pool != p) fail("grant pool");
         exp_count = burst_of(q);
         if (grant.count == 0 || int'(grant.count) > exp_count) fail("grant count out of range");
+
+        // CQ slots: the model credit can only run ahead of the arbiter's
+        if (!cq_on[cq_of[q]]) begin
+          fail($sformatf("grant of SQ %0d whose CQ %0d does not exist", q, cq_of[q]));
+        end else if (int'(grant.count) > credit_of(cq_of[q])) begin
+          fail($sformatf(
+               "grant of %0d to SQ %0d, CQ %0d has credit %0d",
+               grant.count,
+               q,
+               cq_of[q],
+               credit_of(
+                   cq_of[q]
+               )
+               ));
+        end
+        if (int'(grant.count) < exp_count && credit_of(cq_of[q]) < exp_count) credit_grants++;
+        cq_inflight[cq_of[q]] += int'(grant.count);
+        if (cq_used[cq_of[q]] + cq_inflight[cq_of[q]] > cq_peak[cq_of[q]]) begin
+          cq_peak[cq_of[q]] = cq_used[cq_of[q]] + cq_inflight[cq_of[q]];
+        end
+        if (q == StuckSq) stuck_grants++;
+        else other_grants++;
+
         ctx_out[p] += int'(grant.count);
         stage_out[p] += int'(grant.count);
         if (ctx_out[p] > PoolSizeCtx[p] || stage_out[p] > PoolSizeStage[p]) begin
@@ -189,7 +294,10 @@ module tb_sq_arbiter;
         end
         if (int'(grant.count) < exp_count &&
             PoolSizeCtx[p] - ctx_out[p] > last_ret_ctx[p] &&
-            PoolSizeStage[p] - stage_out[p] > last_ret_stage[p]) begin
+            PoolSizeStage[p] - stage_out[p] > last_ret_stage[p] &&
+            credit_of(
+                cq_of[q]
+            ) + int'(grant.count) >= exp_count && cycle > cq_gain_cycle[cq_of[q]] + CreditLag) begin
           fail($sformatf(
                "grant of %0d below burst %0d with the pool not short", grant.count, exp_count));
         end
@@ -230,19 +338,42 @@ module tb_sq_arbiter;
         pending[q] -= n;
         ret_ctx[taken.pool] += int'(taken.count) - n;
         ret_stage[taken.pool] += int'(taken.count) - n;
-        if (n != 0) begin
+        if (int'(taken.count) > n) begin
+          size_ret_valid <= 1'b1;
+          size_ret <= '{qid: QidW'(q), count: SqeBurstW'(int'(taken.count) - n)};
+          cq_inflight[cq_of[q]] -= int'(taken.count) - n;
+          cq_gain_cycle[cq_of[q]] = cycle;
+        end
+        // A read that fails gives its SQEs back when its beats drain
+        if (n != 0 && $urandom_range(99) < drop_pct) begin
+          drops.push_back('{due: cycle + longint'($urandom_range(1, 30)), pool: taken.pool,
+                          qid: q, count: n});
+        end else if (n != 0) begin
           stage_releases.push_back('{due: cycle + longint'($urandom_range(2, 20)),
-                                   pool: taken.pool, count: n});
+                                   pool: taken.pool, count: n, cq: cq_of[q]});
           for (int i = 0; i < n; i++) begin
             int life;
             life = (taken.pool == PoolNormal) ? $urandom_range(life_min, life_max) :
                 $urandom_range(20, 400);
-            ctx_releases.push_back('{due: cycle + longint'(life), pool: taken.pool, count: 1});
+            ctx_releases.push_back('{due: cycle + longint'(life), pool: taken.pool, count: 1,
+                                   cq: cq_of[q]});
           end
         end
         grant_ready <= 1'b1;
       end else begin
         grant_ready <= 1'b1;
+      end
+
+      if (drops.size() != 0 && drops[0].due <= cycle) begin
+        drop_t d;
+        d = drops.pop_front();
+        ret_ctx[d.pool] += d.count;
+        ret_stage[d.pool] += d.count;
+        pending[d.qid] += d.count;
+        drop_ret_valid <= 1'b1;
+        drop_ret <= '{qid: QidW'(d.qid), count: SqeBurstW'(d.count)};
+        cq_inflight[cq_of[d.qid]] -= d.count;
+        cq_gain_cycle[cq_of[d.qid]] = cycle;
       end
 
       // Parser takes staged SQEs
@@ -252,15 +383,42 @@ module tb_sq_arbiter;
         ret_stage[r.pool] += r.count;
       end
 
-      // Contexts come back one per cycle, in any order
+      // Contexts come back one per cycle, in any order, each once its CQE
+      // has found a free slot
       ctx_free_valid <= 1'b0;
       foreach (ctx_releases[i]) begin
-        if (ctx_releases[i].due <= cycle) begin
+        if (ctx_releases[i].due <= cycle &&
+            cq_used[ctx_releases[i].cq] < cq_entries[ctx_releases[i].cq]) begin
           ctx_free_valid <= 1'b1;
           ctx_free_pool  <= ctx_releases[i].pool;
+          cq_used[ctx_releases[i].cq]++;
+          cq_inflight[ctx_releases[i].cq]--;
           ctx_releases.delete(i);
           break;
         end
+      end
+
+      // Host releases CQ slots of one CQ per cycle
+      begin
+        int c;
+        c = $urandom_range(NumQ - 1);
+        for (int i = 0; i < NumQ && !(cq_on[c] && !cq_stuck[c] && cq_used[c] != 0); i++) begin
+          c = (c + 1) % NumQ;
+        end
+        if (cq_on[c] && !cq_stuck[c] && cq_used[c] != 0 && $urandom_range(3) != 0) begin
+          int k;
+          k = $urandom_range(1, cq_used[c]);
+          cq_used[c] -= k;
+          cq_free_valid <= 1'b1;
+          cq_free_qid   <= QidW'(c);
+          cq_free_count <= QPtrW'(k);
+          cq_gain_cycle[c] = cycle;
+        end
+      end
+
+      for (int c = 0; c < NumQ; c++) begin
+        if (cq_inflight[c] < 0 || credit_of(c) < 0 || (cq_on[c] && credit_of(c) > cq_entries[c]))
+          fail($sformatf("CQ %0d model: used %0d in flight %0d", c, cq_used[c], cq_inflight[c]));
       end
 
       for (int p = 0; p < NumPools; p++) begin
@@ -271,7 +429,8 @@ module tb_sq_arbiter;
       // Host doorbells, then the registered non-empty vector
       if (refill) begin
         for (int q = 0; q < NumQ; q++) begin
-          if (q != urgent_qid && !((q == 0 || q == 77) && phase == "urgent") && $urandom_range(
+          if (q != urgent_qid && !((q == 0 || q == 77) && phase == "urgent") &&
+              !(q == StuckSq && phase == "stuck CQ") && $urandom_range(
                   999
               ) < refill_pct) begin
             pending[q] += 1 + $urandom_range(9);
@@ -296,12 +455,34 @@ module tb_sq_arbiter;
     quiet_until = cycle + 20;
     timeout = 0;
     while ((grant_valid || busy_left != 0 || stage_releases.size() != 0 ||
-            ctx_releases.size() != 0) && timeout < 200000) begin
+            ctx_releases.size() != 0 || drops.size() != 0) && timeout < 200000) begin
       @(posedge clk);
       timeout++;
     end
     repeat (10) @(posedge clk);
     grants.delete();
+    for (int c = 0; c < NumQ; c++) begin
+      if (cq_inflight[c] != 0)
+        fail($sformatf("CQ %0d: %0d SQEs still in flight", c, cq_inflight[c]));
+    end
+  endtask
+
+  // Every CQ goes away for a few cycles and comes back with a new size
+  task automatic recreate_cqs(input int small_cqs, input int small_max);
+    @(negedge clk);
+    for (int c = 0; c < NumQ; c++) cq_config(c, 1'b0, 0);
+    repeat (3) @(negedge clk);
+    for (int c = 0; c < NumCq; c++) begin
+      cq_config(c, 1'b1, (c < small_cqs) ? $urandom_range(1, small_max) : $urandom_range(
+                1000, Cfg.queue_entries_max - 1));
+    end
+    foreach (cq_peak[c]) cq_peak[c] = 0;
+  endtask
+
+  task automatic map_all(input bit random_map);
+    @(negedge clk);
+    for (int q = 0; q < NumQ; q++)
+      map_sq(q, (q == 0 || !random_map) ? q % NumCq : $urandom_range(NumCq - 1));
   endtask
 
   // Round robin over every queue, pools never short
@@ -382,6 +563,10 @@ module tb_sq_arbiter;
 
   // Random load with pools running short, then an urgent queue under full load
   task automatic phase_random();
+    map_all(1'b1);
+    recreate_cqs(6, 24);
+    drop_pct = 5;
+    credit_grants = 0;
     setup(1'b1, $urandom_range(7), $urandom_range(7), $urandom_range(7));
     for (int q = 1; q < NumQ; q++) begin
       sq_prio[q]  = hnv_qprio_e'($urandom_range(3));
@@ -396,6 +581,85 @@ module tb_sq_arbiter;
     life_max = 3000;
     repeat (20000) @(posedge clk);
     settle();
+    drop_pct = 0;
+    for (int c = 0; c < NumQ; c++) begin
+      if (cq_on[c] && cq_peak[c] > cq_entries[c]) fail($sformatf("CQ %0d overbooked", c));
+    end
+    $display("random: %0d grants cut short by a CQ credit", credit_grants);
+    if (credit_grants == 0) fail("no grant was limited by a CQ credit");
+    map_all(1'b0);
+    recreate_cqs(0, 0);
+  endtask
+
+  // One CQ that the host never services must not stop the other queues
+  task automatic phase_stuck();
+    int held;
+    setup(1'b0, 0, 0, 0);
+    @(negedge clk);
+    for (int q = 0; q < NumQ; q++) begin
+      sq_prio[q]  = hnv_qprio_e'($urandom_range(3));
+      sq_burst[q] = 3'($urandom_range(7));
+      map_sq(q, (q == StuckSq) ? StuckCq : (q % NumCq == StuckCq) ? StuckCq + 1 : q % NumCq);
+    end
+    cq_config(StuckCq, 1'b0, 0);
+    cq_stuck[StuckCq] = 1;
+    refill = 1;
+    refill_pct = 20;
+    fetch_min = 1;
+    fetch_max = 8;
+    life_min = 50;
+    life_max = 400;
+    pending[StuckSq] = 1063;
+    stuck_grants = 0;
+    repeat (500) @(posedge clk);
+    if (stuck_grants != 0) fail("grant of an SQ whose CQ does not exist");
+
+    // 64-entry CQ, never serviced
+    @(negedge clk);
+    cq_config(StuckCq, 1'b1, 63);
+    cq_peak[StuckCq] = 0;
+    repeat (4000) @(posedge clk);
+    other_grants = 0;
+    repeat (4000) @(posedge clk);
+    held = cq_used[StuckCq] + cq_inflight[StuckCq];
+    $display(
+        "stuck CQ: %0d slots held, %0d grants to SQ %0d, %0d grants to other SQs in 4000 cycles",
+        held, stuck_grants, StuckSq, other_grants);
+    if (cq_peak[StuckCq] > 63) fail("stuck CQ overbooked");
+    if (held != 63) fail("stuck CQ did not fill");
+    if (other_grants < 200) fail("other queues stopped behind the stuck CQ");
+
+    // The host comes back
+    cq_stuck[StuckCq] = 0;
+    begin
+      int timeout;
+      timeout = 0;
+      while (pending[StuckSq] != 0 && timeout < 200000) begin
+        @(posedge clk);
+        timeout++;
+      end
+      if (pending[StuckSq] != 0) fail("stuck SQ did not drain");
+    end
+    settle();
+
+    // Delete the CQ, then create it again with 8 entries
+    @(negedge clk);
+    cq_config(StuckCq, 1'b0, 0);
+    pending[StuckSq] = 50;
+    stuck_grants = 0;
+    refill = 1;
+    repeat (500) @(posedge clk);
+    if (stuck_grants != 0) fail("grant of an SQ whose CQ was deleted");
+    @(negedge clk);
+    cq_stuck[StuckCq] = 1;
+    cq_config(StuckCq, 1'b1, 7);
+    cq_peak[StuckCq] = 0;
+    repeat (3000) @(posedge clk);
+    if (cq_peak[StuckCq] != 7) fail($sformatf("recreated CQ reached %0d of 7", cq_peak[StuckCq]));
+    cq_stuck[StuckCq] = 0;
+    while (pending[StuckSq] != 0) @(posedge clk);
+    settle();
+    map_all(1'b0);
   endtask
 
   // Admin and urgent doorbells under full weighted load
@@ -451,8 +715,18 @@ module tb_sq_arbiter;
     sq_prio = '0;
     sq_burst = '0;
     ctx_free_pool = PoolAdmin;
+    drop_pct = 0;
+    sq_cqid = '0;
+    cq_valid = '0;
+    cq_size = '0;
+    cq_free_qid = '0;
+    cq_free_count = '0;
+    size_ret = '0;
+    drop_ret = '0;
     setup(1'b0, 0, 0, 0);
     clear_model();
+    for (int q = 0; q < NumQ; q++) map_sq(q, q % NumCq);
+    for (int c = 0; c < NumQ; c++) cq_config(c, c < NumCq, Cfg.queue_entries_max - 1);
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -466,6 +740,8 @@ module tb_sq_arbiter;
     phase_weighted(0, 2, 5);
     phase = "random";
     phase_random();
+    phase = "stuck CQ";
+    phase_stuck();
     phase = "urgent";
     phase_urgent(1'b1);
     phase_urgent(1'b0);
@@ -483,10 +759,14 @@ module tb_sq_arbiter;
     refill = 0;
     clear_model();
     ctrl.reinit = 1'b1;
+    for (int c = 0; c < NumQ; c++) cq_config(c, 1'b0, 0);
     @(negedge clk);
     ctrl.reinit = 1'b0;
     if (grant_valid) fail("grant valid after reinit");
     refill = 1;
+    repeat (2) @(negedge clk);
+    for (int c = 0; c < NumCq; c++)
+    cq_config(c, 1'b1, $urandom_range(1, Cfg.queue_entries_max - 1));
     repeat (3000) @(posedge clk);
     settle();
 
@@ -498,9 +778,13 @@ module tb_sq_arbiter;
     refill = 0;
     clear_model();
     rst_n = 1'b0;
+    for (int c = 0; c < NumQ; c++) cq_config(c, 1'b0, 0);
     repeat (2) @(negedge clk);
     rst_n  = 1'b1;
     refill = 1;
+    @(negedge clk);
+    for (int c = 0; c < NumCq; c++)
+    cq_config(c, 1'b1, $urandom_range(1, Cfg.queue_entries_max - 1));
     repeat (3000) @(posedge clk);
     settle();
     for (int p = 0; p < NumPools; p++) begin

@@ -42,6 +42,8 @@ module tb_sq_fetch;
   logic [NumQueuesMax-1:0] sq_drop_busy;
   logic [NumPools-1:0][CreditW-1:0] ctx_ret;
   logic [NumPools-1:0][CreditW-1:0] stage_ret;
+  logic size_ret_valid;
+  hnv_sq_adv_t size_ret;
   logic sq_count_inc_valid;
   hnv_sq_adv_t sq_count_inc;
   logic sq_count_dec_valid;
@@ -73,6 +75,10 @@ module tb_sq_fetch;
   posted_t posted[NumQueuesMax][$];
   int delivered[NumQueuesMax];
   int count_net[NumQueuesMax];
+  int granted_sq[NumQueuesMax];  // CQ slots taken by grants
+  int size_back[NumQueuesMax];
+  int dec_total[NumQueuesMax];
+  int size_returns;
   host_read_t host_reads[$];
   int beat;
   longint cycle;
@@ -145,6 +151,8 @@ module tb_sq_fetch;
       .sq_drop_busy_o      (sq_drop_busy),
       .ctx_ret_o           (ctx_ret),
       .stage_ret_o         (stage_ret),
+      .size_ret_valid_o    (size_ret_valid),
+      .size_ret_o          (size_ret),
       .sq_count_inc_valid_o(sq_count_inc_valid),
       .sq_count_inc_o      (sq_count_inc),
       .sq_count_dec_valid_o(sq_count_dec_valid),
@@ -210,8 +218,11 @@ module tb_sq_fetch;
       resume_wait[q] = 0;
       pool_of[q] = (q == 0) ? PoolAdmin : (i % 3 == 1) ? PoolUrgent : PoolNormal;
       posted[q].delete();
-      delivered[q] = 0;
-      count_net[q] = 0;
+      delivered[q]  = 0;
+      count_net[q]  = 0;
+      granted_sq[q] = 0;
+      size_back[q]  = 0;
+      dec_total[q]  = 0;
     end
     stage_free[PoolAdmin]  = Cfg.admin_stage;
     stage_free[PoolUrgent] = Cfg.urgent_stage;
@@ -336,7 +347,32 @@ module tb_sq_fetch;
       end
 
       if (sq_count_inc_valid) count_net[sq_count_inc.qid] += int'(sq_count_inc.count);
-      if (sq_count_dec_valid) count_net[sq_count_dec.qid] -= int'(sq_count_dec.count);
+      if (sq_count_dec_valid) begin
+        count_net[sq_count_dec.qid] -= int'(sq_count_dec.count);
+        dec_total[sq_count_dec.qid] += int'(sq_count_dec.count);
+      end
+
+      // The sizing decision splits a grant into the SQEs read and the rest
+      if (size_ret_valid || sq_count_inc_valid) begin
+        int sized;
+        int unused;
+        sized  = sq_count_inc_valid ? int'(sq_count_inc.count) : 0;
+        unused = size_ret_valid ? int'(size_ret.count) : 0;
+        if ((size_ret_valid && int'(size_ret.qid) != grant_qid_busy) ||
+            (sq_count_inc_valid && int'(sq_count_inc.qid) != grant_qid_busy)) begin
+          fail("sizing result names a queue not granted");
+        end
+        if (sized + unused != grant_count_busy) begin
+          fail($sformatf(
+               "grant of %0d split into %0d read and %0d returned", grant_count_busy, sized, unused
+               ));
+        end
+        if (size_ret_valid && unused == 0) fail("empty return");
+        if (size_ret_valid) begin
+          size_back[size_ret.qid] += unused;
+          size_returns++;
+        end
+      end
       for (int p = 0; p < NumPools; p++) begin
         ctx_back[p] += longint'(ctx_ret[p]);
         stage_back[p] += longint'(stage_ret[p]);
@@ -355,6 +391,7 @@ module tb_sq_fetch;
       end
       if (grant_valid && grant_ready) begin
         granted[grant.pool] += longint'(grant.count);
+        granted_sq[grant.qid] += int'(grant.count);
         grant_qid_busy = int'(grant.qid);
         grant_count_busy = int'(grant.count);
         busy_seen = 0;
@@ -539,6 +576,17 @@ module tb_sq_fetch;
         fail($sformatf(
              "%s: queue %0d count %0d, delivered %0d", phase, q, count_net[q], delivered[q]));
       end
+      if (granted_sq[q] != size_back[q] + delivered[q] + dec_total[q]) begin
+        fail($sformatf(
+             "%s: queue %0d CQ slots granted %0d, returned %0d, dropped %0d, delivered %0d",
+             phase,
+             q,
+             granted_sq[q],
+             size_back[q],
+             dec_total[q],
+             delivered[q]
+             ));
+      end
       if (head[q] != tail[q] || fetch_ptr[q] != tail[q]) begin
         fail($sformatf(
              "%s: queue %0d head %0d fetch %0d tail %0d", phase, q, head[q], fetch_ptr[q], tail[q]
@@ -565,6 +613,7 @@ module tb_sq_fetch;
     double_drops = 0;
     errors_injected = 0;
     zero_grants = 0;
+    size_returns = 0;
     end_limited = 0;
     page_limited = 0;
     posting = 0;
@@ -648,6 +697,7 @@ module tb_sq_fetch;
     if (max_outstanding < 3) fail("never several reads outstanding");
     if (double_drops == 0) fail("no error with a later read of the same SQ outstanding");
     if (end_limited == 0 || page_limited == 0 || zero_grants == 0) fail("sizing cases not hit");
+    if (size_returns == 0) fail("no unused SQEs returned");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
