@@ -17,6 +17,13 @@ VERILATOR = ["verilator", "--binary", "--timing", "--assert",
              "--x-initial", "unique", "--x-assign", "unique", WAIVERS]
 
 
+def set_root(root):
+    global ROOT, BUILD, KNOWN_ISSUES
+    ROOT = root.resolve()
+    BUILD = ROOT / "build" / "test"
+    KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
+
+
 class Test:
     def __init__(self, directory, top, name, plusargs):
         self.directory = directory
@@ -115,7 +122,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", nargs="*", default=[])
+    parser.add_argument("--root", type=Path, default=ROOT)
     arguments = parser.parse_args()
+    set_root(arguments.root)
 
     errors = []
     tests = discover(errors)
