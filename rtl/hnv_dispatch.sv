@@ -83,6 +83,17 @@ module hnv_dispatch
   logic unused_enabled;
 
   assign stop = ctrl_i.stop;
+
+  // No input is taken in reset or in the first cycle after it
+  logic running_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
   assign reinit = ctrl_i.reinit;
   assign unused_enabled = ctrl_i.enabled;
 
@@ -215,6 +226,8 @@ module hnv_dispatch
   end
 
   logic              cmd_out_valid;
+  logic              cmd_offered_q;  // offered last cycle and not taken
+  logic              cmd_drop;
   hnv_be_cmd_t       cmd_out;
   logic        [1:0] unused_cmd_count;
 
@@ -224,7 +237,7 @@ module hnv_dispatch
   ) u_cmd_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (reinit),
+      .flush_i    (reinit || cmd_drop),
       .in_valid_i (prod_gnt[ProdCmdIssued]),
       .in_ready_o (issue_in_ready),
       .in_data_i  (wait_cmd),
@@ -248,7 +261,7 @@ module hnv_dispatch
   logic            pend_in_ready;
   pend_t           pend_push;
 
-  assign intake_req = {fw_xfer_valid_i, be_rsp_i.xreq_valid};
+  assign intake_req = {fw_xfer_valid_i, be_rsp_i.xreq_valid} & {2{running_q}};
 
   hnv_rr_arb #(
       .N(2)
@@ -455,7 +468,7 @@ module hnv_dispatch
 
   // COMMAND RESPONSES
 
-  assign prod_req[ProdCmdRsp] = be_rsp_i.crsp_valid;
+  assign prod_req[ProdCmdRsp] = be_rsp_i.crsp_valid && running_q;
 
   always_comb begin
     prod_ev[ProdCmdRsp] = '0;
@@ -543,13 +556,24 @@ module hnv_dispatch
       .count_o    (unused_evt_count)
   );
 
+  // A command already offered stays offered under a disable, because a valid
+  // request is never withdrawn, and the back end answers it as aborted. Every
+  // command not yet offered is dropped.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_offered_q <= 1'b0;
+    end else begin
+      cmd_offered_q <= be_req_o.cmd_valid && !be_rsp_i.cmd_ready && !reinit;
+    end
+  end
+
+  assign cmd_drop = stop && !(be_req_o.cmd_valid && !be_rsp_i.cmd_ready);
+
   // BACK-END PORT
 
   always_comb begin
     be_req_o = '0;
-    // A command already offered stays offered under a disable, and the back
-    // end answers it as aborted because abort_all is raised.
-    be_req_o.cmd_valid = cmd_out_valid;
+    be_req_o.cmd_valid = cmd_out_valid && (!stop || cmd_offered_q);
     be_req_o.cmd = cmd_out;
     be_req_o.xrsp_valid = xrsp_valid;
     be_req_o.xrsp = xrsp_out;

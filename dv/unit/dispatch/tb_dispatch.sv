@@ -127,6 +127,7 @@ module tb_dispatch;
   bit              field_pending [FieldLatency];
   bit              traffic;
   bit              stopped;
+  bit              cmd_offered;  // a command request was left waiting last cycle
   int unsigned     cycle;
   int unsigned     errors;
   int unsigned     count_cmd;
@@ -278,7 +279,8 @@ module tb_dispatch;
       end
 
       // back-end commands
-      if (be_req.cmd_valid && ctrl.stop) fail("command request during a disable");
+      if (be_req.cmd_valid && ctrl.stop && !cmd_offered) fail("command request during a disable");
+      cmd_offered = be_req.cmd_valid && !be_rsp.cmd_ready;
       if (be_req.cmd_valid && be_rsp.cmd_ready) begin
         int unsigned t;
         t = int'(be_req.cmd.tag);
@@ -628,9 +630,9 @@ module tb_dispatch;
     ctrl.stop = 1;
     stopped   = 1;
     traffic   = 0;
-    exp_cmd.delete();
     exp_issue.delete();
     repeat (1500) @(posedge clk);
+    exp_cmd.delete();
     stopped = 0;
     repeat (600) @(posedge clk);
     check_drained("after disable");
