@@ -390,6 +390,8 @@ module tb_dma_h2c;
   bit ar_valid_seen;
   bit aw_valid_seen;
   bit stop_q;
+  int unsigned reset_edges;
+  logic [6:0] handshake_outputs;  // readies and valids driven by the DUT
 
   always @(posedge clk) begin
     cycle++;
@@ -404,6 +406,16 @@ module tb_dma_h2c;
     if (!rst_n && (seg_fire || ar_fire || aw_fire || w_fire || b_fire || rsp_fire)) begin
       fail("handshake while in reset");
     end
+
+    // The first edge in reset is not checked. At time zero the flops see no falling
+    // reset and clear only on that edge.
+    handshake_outputs = {
+      seg_ready, ar_valid, r_ready, buf_aw_valid, buf_w_valid, buf_b_ready, rsp_valid
+    };
+    if (!rst_n && reset_edges > 0 && handshake_outputs != '0) begin
+      fail($sformatf("ready or valid high in reset (%b)", handshake_outputs));
+    end
+    reset_edges = rst_n ? 0 : reset_edges + 1;
 
     if (rst_n) begin
       // New requests once stop has been seen for a cycle. A request whose

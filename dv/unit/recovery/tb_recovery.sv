@@ -79,6 +79,33 @@ module tb_recovery;
   // Outputs are sampled just before the rising edge.
 
   hnv_ctrl_t ctrl_before;
+  logic [2:0] state_before;
+  logic [7:0] status_expected;
+  bit idle_before;  // every unit idle at the last edge
+  bit ack_seen;  // drain acknowledge taken in the current drain
+  bit qcmd_taken;
+  bit en_before;
+
+  // Recovery state as shown by the control and admin queue outputs
+  function automatic logic [2:0] shown_state();
+    if (ctrl.reinit) return 3'd5;
+    if (ctrl.stop) return 3'd4;
+    if (ctrl.enabled) return 3'd3;
+    if (qcmd_valid) return (qcmd.op == QopCreateCq) ? 3'd1 : 3'd2;
+    return 3'd0;
+  endfunction
+
+  function automatic bit legal_step(input logic [2:0] from, input logic [2:0] to);
+    case (from)
+      3'd0: return to == 3'd0 || (to == 3'd1 && en_before);
+      3'd1: return to == (qcmd_taken ? 3'd2 : 3'd1);
+      3'd2: return to == (qcmd_taken ? 3'd3 : 3'd2);
+      3'd3: return to == (en_before ? 3'd3 : 3'd4);
+      3'd4: return to == 3'd4 || to == 3'd5;
+      3'd5: return to == 3'd0;
+      default: return 1'b0;
+    endcase
+  endfunction
 
   always begin
     @(negedge clk);
@@ -99,11 +126,30 @@ module tb_recovery;
       if (ctrl.stop && !ctrl.enabled) fail("stop without enabled");
       if (qcmd_valid && ctrl.enabled) fail("admin queue command while enabled");
       if (32'(fw_status[2:0]) > 5) fail("status encoding out of range");
+
+      // FwStatus
+      status_expected = {3'b000, idle_before, ack_seen, shown_state()};
+      if (fw_status !== status_expected) begin
+        fail($sformatf("FwStatus %h, expected %h", fw_status, status_expected));
+      end
+      if (!legal_step(state_before, shown_state())) begin
+        fail($sformatf("recovery state %0d after %0d", shown_state(), state_before));
+      end
+      ack_seen = shown_state() == 3'd4 && (ack_seen || drain_ack);
+      idle_before = &unit_idle;
+      state_before = shown_state();
+      qcmd_taken = qcmd_valid && qcmd_ready;
+      en_before = cc.en;
       ctrl_before = ctrl;
     end else begin
-      if (cycle > 1 && (qcmd_valid || evt_valid || ctrl != '0 || csts_rdy)) begin
+      if (cycle > 1 && (qcmd_valid || evt_valid || ctrl != '0 || csts_rdy || fw_status != '0)) begin
         fail("output high in reset");
       end
+      ack_seen = 1'b0;
+      idle_before = 1'b0;
+      state_before = 3'd0;
+      qcmd_taken = 1'b0;
+      en_before = 1'b0;
       ctrl_before = '0;
     end
   end

@@ -7,6 +7,7 @@ module tb_sq_fetch;
   localparam int MaxEntries = 80;
   localparam int ErrorPct = 3;
   localparam int Watchdog = 400000;
+  localparam int GrantWaitLimit = 40;  // longest wait without a host read return
 
   typedef struct {
     int qid;
@@ -29,6 +30,7 @@ module tb_sq_fetch;
   logic grant_valid;
   hnv_grant_t grant;
   logic grant_ready;
+  logic [NumPools-1:0] read_slot_ok;
   logic sq_lookup_valid;
   logic [QidW-1:0] sq_lookup_qid;
   logic sq_info_valid;
@@ -121,6 +123,12 @@ module tb_sq_fetch;
   bit exp_ar;
   bit exp_drop_seen;
   int exp_lookup_qid;
+  int grant_wait;
+
+  // read slot bookkeeping
+  hnv_pool_e read_pools[$];  // pools of reads issued and not yet returned
+  bit fetch_busy;  // a grant is being fetched
+  hnv_pool_e fetch_pool;
 
   // CLOCK AND DUT
   initial begin
@@ -137,7 +145,7 @@ module tb_sq_fetch;
       .grant_valid_i       (grant_valid),
       .grant_i             (grant),
       .grant_ready_o       (grant_ready),
-      .read_slot_ok_o      (),
+      .read_slot_ok_o      (read_slot_ok),
       .sq_lookup_valid_o   (sq_lookup_valid),
       .sq_lookup_qid_o     (sq_lookup_qid),
       .sq_info_valid_i     (sq_info_valid),
@@ -205,6 +213,26 @@ module tb_sq_fetch;
     errors++;
   endtask
 
+  // The grant being fetched counts as one more read of its pool. Urgent and
+  // normal grants leave one read slot to admin, normal grants one more to urgent.
+  function automatic logic [NumPools-1:0] expected_slots();
+    int total;
+    int shared;
+    int normal;
+    logic [NumPools-1:0] ok;
+    total  = read_pools.size() + int'(fetch_busy);
+    shared = int'(fetch_busy && fetch_pool != PoolAdmin);
+    normal = int'(fetch_busy && fetch_pool == PoolNormal);
+    foreach (read_pools[i]) begin
+      if (read_pools[i] != PoolAdmin) shared++;
+      if (read_pools[i] == PoolNormal) normal++;
+    end
+    ok[PoolAdmin]  = total < Cfg.sqe_reads_out;
+    ok[PoolUrgent] = ok[PoolAdmin] && shared < Cfg.sqe_reads_out - 1;
+    ok[PoolNormal] = ok[PoolUrgent] && normal < Cfg.sqe_reads_out - 2;
+    return ok;
+  endfunction
+
   task automatic reset_model();
     foreach (active_qids[i]) begin
       int q;
@@ -243,6 +271,9 @@ module tb_sq_fetch;
     settle_qid = -1;
     exp_ar = 0;
     exp_lookup_qid = -1;
+    grant_wait = 0;
+    read_pools.delete();
+    fetch_busy = 0;
   endtask
 
   // MODELS
@@ -260,6 +291,31 @@ module tb_sq_fetch;
       evt_ready <= 1'b0;
       sq_info_valid <= 1'b0;
     end else begin
+      // Read slot hint
+      // A sizing result shows the fetcher already back in idle or issuing.
+      if (sq_count_inc_valid || size_ret_valid) fetch_busy = sq_count_inc_valid;
+      if (read_slot_ok !== expected_slots()) begin
+        fail($sformatf(
+             "read slots %b, expected %b with %0d reads out",
+             read_slot_ok,
+             expected_slots(),
+             read_pools.size()
+             ));
+      end
+      if (grant_valid && grant_ready) begin
+        fetch_busy = 1;
+        fetch_pool = grant.pool;
+      end
+      if (ar_valid && ar_ready) begin
+        read_pools.push_back(pool_of[int'(ar.addr>>20)-1]);
+        fetch_busy = 0;
+      end
+      if (r_valid && r_ready && r.last) void'(read_pools.pop_front());
+      if (ctrl.reinit) begin
+        read_pools.delete();
+        fetch_busy = 0;
+      end
+
       // Host posts new SQEs
       if (posting && $urandom_range(3) == 0) begin
         int q;
@@ -380,7 +436,8 @@ module tb_sq_fetch;
       end
 
       // Arbiter: one grant at a time, a queue masked until the fetcher has
-      // taken its next grant and three cycles have passed
+      // taken its next grant and three cycles have passed. A grant is loaded
+      // only while its pool has a read slot.
       if (settle_left != 0) settle_left--;
       if (grant_qid_busy >= 0 && busy_seen && grant_ready) begin
         settle_qid = grant_qid_busy;
@@ -388,6 +445,12 @@ module tb_sq_fetch;
         grant_qid_busy = -1;
       end else if (grant_qid_busy >= 0) begin
         busy_seen = 1;
+      end
+      if (grant_valid && !grant_ready) begin
+        grant_wait++;
+        if (grant_wait == GrantWaitLimit + 1) fail("grant waits on a host read");
+      end else begin
+        grant_wait = 0;
       end
       if (grant_valid && grant_ready) begin
         granted[grant.pool] += longint'(grant.count);
@@ -404,7 +467,7 @@ module tb_sq_fetch;
         if (!halted[q] && q != grant_qid_busy && !(settle_left != 0 && q == settle_qid) &&
             (fetch_ptr[q] != tail[q] || $urandom_range(
                 9
-            ) == 0) && stage_free[pool_of[q]] != 0) begin
+            ) == 0) && stage_free[pool_of[q]] != 0 && read_slot_ok[pool_of[q]]) begin
           int count;
           count = min2($urandom_range(1, 8), stage_free[pool_of[q]]);
           stage_free[pool_of[q]] -= count;
