@@ -375,7 +375,12 @@ def run_row(row, jobs, timeout):
     lines = path.read_text().split("\n")
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return "line gone", ""
+        # Edits above a drawn line move it. The row follows its text when that
+        # text occurs exactly once in the file, and is gone otherwise.
+        matches = [i + 1 for i, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(matches) != 1:
+            return "line gone", ""
+        number = matches[0]
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     path.write_text("\n".join(lines))
