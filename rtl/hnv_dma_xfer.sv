@@ -44,6 +44,7 @@ module hnv_dma_xfer
   hnv_xfer_status_e              status_q   [Slots];
   logic             [  TagW-1:0] tag_q      [Slots];
   logic             [ Slots-1:0] firmware_q;
+  logic             [ Slots-1:0] older_q    [Slots];  // open slots of the same tag, opened earlier
 
   // FREE SLOT
   always_comb begin
@@ -79,6 +80,24 @@ module hnv_dma_xfer
     end
   end
 
+  // TAG ORDER
+  // A response names only its tag, and the back end frees the buffer of the
+  // oldest open transfer of that tag. A slot therefore answers only after every
+  // older slot of its tag has gone to the response register.
+  logic [Slots-1:0] same_tag;
+  logic [Slots-1:0] waiting;
+  logic [Slots-1:0] older_open;
+
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      same_tag[slot] = busy_q[slot] && tag_q[slot] == open_tag_i;
+      waiting[slot]  = busy_q[slot] && !sending_q[slot];
+    end
+    for (int slot = 0; slot < Slots; slot++) begin
+      older_open[slot] = |(older_q[slot] & waiting);
+    end
+  end
+
   // RESPONSE PICK
   // Round robin over finished slots. The slot in the response register is
   // masked until its handshake frees it.
@@ -93,7 +112,8 @@ module hnv_dma_xfer
 
   always_comb begin
     for (int slot = 0; slot < Slots; slot++) begin
-      done[slot] = busy_q[slot] && closed_q[slot] && !sending_q[slot] && count_q[slot] == '0;
+      done[slot] = busy_q[slot] && closed_q[slot] && !sending_q[slot] && count_q[slot] == '0
+          && !older_open[slot];
       upper_mask[slot] = (TrackW'(slot) > last_pick_q);
     end
   end
@@ -154,6 +174,7 @@ module hnv_dma_xfer
         count_q[slot]  <= '0;
         status_q[slot] <= XferOk;
         tag_q[slot]    <= '0;
+        older_q[slot]  <= '0;
       end
     end else if (flush_i) begin
       busy_q    <= '0;
@@ -162,10 +183,16 @@ module hnv_dma_xfer
       for (int slot = 0; slot < Slots; slot++) begin
         count_q[slot]  <= '0;
         status_q[slot] <= XferOk;
+        older_q[slot]  <= '0;
       end
     end else begin
       for (int slot = 0; slot < Slots; slot++) begin
+        // A reopened slot is younger than every open one
+        if (open_valid_i) begin
+          older_q[slot][open_slot_o] <= 1'b0;
+        end
         if (open_valid_i && open_slot_o == TrackW'(slot)) begin
+          older_q[slot]    <= same_tag;
           busy_q[slot]     <= 1'b1;
           closed_q[slot]   <= 1'b0;
           sending_q[slot]  <= 1'b0;

@@ -17,6 +17,7 @@ module tb_dma_c2h;
   int unsigned host_err_pct;
   int unsigned buf_err_pct;
   int unsigned bucket_pct;
+  int unsigned shared_tags;  // tags shared by open transfers, 0 for a tag each
   bit          aligned_only;
   bit          full_segments;
   bit          fixed_delay;
@@ -108,7 +109,7 @@ module tb_dma_c2h;
   } xfer_t;
 
   xfer_t                   xfers         [$];
-  int                      tag_owner     [int unsigned];
+  int                      tag_owner     [int unsigned]     [$];  // open transfers, oldest first
   hnv_seg_t                seg_queue     [$];
   int                      seg_xfer_queue[$];
   longint unsigned         host_cursor;
@@ -165,7 +166,8 @@ module tb_dma_c2h;
     xfer_t x;
     logic [31:0] buf_a;
     nseg = full_segments ? 32 : pick(1, 6);
-    do tag = $urandom % Cfg.num_ctx; while (tag_owner.exists(tag));
+    if (shared_tags != 0) tag = $urandom % shared_tags;
+    else do tag = $urandom % Cfg.num_ctx; while (tag_owner.exists(tag));
     id = xfers.size();
     x.tag = tag;
     x.firmware = ($urandom % 4) == 0;
@@ -177,7 +179,7 @@ module tb_dma_c2h;
     x.stopped = 0;
     x.done = 0;
     xfers.push_back(x);
-    tag_owner[tag] = id;
+    tag_owner[tag].push_back(id);
     buf_cursor = ((buf_cursor + 32'd127) & ~32'd63) + 32'd64;
     buf_a = aligned_only ? buf_cursor : buf_cursor + 4 * pick(0, 31);
     // The sweep walks the first segment through every dword of a 512-byte
@@ -288,13 +290,15 @@ module tb_dma_c2h;
   endtask
 
   // CHECKS ON A TRANSFER RESPONSE
+  // The response names no transfer, so like the back end it is taken for the
+  // oldest open transfer of its tag.
   task automatic check_rsp(input hnv_xfer_rsp_t r);
     int id;
     if (!tag_owner.exists(int'(r.tag))) begin
       fail($sformatf("response for tag %0d with no open transfer", r.tag));
       return;
     end
-    id = tag_owner[int'(r.tag)];
+    id = tag_owner[int'(r.tag)][0];
     if (xfers[id].segs_sent != xfers[id].segs_total) begin
       fail($sformatf("tag %0d answered before its last segment", r.tag));
     end
@@ -330,7 +334,8 @@ module tb_dma_c2h;
     status_seen[r.status]++;
     xfers[id].done = 1;
     xfers_done++;
-    tag_owner.delete(int'(r.tag));
+    void'(tag_owner[int'(r.tag)].pop_front());
+    if (tag_owner[int'(r.tag)].size() == 0) tag_owner.delete(int'(r.tag));
     last_progress = cycle;
   endtask
 
@@ -580,6 +585,7 @@ module tb_dma_c2h;
     host_err_pct = 2;
     buf_err_pct = 2;
     bucket_pct = 15;
+    shared_tags = 0;
     aligned_only = 0;
     full_segments = 0;
     fixed_delay = 0;
@@ -617,6 +623,15 @@ module tb_dma_c2h;
       num_xfers = 256;
       sweep = 1;
       bucket_pct = 0;
+      host_err_pct = 0;
+      buf_err_pct = 0;
+    end
+    // Several open transfers per tag, whose responses must keep their order
+    // although a later transfer (a short one or bit buckets) often finishes first
+    if (mode == "tag_order") begin
+      num_xfers = 300;
+      shared_tags = 2;
+      bucket_pct = 40;
       host_err_pct = 0;
       buf_err_pct = 0;
     end
