@@ -1,0 +1,59 @@
+Known issues
+============
+
+Each entry is one line with its reason. A test named here is still run by
+``make test``, and it is listed in ``dv/known_issues.txt`` so that it does not
+fail CI while it stays open. A release has none of the data corruption or
+hang entries.
+
+Failing tests
+-------------
+
+- ``top_disable``: after CC.EN is cleared with 64 host reads open, CSTS.RDY
+  never falls and EvtDrainDone is never raised, so the controller disable
+  hangs. The cause is not yet found. This is a hang, so a release needs it
+  fixed.
+
+Targets not yet measured or met
+-------------------------------
+
+- 3.0 M 4 KiB random reads per second with 64 queues at QD 32: not measured,
+  because the top-level performance test is not yet in ``make test``.
+- 13.5 GB/s for 128 KiB sequential reads and writes at 1 us host latency: not
+  measured at the top level. The DMA unit tests measure the data paths alone
+  (see the README).
+- Urgent SQE at most 256 cycles from doorbell to fetch under full WRR load:
+  not measured at the top level. The arbiter unit test measures the arbiter
+  alone.
+- Disable bound in cycles: not measured, because ``top_disable`` fails.
+- The 200,000-command acceptance run of the first use case is not in
+  ``make test``. The random tests run 600 to 800 commands each.
+- ``make pnr`` has been run on two units only, and the whole-block synthesis
+  has no area by unit (see ``doc/synthesis.rst``). The gate-level test of the
+  synthesized netlist from unknown state has not been run.
+- The whole block synthesizes to about 563,000 cells, far more than the
+  RAM-based plan suggests. About 29 % of the generic gates are in the SQ
+  arbiter, mostly the per-SQ lookup of its CQ's slot credit, which should be
+  restructured.
+- ``make coverage`` does not exist yet, so the 90 % line and branch target is
+  unmeasured.
+
+Features not yet built or not yet verified at the top level
+-----------------------------------------------------------
+
+- Queue deletion and the SQE fetch error resume are built in the units and
+  unit-tested, but no top-level test runs them.
+- The firmware descriptor fetch and firmware transfers for routed commands
+  are built but no top-level test runs them.
+
+Weaknesses found by reasoning or review
+---------------------------------------
+
+- A doorbell error event is lost when the queue state's four-entry event queue
+  is full, which can only happen while the firmware event queue is full. An
+  assertion fires when it happens.
+- The parser never sets DNR in the status of an error it detects.
+- The unit testbenches were written by the designers of their units. Only the
+  top-level testbench was written without reading the RTL.
+- Mutant m28 is waived by argument, not by an ``eqy`` or ``mcy`` proof.
+- The completion engine pending lists have no formal proof yet.

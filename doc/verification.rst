@@ -1,0 +1,294 @@
+Verification
+============
+
+The top-level bench drives ``hnv_top`` only through its ports. Behavioral
+models sit on every port, one transaction-level reference model predicts every
+CQE and the data that must end up in host memory and on the media, and
+checkers compare what the ports show against it. The bench and its model were
+written from the requirements, the architecture and ``doc/interface.rst``,
+without reading the RTL. Where the bench and the RTL disagree, the
+specification decides which one is fixed.
+
+The bench is ``tb_top`` in ``dv/top``. It runs on Verilator with assertions on
+and random initial state, and every test prints ``TEST PASSED`` or
+``TEST FAILED``. Unit benches live in ``dv/unit`` and are not covered here.
+
+Structure
+---------
+
+Bus-level models are modules clocked with the block. The host driver, the
+firmware model and the tests are methods of one class, ``hnv_env``, which
+reaches the register port and the reset through a virtual interface. The
+reference model is a class of static methods, ``hnv_ref_model``, that the
+environment extends. All models share one package, ``hnv_tb_pkg``, that holds
+the sparse memories, the queue models, the commands in flight and the knobs.
+
+Memories are sparse arrays of 32-byte lines. A line that was never written
+reads as a hash of its address, so unwritten host memory, data buffer and
+media all have known and distinct contents. The back end's media and the
+media that the reference model expects share one hash, so they agree on every
+LBA that nobody wrote.
+
+.. table::
+
+   ========================  ===================================================================
+   File                      Contents
+   ========================  ===================================================================
+   ``tb_top.sv``             Clock, the block, the models, the cycle limit and the test start
+   ``hnv_tb_pkg.sv``         Memories, knobs, queue and command records, error reporting
+   ``hnv_ref_model.sv``      Command builder, status prediction, CQE and data checks
+   ``hnv_tb_env.sv``         Environment class: reset, processes, stall watchdog, test end
+   ``hnv_tb_host.svh``       Register master, doorbells, host driver and CQE consumer
+   ``hnv_tb_fw.svh``         Firmware model
+   ``hnv_tb_tests.svh``      Tests
+   ``hnv_host_mem.sv``       Host memory and the checks that need the host address map
+   ``hnv_buf_mem.sv``        Data buffer
+   ``hnv_backend_model.sv``  Flash back end and media
+   ``hnv_msix_sink.sv``      MSI-X sink and the interrupt ordering check
+   ``hnv_tb_checks.sv``      Handshake, reset and disable checks on every port
+   ``hnv_tb_if.sv``          Interface to the register port and reset
+   ========================  ===================================================================
+
+Models on the ports
+-------------------
+
+.. table::
+
+   ===============  ==========================================================================
+   Port             Model
+   ===============  ==========================================================================
+   Register target  One AXI4-Lite master shared by the host driver and the firmware model
+                    through a semaphore, with random B and R ready
+   Host memory      AXI4 slave. Read data and write responses come after a latency drawn per
+                    burst (up to 960 cycles, 2 us), in order per ID and in any order across
+                    IDs when reordering is on. R beats of different IDs may interleave. W
+                    beats may be taken ahead of their AW. AR, AW and W ready follow a
+                    probability. SLVERR or DECERR is returned for bursts that touch an
+                    injected address range.
+   Data buffer      AXI4 slave with its own latencies, backpressure and error ranges
+   MSI-X            Ready with a probability
+   Back end         Takes command requests, issues transfer requests of random length in
+                    offset order with several open per tag, fills the buffer from its
+                    media before a Read transfer, and writes a Write's data to the media at
+                    its command response when every transfer succeeded. Commands complete in
+                    random order after a latency. While ``abort_all`` is high it starts no
+                    transfer and answers every command it holds.
+   Firmware         Serves ``fw_irq_o``. It loads the namespace table, sets tags clear after
+                    reset, creates and deletes queues for the admin commands it pops from the
+                    routed-command FIFO, completes other routed commands with a fixed policy,
+                    records every event, and acknowledges the drain after a disable once the
+                    back end holds no command.
+   ===============  ==========================================================================
+
+The host driver builds every queue through the admin queue: it enables the
+controller with AQA, ASQ and ACQ, then submits Create I/O CQ and Create I/O SQ
+commands that the firmware model serves. It writes SQEs into host memory,
+rings SQ tail doorbells (one per SQE or in batches), finds CQEs by their phase
+tag, frees SQ slots from SQHD as a host does, and writes the CQ head doorbell
+after each batch it consumes.
+
+Reference model
+---------------
+
+The builder makes each command: its SQE, its PRP list or SGL in host memory
+and the ownership of every host page it uses. The model then predicts:
+
+* the route (hardware, firmware or an immediate error), from SQID, FUSE,
+  opcode and NSID,
+* the status, from the parser checks in their order of priority, then the
+  descriptor checks, then the injected errors (host data error or descriptor
+  read error gives Data Transfer Error, a buffer error gives Internal Error, a
+  back-end status is copied),
+* DW0 (as the firmware model writes it for routed commands, 0 otherwise),
+* whether the command reaches the back end and whether data moves,
+* the data: for a successful Read, host memory over every data segment must
+  equal the expected media when the CQE arrives. A successful Write copies
+  the host data into the expected media at its CQE.
+
+SQHD cannot be predicted exactly, because the head moves when SQE data
+arrives. The model counts SQEs placed in each SQ and requires SQHD, read as a
+count, to lie past the command's own slot and the last reported head and no
+further than the tail the block has been given.
+
+At the end of a test the expected media and the back end's media must agree
+on every line that either has written. Writes cut off by a reset or a
+disable leave the expected media equal to the back end's.
+
+Checks
+------
+
+Every check below fails the test at once with a line that names the command.
+
+* Exactly one CQE per command: a CQE for no command in flight, a second CQE,
+  and a command without CQE at the end all fail.
+* A CQE comes after its data: every data write of the command must have its B
+  before the CQE's AW, and a Read's data must be complete in host memory.
+* An MSI-X comes after a CQE: each request needs the B (OKAY) of a CQE of an
+  interrupt-enabled CQ of that vector, from an earlier cycle and not yet
+  covered. The block counts a B a few cycles after it arrives, so a request
+  covers for certain only credits older than 64 cycles. A younger one may
+  justify one more request, by threshold or by timer, until a later request
+  has surely covered it.
+* No CQE without its interrupt: a credited CQE that no request covered by the
+  end fails.
+* CQ slots: a CQE must go to the slot after the previous one, with the phase
+  of that pass, into a slot freed by a head doorbell taken before its AW.
+* SQE reads start at the next unfetched slot, take at most eight SQEs, stay
+  inside the queue and the page, and never go past the tail doorbell.
+* Host data reads and writes touch only pages of a command in flight that has
+  reached the back end, writes only the bytes of its segments, and never
+  another command's pages or list pages. Descriptor reads touch only list and
+  segment pages of a command being fetched.
+* Protocol on the host port: AxSIZE 5, INCR, AxCACHE and AxPROT 0, at most 16
+  beats, no 4 KiB crossing, data requests inside one 512-byte block, descriptor
+  reads qword aligned and ending by the next 512-byte boundary, IDs in range,
+  a data ID reused only after its last beat or its B, WLAST on the last beat
+  and no strobe below the start address.
+* Protocol on the buffer port: bursts of at most 17 beats that do not cross
+  4 KiB, at most eight reads and 16 writes outstanding, reads and writes only
+  inside an open transfer's buffer range.
+* Transfer order: the back end frees the buffer of a tag's oldest open
+  transfer at each transfer response, because the response names no offset. A
+  buffer read that finishes after its transfer's buffer was freed fails.
+* Valid held with a stable payload until ready, on every channel the block
+  drives (concurrent assertions).
+* Reset: every ready and valid output is low while ``rst_ni`` is low.
+* Disable: no request valid rises more than 64 cycles after the B of the
+  CC.EN = 0 write. The disable test reports the cycles actually seen.
+* Back end: every command request matches a fetched command with the same
+  opcode, NSID, SLBA and NLB, with FUA and the LBA size of its namespace. A
+  Flush is matched by the SQE dwords 10 and 11 that it carries.
+* A cycle limit and a stall watchdog (no completion for 400,000 cycles while
+  commands are open) end a hung test with a dump of every queue.
+
+Measurements
+------------
+
+.. table::
+
+   =========================  ==================================================================
+   Metric line                Definition
+   =========================  ==================================================================
+   ``qd1_read_cycles``        QD1 4 KiB Read: cycles from the cycle in which both AW and W of
+                              the SQ tail doorbell are taken to the MSI-X handshake, less the
+                              128 beats on host W, with host memory, data buffer and back end
+                              answering in the next cycle at full rate. Worst of eight reads
+                              at idle after a warm-up read. Target at most 120.
+   ``disable_stop_cycles``    Cycles from the B of the CC.EN = 0 write to the last request
+                              valid that rises at the host, buffer or back-end port.
+   ``disable_drain_cycles``   Cycles from the last response owed (host R or B, buffer R or B,
+                              back-end command response, B of the firmware drain acknowledge)
+                              to the R of the first CSTS read that shows RDY = 0. CSTS is
+                              polled back to back, so the figure is high by up to one register
+                              read.
+   =========================  ==================================================================
+
+Throughput figures are taken over a window in steady state.
+
+.. table::
+
+   ================================  ============================================================
+   Metric line                       Definition
+   ================================  ============================================================
+   ``urgent_fetch_cycles``           Urgent SQE in WRR mode: cycles from its doorbell handshake
+                                     to the AR handshake of its SQE read, with queues 1 to 127
+                                     at depth 24 holding every normal context and one urgent
+                                     command at a time. Worst of eight. Target at most 256.
+   ``read_4k_mcmds_per_s``           4 KiB random Reads, 64 queues at depth 32, back end 60 us,
+                                     host latency up to 2 us, counted when the host consumes
+                                     the CQE, over 60,000 cycles after 40,000 of warm-up.
+                                     Target at least 3.0.
+   ``seq_read_gbytes_per_s``,        128 KiB sequential Reads, and separately Writes, on four
+   ``seq_write_gbytes_per_s``        queues at depth 4, host latency 1 us, 16 KiB transfers.
+                                     Data bytes moved at the host port (W strobes for Reads, R
+                                     beats for Writes) over 60,000 cycles after 30,000 of
+                                     warm-up. Target at least 13.5.
+   ================================  ============================================================
+
+Tests
+-----
+
+Each test is a ``+TEST`` name of ``tb_top``. The runner gives every entry of
+``dv/top/tests.txt`` its own seed.
+
+.. table::
+
+   ====================  ========================================================================
+   Test                  What it does
+   ====================  ========================================================================
+   qd1_read              Admin queue, one I/O pair, one 4 KiB Read
+   qd1_write             4 KiB Write and the Read of the same LBA
+   qd1_flush             Flush on two namespaces
+   qd1                   The three above and 512-byte LBAs
+   prp_two_pages         PRP1 at an offset with exactly two pages, for 4 KiB and 512-byte LBAs
+   prp_list_chain        PRP lists whose last entry chains at the page end, one that fills
+                         its page exactly, a 1 MiB list that chains once, and chained list
+                         pages that start at an offset
+   xfer_1mib_4k          1 MiB Write and Read with 4 KiB LBAs, whole and split transfers
+   xfer_1mib_512         The same with 512-byte LBAs
+   prp1_offsets          Reads and Writes with PRP1 at every dword offset of a page
+   doorbell_wrap         SQs of 8 and 5 entries and CQs of 4 and 3, wrapping many times
+   doorbell_invalid      Tail and head values at or above the size, a head past the issued
+                         tail, an overrun of the head, doorbells of queues that do not exist,
+                         and doorbells while disabled
+   parser_errors         Every parser status, their priority, the PRP offset checks and the
+                         routed commands
+   host_errors           SLVERR and DECERR on host data, buffer errors, back-end status and
+                         descriptor read errors, each followed by a good command
+   sgl                   SGL data blocks, segments, last segments and bit buckets
+   cq_full               32 SQs feed one 64-entry CQ that the host stops draining, 1,024
+                         commands
+   random_one            Mixed Read, Write and Flush on one queue with random sizes, offsets,
+                         SGLs and errors, reordering host, backpressure on every port
+   random_many           The same on 4 to 16 queues that partly share CQs, RR or WRR
+   reset_only            Reset after bring-up, register values after reset, bring-up again
+   reset_first_cycle     Register accesses and a back-end transfer request offered through
+                         reset and in the first cycle after it
+   reset_mid_traffic     Reset in the middle of random traffic, then bring-up and traffic
+   disable               Disable with 64 host reads open, the stop and drain bounds, then
+                         enable and run 1,200 commands to show that no context was lost
+   xfer_order            SGL Reads whose second transfer lies in a bit bucket while the
+                         first still reads the buffer, then the same with PRP
+   latency               The QD1 read latency measurement
+   urgent_latency        The urgent fetch latency measurement
+   perf_reads            The 4 KiB random read rate
+   perf_seq_read         The 128 KiB sequential read rate
+   perf_seq_write        The 128 KiB sequential write rate
+   ====================  ========================================================================
+
+Planned: queue deletion with SQEs at each stage (fetch outstanding, staged,
+parsed, at the back end, on a full CQ), SQE fetch error with several reads of
+one SQ outstanding and resume, CQE write error, firmware transfers and
+descriptor fetches for routed commands, a disable with a full CQ holding list
+commands, and the 200,000-command acceptance run. Coalescing thresholds and
+timers are only exercised at random in random_many.
+
+Corner cases of the requirements
+--------------------------------
+
+.. table::
+
+   ===================================================  ================================
+   Case                                                 Test
+   ===================================================  ================================
+   A PRP list whose last entry chains at the page end   prp_list_chain
+   PRP1 with an offset and exactly two pages            prp_two_pages
+   A doorbell that wraps past the queue size            doorbell_wrap, doorbell_invalid
+   A full CQ with 1,024 commands completing             cq_full
+   SGL bit buckets on reads                             sgl, random_one, random_many
+   ===================================================  ================================
+
+Cover points
+------------
+
+These are counted by the bench and are planned as covergroups:
+
+* each parser and descriptor status, and each injected error kind
+* PRP page counts 1, 2, 3 and more, list chains, SGL descriptor types
+* PRP1 offset 0, dword unaligned to a beat, and at the last dword of a page
+* transfers per command 1, several, and more than the open limit
+* host R interleaving across IDs and B out of order across IDs
+* CQ full, CQ and SQ wrap, phase flip
+* MSI-X covering one CQE and several CQEs
+* doorbell events of each kind
+* reset and disable with requests open on every port

@@ -1,0 +1,321 @@
+// Flash back end with its media and transfer scheduling.
+module hnv_backend_model
+  import hnv_pkg::*;
+  import hnv_tb_pkg::*;
+(
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  hnv_be_req_t req_i,
+    output hnv_be_rsp_t rsp_o
+);
+
+  localparam longint unsigned BufSpan = 64'h8000_0000;
+
+  class be_xfer;
+    int unsigned     number;
+    longint unsigned offset;
+    longint unsigned length;
+    longint unsigned buf_addr;
+    longint unsigned error_addr;
+    bit              has_error;
+  endclass
+
+  class be_cmd;
+    int unsigned     tag;
+    tb_cmd           cmd;
+    bit              is_write;
+    int unsigned     nsid;
+    longint unsigned media_base;
+    longint unsigned data_len;
+    longint unsigned next_offset;
+    be_xfer          open[$];
+    be_xfer          done[$];
+    int unsigned     xfers;
+    longint unsigned due;
+    bit              failed;
+    bit              aborted;
+    bit              crsp_sent;
+    bit              stray;
+  endclass
+
+  be_cmd           live[int unsigned];
+  be_xfer          xreq_pending;
+  be_cmd           xreq_owner;
+  be_cmd           crsp_pending;
+  longint unsigned buf_next;
+  int unsigned     xfer_number;
+  bit              abort_seen;
+
+  // COMMAND INTAKE
+
+  function automatic void accept_cmd(hnv_be_cmd_t request);
+    be_cmd entry;
+    tb_cmd cmd;
+    longint unsigned key;
+    bit is_rw;
+    if (live.exists(request.tag)) begin
+      tb_error($sformatf("back-end command with tag %0d already open", request.tag));
+      return;
+    end
+    is_rw = request.opcode == OpcRead || request.opcode == OpcWrite;
+    key = be_key(request.opcode, request.nsid, request.slba, request.nlb);
+    cmd = null;
+    if (be_expect.exists(key)) begin
+      foreach (be_expect[key].q[i])
+        if (be_expect[key].q[i].state == CmdFetched) begin
+          cmd = be_expect[key].q[i];
+          be_expect[key].q.delete(i);
+          break;
+        end
+      if (be_expect[key].q.size() == 0) be_expect.delete(key);
+    end
+    if (cmd == null) begin
+      tb_error($sformatf("back-end command not expected: opc %02h ns %0d slba %0d nlb %0d",
+                         request.opcode, request.nsid, request.slba, request.nlb));
+      return;
+    end
+    cmd.be_seen = 1;
+    be_credit[key]++;
+    if (is_rw) begin
+      if (request.fua != cmd.sqe.cdw12[30])
+        tb_error($sformatf("%s: back-end FUA %0d", cmd.describe(), request.fua));
+      if (request.lba_4k != ns_table[request.nsid-1].lba_4k)
+        tb_error($sformatf("%s: back-end LBA size flag %0d", cmd.describe(), request.lba_4k));
+    end
+    entry = new();
+    entry.tag = request.tag;
+    entry.cmd = cmd;
+    entry.is_write = request.opcode == OpcWrite;
+    entry.nsid = request.nsid;
+    entry.data_len = is_rw ? longint'(request.nlb + 1) * lba_bytes(request.nsid) : 0;
+    entry.media_base = media_addr(request.nsid, request.slba * lba_bytes(request.nsid));
+    entry.next_offset = 0;
+    entry.due = cycle + urange(be_lat_min, be_lat_max);
+    entry.aborted = abort_seen;
+    live[request.tag] = entry;
+  endfunction
+
+  // TRANSFERS
+
+  function automatic longint unsigned buf_alloc(longint unsigned length);
+    longint unsigned addr;
+    if (buf_next + length + 64 > BufSpan) buf_next = 0;
+    addr = buf_next + (be_buf_unaligned ? 4 * urange(0, 7) : 0);
+    buf_next = (addr + length + 31) & ~64'd31;
+    return addr;
+  endfunction
+
+  function automatic be_xfer make_xfer(be_cmd entry);
+    be_xfer xfer;
+    longint unsigned remaining, length;
+    remaining = entry.data_len - entry.next_offset;
+    length = (be_xfer_max == 0) ? remaining : 4 * urange(be_xfer_min / 4, be_xfer_max / 4);
+    if (length == 0) length = 4;
+    if (length > remaining) length = remaining;
+    xfer = new();
+    xfer.has_error = 0;
+    xfer.number = xfer_number++;
+    xfer.offset = entry.next_offset;
+    xfer.length = length;
+    xfer.buf_addr = buf_alloc(length);
+    entry.next_offset += length;
+    tb_info($sformatf("back end tag %0d (%s) transfer offset %0d length %0d buffer %h", entry.tag,
+                      entry.cmd.describe(), xfer.offset, length, xfer.buf_addr));
+    if (!entry.is_write)
+      mem_copy(SpBuffer, xfer.buf_addr, SpMedia, entry.media_base + xfer.offset, length);
+    buf_regions[xfer.number] = '{lo: xfer.buf_addr, hi: xfer.buf_addr + length,
+                                 to_device: entry.is_write, tag: entry.tag};
+    if (entry.cmd.buf_error && entry.cmd.buf_error_offset >= xfer.offset &&
+        entry.cmd.buf_error_offset < xfer.offset + length) begin
+      xfer.error_addr = xfer.buf_addr + entry.cmd.buf_error_offset - xfer.offset;
+      xfer.has_error = 1;
+      buf_errs.push_back('{lo: xfer.error_addr, hi: xfer.error_addr + 4, resp: AxiRespSlverr,
+                           on_read: 1, on_write: 1});
+    end
+    return xfer;
+  endfunction
+
+  function automatic void drop_error(be_xfer xfer);
+    if (!xfer.has_error) return;
+    foreach (buf_errs[i])
+      if (buf_errs[i].lo == xfer.error_addr) begin
+        buf_errs.delete(i);
+        return;
+      end
+  endfunction
+
+  function automatic void xfer_response(hnv_be_xfer_rsp_t xrsp);
+    be_cmd entry;
+    be_xfer xfer;
+    if (!live.exists(xrsp.tag) || live[xrsp.tag].open.size() == 0) begin
+      tb_error($sformatf("transfer response for tag %0d with no open transfer", xrsp.tag));
+      return;
+    end
+    entry = live[xrsp.tag];
+    xfer = entry.open.pop_front();
+    tb_info($sformatf("back end tag %0d transfer response %0d, taken for offset %0d", xrsp.tag,
+                      xrsp.status, xfer.offset));
+    if (entry.stray) begin
+      if (xrsp.status != XferAborted)
+        tb_error($sformatf("stray transfer request answered with status %0d", xrsp.status));
+      live.delete(xrsp.tag);
+      be_stray_tag = -1;
+      return;
+    end
+    if (xrsp.status != XferOk) entry.failed = 1;
+    if (entry.is_write) begin
+      entry.done.push_back(xfer);
+    end else begin
+      buf_regions.delete(xfer.number);
+      mem_free(SpBuffer, xfer.buf_addr, xfer.length);
+      drop_error(xfer);
+    end
+    if (entry.open.size() == 0 && (entry.next_offset == entry.data_len || entry.aborted))
+      entry.due = cycle + urange(be_crsp_lat_min, be_crsp_lat_max);
+  endfunction
+
+  function automatic void command_done(be_cmd entry);
+    bit success;
+    success = !entry.failed && !entry.aborted && entry.cmd.be_sc == 0;
+    foreach (entry.done[i]) begin
+      if (success)
+        mem_copy(SpMedia, entry.media_base + entry.done[i].offset, SpBuffer,
+                 entry.done[i].buf_addr, entry.done[i].length);
+      buf_regions.delete(entry.done[i].number);
+      mem_free(SpBuffer, entry.done[i].buf_addr, entry.done[i].length);
+    end
+    foreach (entry.done[d]) drop_error(entry.done[d]);
+    live.delete(entry.tag);
+  endfunction
+
+  // A transfer request for a tag that has no command, held from reset on
+  function automatic void offer_stray();
+    be_cmd entry;
+    entry = new();
+    entry.tag = be_stray_tag;
+    entry.stray = 1;
+    entry.data_len = 512;
+    entry.next_offset = 512;
+    entry.crsp_sent = 1;
+    live[entry.tag] = entry;
+    xreq_owner = entry;
+    xreq_pending = new();
+    xreq_pending.number = xfer_number++;
+    xreq_pending.offset = 0;
+    xreq_pending.length = 512;
+    xreq_pending.buf_addr = 0;
+    rsp_o.xreq_valid <= 1'b1;
+    rsp_o.xreq.tag <= TagW'(be_stray_tag);
+    rsp_o.xreq.offset <= '0;
+    rsp_o.xreq.length <= XferLenW'(512);
+    rsp_o.xreq.buf_addr <= '0;
+  endfunction
+
+  // SCHEDULING
+
+  function automatic be_cmd next_xfer_owner();
+    be_cmd ready[$];
+    foreach (live[tag]) begin
+      be_cmd entry;
+      entry = live[tag];
+      if (!entry.aborted && entry.next_offset < entry.data_len && entry.due <= cycle + 1 &&
+          entry.open.size() < be_xfer_open_max)
+        ready.push_back(entry);
+    end
+    if (ready.size() == 0) return null;
+    return be_reorder ? ready[$urandom%ready.size()] : ready[0];
+  endfunction
+
+  function automatic be_cmd next_crsp();
+    be_cmd ready[$];
+    foreach (live[tag]) begin
+      be_cmd entry;
+      entry = live[tag];
+      if (!entry.crsp_sent && entry.open.size() == 0 &&
+          (entry.next_offset == entry.data_len || entry.aborted) && entry.due <= cycle + 1 &&
+          !(xreq_owner == entry && xreq_pending != null))
+        ready.push_back(entry);
+    end
+    if (ready.size() == 0) return null;
+    return be_reorder ? ready[$urandom%ready.size()] : ready[0];
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    be_cmd entry;
+    if (!rst_ni) begin
+      live.delete();
+      xreq_pending = null;
+      xreq_owner = null;
+      crsp_pending = null;
+      abort_seen = 0;
+      rsp_o <= '0;
+      if (be_stray_tag >= 0) offer_stray();
+    end else begin
+      if (req_i.abort_all && !abort_seen) begin
+        foreach (live[tag]) live[tag].aborted = 1;
+      end
+      abort_seen = req_i.abort_all;
+      be_abort_all = req_i.abort_all;
+
+      // handshakes
+      if (req_i.cmd_valid && rsp_o.cmd_ready) accept_cmd(req_i.cmd);
+      if (rsp_o.xreq_valid && req_i.xreq_ready) begin
+        xreq_owner.open.push_back(xreq_pending);
+        xreq_pending = null;
+        xreq_owner = null;
+      end
+      if (req_i.xrsp_valid && rsp_o.xrsp_ready) xfer_response(req_i.xrsp);
+      if (rsp_o.crsp_valid && req_i.crsp_ready) begin
+        last_be_crsp = cycle;
+        command_done(crsp_pending);
+        crsp_pending = null;
+      end
+
+      // transfer request for the next cycle
+      if (xreq_pending == null) begin
+        entry = next_xfer_owner();
+        if (entry != null) begin
+          xreq_owner = entry;
+          xreq_pending = make_xfer(entry);
+        end
+      end
+      rsp_o.xreq_valid <= xreq_pending != null;
+      if (xreq_pending != null) begin
+        rsp_o.xreq.tag <= xreq_owner.tag[TagW-1:0];
+        rsp_o.xreq.offset <= xreq_pending.offset[XferOffW-1:0];
+        rsp_o.xreq.length <= xreq_pending.length[XferLenW-1:0];
+        rsp_o.xreq.buf_addr <= xreq_pending.buf_addr[BufAddrW-1:0];
+      end
+
+      // command response for the next cycle
+      if (crsp_pending == null) begin
+        entry = next_crsp();
+        if (entry != null) begin
+          crsp_pending = entry;
+          entry.crsp_sent = 1;
+        end
+      end
+      rsp_o.crsp_valid <= crsp_pending != null;
+      if (crsp_pending != null) begin
+        rsp_o.crsp.tag <= crsp_pending.tag[TagW-1:0];
+        rsp_o.crsp.sct <= crsp_pending.aborted ? SctGeneric : crsp_pending.cmd.be_sct;
+        rsp_o.crsp.sc <= crsp_pending.aborted ? 8'h07 : crsp_pending.cmd.be_sc;
+      end
+
+      if (dump_request)
+        foreach (live[tag])
+          $display("  back end tag %0d (%s): offset %0d of %0d, %0d open, aborted %0d, response sent %0d",
+                   tag, live[tag].stray ? "stray" : live[tag].cmd.describe(), live[tag].next_offset,
+                   live[tag].data_len, live[tag].open.size(), live[tag].aborted,
+                   live[tag].crsp_sent);
+      be_open_commands = live.num() - (be_stray_tag >= 0 && live.exists(be_stray_tag));
+      rsp_o.cmd_ready <= chance(be_cmd_ready_pct);
+      rsp_o.xrsp_ready <= chance(be_xrsp_ready_pct);
+    end
+  end
+
+  function automatic int unsigned open_commands();
+    return live.num();
+  endfunction
+
+endmodule

@@ -1,0 +1,417 @@
+// Host memory on the 256-bit host port, with the checks that need the address map.
+module hnv_host_mem
+  import hnv_pkg::*;
+  import hnv_tb_pkg::*;
+  import hnv_ref_pkg::*;
+(
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    input  hnv_host_req_t req_i,
+    output hnv_host_rsp_t rsp_o
+);
+
+  tb_burst     reads[$];
+  tb_burst     writes[$];      // AW accepted, W beats pending
+  tb_burst     bresps[$];
+  hnv_host_w_t wbeats[$];
+  tb_burst     r_current;
+  bit [63:0]   rd_id_busy;
+  bit [63:0]   wr_id_busy;
+
+  // SELECTION
+  // Bursts of one ID are answered in their order. Across IDs any ready burst
+  // may go first when reordering is on.
+
+  function automatic int pick(ref tb_burst list[$], input bit reorder);
+    bit [255:0] seen;
+    int candidates[$];
+    seen = '0;
+    foreach (list[i]) begin
+      if (seen[list[i].id[7:0]]) continue;
+      seen[list[i].id[7:0]] = 1'b1;
+      if (list[i].due <= cycle + 1) candidates.push_back(i);
+    end
+    if (candidates.size() == 0) return -1;
+    if (!reorder) return candidates[0];
+    return candidates[$urandom%candidates.size()];
+  endfunction
+
+  function automatic longint unsigned beat_addr(tb_burst burst, int unsigned beat);
+    if (beat == 0) return burst.addr;
+    return (burst.addr & ~64'd31) + 32 * beat;
+  endfunction
+
+  // REQUEST CHECKS
+
+  function automatic void check_shape(string kind, hnv_host_ax_t ax);
+    longint unsigned last;
+    if (ax.size != AxiSizeBeat || ax.burst != AxiBurstIncr || ax.cache != 0 || ax.prot != 0)
+      tb_error($sformatf("host %s id %0d: size %0d burst %0d cache %0d prot %0d", kind, ax.id,
+                         ax.size, ax.burst, ax.cache, ax.prot));
+    if (ax.len > 15)
+      tb_error($sformatf("host %s id %0d addr %h: %0d beats, more than 512 bytes", kind, ax.id,
+                         ax.addr, ax.len + 1));
+    last = (ax.addr & ~64'd31) + 32 * ax.len;
+    if ((last >> 12) != (ax.addr >> 12))
+      tb_error($sformatf("host %s id %0d addr %h len %0d crosses 4 KiB", kind, ax.id, ax.addr,
+                         ax.len));
+    if (ax.id < HostIdSqe && (last >> 9) != (ax.addr >> 9))
+      tb_error($sformatf("host data %s id %0d addr %h len %0d crosses a 512-byte block", kind,
+                         ax.id, ax.addr, ax.len));
+  endfunction
+
+  function automatic void check_sqe_read(hnv_host_ax_t ax);
+    int q;
+    int unsigned slot, count, avail;
+    if (!sq_by_page.exists(ax.addr >> 12)) begin
+      tb_error($sformatf("SQE read at %h outside every SQ", ax.addr));
+      return;
+    end
+    q = sq_by_page[ax.addr>>12];
+    if (ax.addr[5:0] != 0 || ax.len[0] != 1'b1) begin
+      tb_error($sformatf("SQE read of SQ %0d at %h len %0d is not whole SQEs", q, ax.addr, ax.len));
+      return;
+    end
+    slot = int'((ax.addr - sqs[q].base) / SqeBytes);
+    count = (ax.len + 1) / 2;
+    avail = ring_dist(sqs[q].next_fetch, sq_db_tail(q), sqs[q].entries);
+    if (slot != sqs[q].next_fetch)
+      tb_error($sformatf("SQE read of SQ %0d starts at slot %0d, expected %0d", q, slot,
+                         sqs[q].next_fetch));
+    else if (count > avail)
+      tb_error($sformatf("SQE read of SQ %0d slot %0d takes %0d SQEs, only %0d posted", q, slot,
+                         count, avail));
+    if (slot + count > sqs[q].entries)
+      tb_error($sformatf("SQE read of SQ %0d crosses the queue end", q));
+    if (count > HnvDefaultCfg.sqe_per_fetch)
+      tb_error($sformatf("SQE read of SQ %0d takes %0d SQEs", q, count));
+    for (int unsigned i = 0; i < count; i++) begin
+      int unsigned s;
+      s = (slot + i) % sqs[q].entries;
+      if (sqs[q].slot_cmd.exists(s)) begin
+        if (sqs[q].slot_cmd[s].state != CmdSubmitted)
+          tb_error($sformatf("SQ %0d slot %0d fetched twice (%s)", q, s,
+                             sqs[q].slot_cmd[s].describe()));
+        sqs[q].slot_cmd[s].state = CmdFetched;
+        sqs[q].slot_cmd[s].fetch_cycle = cycle;
+      end
+    end
+    sqs[q].next_fetch = (slot + count) % sqs[q].entries;
+    tb_info($sformatf("SQE read of SQ %0d slots %0d+%0d, tail %0d", q, slot, count, sq_db_tail(q)));
+  endfunction
+
+  function automatic void check_desc_read(hnv_host_ax_t ax);
+    tb_cmd cmd;
+    if (!list_page_owner.exists(ax.addr >> 12)) begin
+      tb_error($sformatf("descriptor read at %h outside every list", ax.addr));
+      return;
+    end
+    cmd = list_page_owner[ax.addr>>12];
+    if (ax.addr[2:0] != 0 ||
+        (ax.addr & ~64'd31) + 32 * (ax.len + 1) > (ax.addr & ~64'd511) + 512)
+      tb_error($sformatf("descriptor read at %h len %0d not qword aligned or past 512 bytes",
+                         ax.addr, ax.len));
+    if (cmd.state != CmdFetched)
+      tb_error($sformatf("%s: descriptor read at %h in state %s", cmd.describe(), ax.addr,
+                         cmd.state.name()));
+  endfunction
+
+  function automatic void check_data_read(hnv_host_ax_t ax);
+    tb_cmd cmd;
+    longint unsigned page, lo, hi, last;
+    page = ax.addr >> 12;
+    if (!data_page_owner.exists(page)) begin
+      tb_error($sformatf("data read at %h outside every command", ax.addr));
+      return;
+    end
+    cmd = data_page_owner[page];
+    if (!cmd.is_write || !cmd.exp_data || cmd.state != CmdFetched || !be_reached(cmd)) begin
+      tb_error($sformatf("%s: unexpected data read at %h (state %s, back end %0d)", cmd.describe(),
+                         ax.addr, cmd.state.name(), be_reached(cmd)));
+      return;
+    end
+    lo = (page << 12) + cmd.page_lo[page];
+    hi = (page << 12) + cmd.page_hi[page];
+    last = (ax.addr & ~64'd31) + 32 * ax.len + 31;
+    if (ax.addr < (lo & ~64'd31) || ax.addr >= hi || last > ((hi + 31) & ~64'd31) - 1)
+      tb_error($sformatf("%s: data read %h len %0d outside %h..%h", cmd.describe(), ax.addr,
+                         ax.len, lo, hi));
+  endfunction
+
+  function automatic void accept_ar(hnv_host_ax_t ax);
+    tb_burst burst;
+    longint unsigned last;
+    check_shape("read", ax);
+    if (ax.id == HostIdSqe) check_sqe_read(ax);
+    else if (ax.id == HostIdDesc) check_desc_read(ax);
+    else if (ax.id < HostIdSqe) begin
+      check_data_read(ax);
+      if (rd_id_busy[ax.id[5:0]]) tb_error($sformatf("data read ID %0d reused while open", ax.id));
+      rd_id_busy[ax.id[5:0]] = 1;
+      host_reads_open++;
+    end else tb_error($sformatf("host read with ID %0d", ax.id));
+    burst = new();
+    burst.id = ax.id;
+    burst.addr = ax.addr;
+    burst.len = ax.len;
+    burst.beat = 0;
+    burst.due = cycle + urange(host_rd_lat_min, host_rd_lat_max);
+    last = (ax.addr & ~64'd31) + 32 * ax.len + 32;
+    burst.resp = err_lookup(0, 0, ax.addr, last);
+    reads.push_back(burst);
+  endfunction
+
+  function automatic void accept_aw(hnv_host_ax_t ax);
+    tb_burst burst;
+    tb_cmd cmd;
+    int q;
+    longint unsigned page;
+    check_shape("write", ax);
+    burst = new();
+    burst.id = ax.id;
+    burst.addr = ax.addr;
+    burst.len = ax.len;
+    burst.beat = 0;
+    burst.aw_cycle = cycle;
+    burst.resp = err_lookup(0, 1, ax.addr, (ax.addr & ~64'd31) + 32 * ax.len + 32);
+    if (ax.id == HostIdCqe) begin
+      burst.is_cqe = 1;
+      if (!cq_by_page.exists(ax.addr >> 12)) begin
+        tb_error($sformatf("CQE write at %h outside every CQ", ax.addr));
+      end else begin
+        q = cq_by_page[ax.addr>>12];
+        burst.cq = q;
+        burst.slot = int'((ax.addr - cqs[q].base) / CqeBytes);
+        burst.phase = cqs[q].dut_phase;
+        if (ax.addr[3:0] != 0 || ax.len != 0)
+          tb_error($sformatf("CQE write to CQ %0d at %h len %0d", q, ax.addr, ax.len));
+        if (!cqs[q].valid) tb_error($sformatf("CQE write to deleted CQ %0d", q));
+        if (burst.slot != cqs[q].dut_tail)
+          tb_error($sformatf("CQE write to CQ %0d slot %0d, expected slot %0d", q, burst.slot,
+                             cqs[q].dut_tail));
+        if (ring_dist(cq_db_head(q), burst.slot, cqs[q].entries) >= cqs[q].entries - 1)
+          tb_error($sformatf("CQE write to CQ %0d slot %0d not released (head doorbell %0d)", q,
+                             burst.slot, cq_db_head(q)));
+        cqs[q].dut_tail = (burst.slot + 1) % cqs[q].entries;
+        if (cqs[q].dut_tail == 0) cqs[q].dut_phase = !cqs[q].dut_phase;
+      end
+    end else if (ax.id < HostIdCqe) begin
+      if (wr_id_busy[ax.id[5:0]]) tb_error($sformatf("data write ID %0d reused before its B", ax.id));
+      wr_id_busy[ax.id[5:0]] = 1;
+      page = ax.addr >> 12;
+      if (!data_page_owner.exists(page)) begin
+        tb_error($sformatf("data write at %h outside every command", ax.addr));
+      end else begin
+        cmd = data_page_owner[page];
+        if (!cmd.is_read || !cmd.exp_data || cmd.state != CmdFetched || !be_reached(cmd))
+          tb_error($sformatf("%s: unexpected data write at %h (state %s, back end %0d)",
+                             cmd.describe(), ax.addr, cmd.state.name(), be_reached(cmd)));
+        burst.cmd = cmd;
+        cmd.data_aw_open++;
+        host_writes_open++;
+        tb_info($sformatf("data write id %0d at %h len %0d for cmd %0d", ax.id, ax.addr, ax.len,
+                          cmd.id));
+      end
+    end else begin
+      tb_error($sformatf("host write with ID %0d", ax.id));
+    end
+    writes.push_back(burst);
+  endfunction
+
+  // W BEATS
+
+  function automatic void apply_cqe(tb_burst burst, hnv_host_w_t w);
+    hnv_cqe_t cqe;
+    tb_cmd cmd;
+    int unsigned off, key;
+    off = burst.addr[4:0];
+    if (w.strb != (32'hffff << off))
+      tb_error($sformatf("CQE write strobes %h at %h", w.strb, burst.addr));
+    cqe = w.data[8*off+:128];
+    wr_bytes(SpHost, burst.addr, {128'b0, cqe}, CqeBytes);
+    if (cqe.phase != burst.phase)
+      tb_error($sformatf("CQE in CQ %0d slot %0d has phase %0d, expected %0d", burst.cq,
+                         burst.slot, cqe.phase, burst.phase));
+    key = cmd_key(cqe.sqid, cqe.cid);
+    if (!cmd_live.exists(key)) begin
+      tb_error($sformatf("CQE for no outstanding command (sq %0d cid %0d) in CQ %0d", cqe.sqid,
+                         cqe.cid, burst.cq));
+      return;
+    end
+    cmd = cmd_live[key];
+    burst.cmd = cmd;
+    if (cmd.state == CmdCqeWritten || cmd.state == CmdDone) begin
+      tb_error($sformatf("%s: second CQE", cmd.describe()));
+      return;
+    end
+    if (cmd.state != CmdFetched)
+      tb_error($sformatf("%s: CQE before its SQE was fetched", cmd.describe()));
+    if (sqs[cmd.sqid].cqid != burst.cq)
+      tb_error($sformatf("%s: CQE in CQ %0d, SQ maps to CQ %0d", cmd.describe(), burst.cq,
+                         sqs[cmd.sqid].cqid));
+    tb_info($sformatf("CQE in CQ %0d slot %0d: %s slot %0d SQHD %0d status %0h", burst.cq,
+                      burst.slot, cmd.describe(), cmd.slot, cqe.sqhd, cqe.status));
+    hnv_ref_model::check_cqe(cmd, cqe, burst.aw_cycle);
+    cmd.cqe = cqe;
+    cmd.cqe_cycle = cycle;
+    cmd.state = CmdCqeWritten;
+    cqs[burst.cq].arrived++;
+  endfunction
+
+  function automatic void apply_data(tb_burst burst, hnv_host_w_t w, longint unsigned addr);
+    longint unsigned line, page;
+    int unsigned lo, hi, byte_in_page;
+    line = addr & ~64'd31;
+    if (burst.beat == 0 && (w.strb & ((32'd1 << addr[4:0]) - 1)) != 0)
+      tb_error($sformatf("data write at %h has strobes %h below its address", addr, w.strb));
+    if (burst.cmd != null) begin
+      page = line >> 12;
+      lo = burst.cmd.page_lo.exists(page) ? burst.cmd.page_lo[page] : 0;
+      hi = burst.cmd.page_hi.exists(page) ? burst.cmd.page_hi[page] : 0;
+      for (int b = 0; b < 32; b++) begin
+        byte_in_page = int'(line & 4095) + b;
+        if (w.strb[b] && (byte_in_page < lo || byte_in_page >= hi)) begin
+          tb_error($sformatf("%s: data write to %h outside its range %0d..%0d of the page",
+                             burst.cmd.describe(), line + b, lo, hi));
+          break;
+        end
+      end
+    end
+    line_wr(SpHost, line, w.data, w.strb);
+  endfunction
+
+  function automatic void drain_w();
+    tb_burst burst;
+    hnv_host_w_t w;
+    while (writes.size() > 0 && wbeats.size() > 0) begin
+      burst = writes[0];
+      w = wbeats.pop_front();
+      if (w.last != (burst.beat == burst.len))
+        tb_error($sformatf("host W id %0d beat %0d of %0d with WLAST %0d", burst.id, burst.beat,
+                           burst.len + 1, w.last));
+      if (burst.is_cqe) apply_cqe(burst, w);
+      else apply_data(burst, w, beat_addr(burst, burst.beat));
+      burst.beat++;
+      if (burst.beat > burst.len) begin
+        void'(writes.pop_front());
+        burst.due = cycle + (burst.is_cqe ? urange(host_cqe_b_lat_min, host_cqe_b_lat_max) :
+                                            urange(host_b_lat_min, host_b_lat_max));
+        bresps.push_back(burst);
+      end
+    end
+  endfunction
+
+  // RESPONSES
+
+  function automatic void b_done(tb_burst burst);
+    if (burst.id < HostIdCqe) begin
+      wr_id_busy[burst.id[5:0]] = 0;
+      if (burst.cmd != null) host_writes_open--;
+    end
+    if (burst.is_cqe) begin
+      if (burst.cmd != null && cqs[burst.cq].ien && burst.resp == AxiRespOkay) begin
+        vec_credit[cqs[burst.cq].vector].push_back(cycle);
+        tb_info($sformatf("CQE B for CQ %0d credits vector %0d", burst.cq, cqs[burst.cq].vector));
+      end
+    end else if (burst.cmd != null) begin
+      if (burst.cmd.data_aw_open == 0) tb_error("data B count underflow");
+      else burst.cmd.data_aw_open--;
+      burst.cmd.last_data_b = cycle;
+      if (burst.resp != AxiRespOkay) burst.cmd.data_b_error = 1;
+    end
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    int index;
+    if (!rst_ni) begin
+      reads.delete();
+      writes.delete();
+      bresps.delete();
+      wbeats.delete();
+      r_current = null;
+      rd_id_busy = '0;
+      wr_id_busy = '0;
+      host_reads_open = 0;
+      host_writes_open = 0;
+      rsp_o <= '0;
+    end else begin
+      if (dump_request)
+        $display("%s", $sformatf({"  host memory: %0d reads, %0d writes without data, %0d B ",
+                                  "pending, %0d data reads open, R valid %0d id %0d ready %0d, ",
+                                  "B valid %0d ready %0d"}, reads.size(), writes.size(),
+                                 bresps.size(), host_reads_open, rsp_o.r_valid, rsp_o.r.id,
+                                 req_i.r_ready, rsp_o.b_valid, req_i.b_ready));
+
+      // handshakes of the cycle that ends now
+      if (req_i.ar_valid && rsp_o.ar_ready) accept_ar(req_i.ar);
+      if (req_i.aw_valid && rsp_o.aw_ready) accept_aw(req_i.aw);
+      if (req_i.w_valid && rsp_o.w_ready) wbeats.push_back(req_i.w);
+      if (req_i.w_valid && rsp_o.w_ready && !(writes.size() > 0 && writes[0].is_cqe))
+        host_data_bytes += $countones(req_i.w.strb);
+      if (rsp_o.r_valid && req_i.r_ready && rsp_o.r.id < HostIdSqe) host_data_bytes += BeatBytes;
+      drain_w();
+      if (rsp_o.r_valid && req_i.r_ready || rsp_o.b_valid && req_i.b_ready) last_host_rsp = cycle;
+      if (rsp_o.r_valid && req_i.r_ready) begin
+        r_current.beat++;
+        if (r_current.beat > r_current.len) begin
+          if (r_current.id < HostIdSqe) begin
+            rd_id_busy[r_current.id[5:0]] = 0;
+            host_reads_open--;
+          end
+          foreach (reads[i]) if (reads[i] == r_current) begin
+            reads.delete(i);
+            break;
+          end
+          r_current = null;
+        end
+      end
+      if (rsp_o.b_valid && req_i.b_ready) begin
+        b_done(bresps[0]);
+        void'(bresps.pop_front());
+      end
+
+      // R for the next cycle
+      if (!(rsp_o.r_valid && !req_i.r_ready)) begin
+        if (r_current == null || host_interleave) begin
+          index = pick(reads, host_reorder);
+          if (index >= 0) r_current = reads[index];
+        end
+        if (r_current != null && !chance(host_resp_gap_pct)) begin
+          rsp_o.r_valid <= 1'b1;
+          rsp_o.r.id <= r_current.id[HostIdW-1:0];
+          rsp_o.r.data <= line_rd(SpHost, beat_addr(r_current, r_current.beat) & ~64'd31);
+          rsp_o.r.resp <= r_current.resp;
+          rsp_o.r.last <= (r_current.beat == r_current.len);
+        end else begin
+          rsp_o.r_valid <= 1'b0;
+        end
+      end
+
+      // B for the next cycle, the chosen burst moves to the front
+      if (!(rsp_o.b_valid && !req_i.b_ready)) begin
+        index = pick(bresps, host_reorder);
+        if (index >= 0 && !chance(host_resp_gap_pct)) begin
+          tb_burst burst;
+          burst = bresps[index];
+          bresps.delete(index);
+          bresps.push_front(burst);
+          rsp_o.b_valid <= 1'b1;
+          rsp_o.b.id <= burst.id[HostIdW-1:0];
+          rsp_o.b.resp <= burst.resp;
+        end else begin
+          rsp_o.b_valid <= 1'b0;
+        end
+      end
+
+      rsp_o.ar_ready <= chance(host_ready_pct);
+      rsp_o.aw_ready <= chance(host_ready_pct);
+      rsp_o.w_ready <= (writes.size() > 0 || host_w_before_aw) && wbeats.size() < 32 &&
+          chance(host_ready_pct);
+    end
+  end
+
+  function automatic int unsigned outstanding();
+    return reads.size() + writes.size() + bresps.size();
+  endfunction
+
+endmodule

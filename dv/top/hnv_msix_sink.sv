@@ -1,0 +1,53 @@
+// MSI-X request sink standing in for the PCIe controller.
+module hnv_msix_sink
+  import hnv_pkg::*;
+  import hnv_tb_pkg::*;
+(
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    input  logic            valid_i,
+    input  logic [VecW-1:0] vector_i,
+    output logic            ready_o
+);
+
+  // An interrupt must follow the B of a CQE that credited its vector. The
+  // block counts a credit a few cycles after its B, so a request covers for
+  // certain only credits older than CreditSlack. A younger one may still be
+  // counted later and raise one more request, by threshold or by timer, so it
+  // stays as a grace credit until a later request has surely covered it.
+  localparam int unsigned CreditSlack = 64;
+
+  function automatic void take(int unsigned vector);
+    int unsigned older;
+    longint unsigned stamp;
+    older = 0;
+    while (vec_credit[vector].size() > 0 && vec_credit[vector][0] < cycle) begin
+      stamp = vec_credit[vector].pop_front();
+      older++;
+      if (stamp + CreditSlack >= cycle) vec_grace[vector].push_back(stamp);
+    end
+    if (older == 0) begin
+      if (vec_grace[vector].size() > 0) void'(vec_grace[vector].pop_front());
+      else tb_error($sformatf("MSI-X on vector %0d with no acknowledged CQE", vector));
+    end
+    while (vec_grace[vector].size() > 0 && vec_grace[vector][0] + CreditSlack < cycle)
+      void'(vec_grace[vector].pop_front());
+    tb_info($sformatf("MSI-X vector %0d covers %0d CQEs", vector, older));
+    msix_count[vector]++;
+    msix_last[vector] = cycle;
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_o <= 1'b0;
+    end else begin
+      if (valid_i && ready_o) begin
+        if (vector_i >= HnvDefaultCfg.num_vectors)
+          tb_error($sformatf("MSI-X vector %0d out of range", vector_i));
+        else take(vector_i);
+      end
+      ready_o <= chance(msix_ready_pct);
+    end
+  end
+
+endmodule

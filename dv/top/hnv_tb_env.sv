@@ -1,0 +1,146 @@
+package hnv_tb_env_pkg;
+  import hnv_pkg::*;
+  import hnv_tb_pkg::*;
+  import hnv_ref_pkg::*;
+
+  class hnv_env extends hnv_ref_model;
+    virtual hnv_tb_if vif;
+
+    `include "hnv_tb_host.svh"
+    `include "hnv_tb_fw.svh"
+
+    // RESET AND PROCESSES
+    // Reset falls at once and rises right after a clock edge. Every model
+    // and the block share it, as the interconnects on the ports do.
+
+    task automatic apply_reset(input int unsigned cycles = 16);
+      epoch++;
+      vif.rst_n <= 1'b0;
+      if (!lite_manual) vif.reg_req <= '0;
+      repeat (cycles) @(posedge vif.clk);
+      vif.rst_n <= 1'b1;
+    endtask
+
+    task automatic start_processes();
+      int unsigned my_epoch;
+      my_epoch = epoch;
+      fork
+        cq_consumer(my_epoch);
+        fw_run(my_epoch);
+        stall_watch(my_epoch);
+      join_none
+    endtask
+
+    // STALL WATCHDOG
+    // Fails when commands are open and none has completed for a while
+
+    task automatic dump_models();
+      dump_request = 1;
+      @(posedge vif.clk);
+      dump_request = 0;
+      @(posedge vif.clk);
+    endtask
+
+    function automatic void dump_state();
+      foreach (sqs[q])
+        if (sqs[q].valid)
+          $display("  SQ %0d: entries %0d tail %0d rung %0d sqhd %0d next fetch %0d open %0d", q,
+                   sqs[q].entries, sqs[q].tail, sqs[q].rung, sqs[q].sqhd, sqs[q].next_fetch,
+                   sqs[q].outstanding);
+      foreach (cqs[q])
+        if (cqs[q].valid)
+          $display("  CQ %0d: entries %0d head %0d phase %0d doorbell %0d block tail %0d arrived %0d",
+                   q, cqs[q].entries, cqs[q].head, cqs[q].phase, cqs[q].db_head, cqs[q].dut_tail,
+                   cqs[q].arrived);
+      foreach (cmd_live[k])
+        $display("  open: %s slot %0d state %s back end %0d", cmd_live[k].describe(),
+                 cmd_live[k].slot, cmd_live[k].state.name(), cmd_live[k].be_seen);
+    endfunction
+
+    task automatic stall_watch(input int unsigned my_epoch);
+      int unsigned seen;
+      longint unsigned last;
+      if (!$value$plusargs("STALL=%d", watchdog_cycles)) watchdog_cycles = 400000;
+      seen = cmds_done;
+      last = cycle;
+      forever begin
+        repeat (1000) @(posedge vif.clk);
+        if (epoch != my_epoch) return;
+        if (cmds_done != seen || cmd_live.num() == 0 || host_cq_hold) begin
+          seen = cmds_done;
+          last = cycle;
+        end else if (cycle - last > watchdog_cycles) begin
+          tb_error($sformatf("no completion for %0d cycles with %0d commands open",
+                             cycle - last, cmd_live.num()));
+          dump_state();
+          dump_models();
+          $display("TEST FAILED (stall)");
+          $finish;
+        end
+      end
+    endtask
+
+    function automatic void default_namespaces();
+      foreach (ns_table[i]) begin
+        ns_table[i].active = 0;
+        ns_table[i].lba_4k = 0;
+        ns_table[i].nsze = 0;
+      end
+      ns_table[0] = '{active: 1, lba_4k: 1, nsze: 64'h100_0000};  // 64 GiB
+      ns_table[1] = '{active: 1, lba_4k: 0, nsze: 64'h100_0000};  // 8 GiB
+      ns_table[2] = '{active: 0, lba_4k: 1, nsze: 64'h1000};      // inactive
+      ns_table[3] = '{active: 1, lba_4k: 1, nsze: 64'd1024};      // small, for range checks
+      ns_table[4] = '{active: 1, lba_4k: 0, nsze: 64'd4096};
+      ns_table[31] = '{active: 1, lba_4k: 0, nsze: 64'h1_0000_0000};
+    endfunction
+
+    // Reset, program the firmware view and enable with an admin queue
+    task automatic bring_up(input bit wrr = 0, input int unsigned admin_entries = 32);
+      apply_reset();
+      start_processes();
+      repeat (4) @(posedge vif.clk);
+      fw_bring_up();
+      host_enable(admin_entries, admin_entries, wrr);
+    endtask
+
+    // TEST END
+
+    task automatic finish_test(input string name);
+      int unsigned leftover, waited;
+      host_wait_idle();
+      // a coalescing timer may hold the last interrupts for up to 100 us
+      waited = 0;
+      do begin
+        repeat (1000) @(posedge vif.clk);
+        waited += 1000;
+        leftover = 0;
+        for (int v = 0; v < NumQueuesMax; v++) leftover += vec_credit[v].size();
+      end while (leftover != 0 && waited < 100000);
+      foreach (cmd_live[k])
+        tb_error($sformatf("%s: missing CQE (state %s)", cmd_live[k].describe(),
+                           cmd_live[k].state.name()));
+      if (leftover != 0)
+        tb_error($sformatf("%0d acknowledged CQEs never raised an MSI-X", leftover));
+      void'(media_compare());
+      $display("%s: %0d commands submitted, %0d completed, %0d cycles", name, cmds_submitted,
+               cmds_done, cycle);
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED (%0d errors)", errors);
+    endtask
+
+    `include "hnv_tb_tests.svh"
+
+    task automatic run(input string name);
+      vif.rst_n <= 1'b0;
+      vif.reg_req <= '0;
+      lite_manual = 0;
+      verbose = $test$plusargs("VERBOSE");
+      model_reset();
+      extents_reset();
+      default_namespaces();
+      run_test(name);
+      finish_test(name);
+    endtask
+  endclass
+
+endpackage

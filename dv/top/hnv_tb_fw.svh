@@ -1,0 +1,195 @@
+  // FIRMWARE MODEL
+  // Serves the routed-command FIFO and the event queue when fw_irq is high.
+
+  localparam int unsigned FwCtrlTagsClearBit = 9;
+
+  int unsigned     fw_sq_burst = 3;  // log2 of SQEs per grant for created SQs
+  longint unsigned fw_ack_cycle;     // B of the latest drain acknowledge
+  int unsigned     fw_hpw = 3;       // arbitration weights, 0's based
+  int unsigned     fw_mpw = 1;
+  int unsigned     fw_lpw = 0;
+
+  typedef struct {
+    int unsigned tag;
+    int unsigned qid;
+    bit          is_cq;
+  } fw_delete_t;
+
+  fw_delete_t fw_deletes[$];
+
+  task automatic fw_complete(input int unsigned tag, input hnv_status_t status,
+                             input bit [31:0] dw0);
+    hnv_fw_cpl_reg_t cpl;
+    fw_write(FwCplDw0, dw0);
+    cpl = '0;
+    cpl.status = status;
+    cpl.tag = tag[9:0];
+    fw_write(FwCplCtrl, cpl);
+  endtask
+
+  task automatic fw_queue_cmd(input hnv_qop_e op, input int unsigned qid,
+                              input longint unsigned base, input hnv_fw_queue_cfg_reg_t cfg);
+    hnv_fw_queue_cmd_reg_t qcmd;
+    fw_write(FwQueueBaseLo, base[31:0]);
+    fw_write(FwQueueBaseHi, base[63:32]);
+    fw_write(FwQueueCfg, cfg);
+    qcmd = '0;
+    qcmd.qid = qid[7:0];
+    qcmd.op = op;
+    fw_write(FwQueueCmd, qcmd);
+  endtask
+
+  task automatic fw_program_namespaces();
+    hnv_fw_ns_ctrl_reg_t ctrl;
+    for (int unsigned i = 0; i < HnvDefaultCfg.num_ns; i++) begin
+      fw_write(FwNsSizeLo, ns_table[i].nsze[31:0]);
+      fw_write(FwNsSizeHi, ns_table[i].nsze[63:32]);
+      ctrl = '0;
+      ctrl.index = i[4:0];
+      ctrl.active = ns_table[i].active;
+      ctrl.lba_4k = ns_table[i].lba_4k;
+      fw_write(FwNsCtrl, ctrl);
+    end
+  endtask
+
+  task automatic fw_program_arbitration(input int unsigned hpw, input int unsigned mpw,
+                                        input int unsigned lpw);
+    hnv_fw_arb_reg_t weights;
+    weights = '0;
+    weights.hpw = hpw[7:0];
+    weights.mpw = mpw[7:0];
+    weights.lpw = lpw[7:0];
+    fw_write(FwArbWeights, weights);
+  endtask
+
+  // After a reset the back end model has dropped its tags with the block
+  task automatic fw_bring_up();
+    fw_program_namespaces();
+    fw_program_arbitration(fw_hpw, fw_mpw, fw_lpw);
+    fw_write(FwCtrl, 32'd1 << FwCtrlTagsClearBit);
+  endtask
+
+  task automatic fw_program_vector(input int unsigned vector, input int unsigned threshold,
+                                   input int unsigned time_100us, input bit disable_coalescing);
+    hnv_fw_vector_reg_t vec;
+    vec = '0;
+    vec.vector = vector[7:0];
+    vec.threshold = threshold[7:0];
+    vec.time_100us = time_100us[7:0];
+    vec.disable_coalescing = disable_coalescing;
+    fw_write(FwVectorCtrl, vec);
+  endtask
+
+  task automatic fw_handle_rcmd(input int unsigned tag, input int unsigned sqid,
+                                input hnv_sqe_t sqe);
+    hnv_fw_queue_cfg_reg_t cfg;
+    int unsigned qid;
+    qid = sqe.cdw10[15:0];
+    cfg = '0;
+    cfg.size = sqe.cdw10[27:16];
+    if (sqid != 0) begin
+      fw_complete(tag, fw_policy_status(sqid, sqe), fw_policy_dw0(sqid, sqe));
+      return;
+    end
+    case (sqe.cdw0.opcode)
+      AdmCreateCq: begin
+        cfg.id = sqe.cdw11[23:16];
+        cfg.ien = sqe.cdw11[1];
+        fw_queue_cmd(QopCreateCq, qid, sqe.dptr.prp1, cfg);
+        fw_complete(tag, status_of(SctGeneric, ScSuccess), 0);
+      end
+      AdmCreateSq: begin
+        cfg.id = sqe.cdw11[23:16];
+        cfg.prio = sqe.cdw11[2:1];
+        cfg.burst = fw_sq_burst[2:0];
+        fw_queue_cmd(QopCreateSq, qid, sqe.dptr.prp1, cfg);
+        fw_complete(tag, status_of(SctGeneric, ScSuccess), 0);
+      end
+      AdmDeleteSq, AdmDeleteCq: begin
+        fw_deletes.push_back('{tag: tag, qid: qid, is_cq: sqe.cdw0.opcode == AdmDeleteCq});
+        fw_queue_cmd(sqe.cdw0.opcode == AdmDeleteCq ? QopDeleteCq : QopDeleteSq, qid, 0, cfg);
+      end
+      default: fw_complete(tag, fw_policy_status(sqid, sqe), fw_policy_dw0(sqid, sqe));
+    endcase
+  endtask
+
+  // Returns 0 when the FIFO was empty
+  task automatic fw_pop_rcmd(output bit found, output int unsigned tag, output int unsigned sqid,
+                             output hnv_sqe_t sqe);
+    hnv_fw_rcmd_header_reg_t header;
+    bit [31:0] dword;
+    fw_read(FwRcmdHeader, header);
+    found = header.valid;
+    tag = header.tag;
+    sqid = header.sqid;
+    sqe = '0;
+    if (!found) return;
+    for (int i = 0; i < 16; i++) begin
+      fw_read(FwRcmdSqe + 12'(4 * i), dword);
+      sqe[32*i+:32] = dword;
+    end
+    fw_write(FwRcmdPop, 0);
+  endtask
+
+  task automatic fw_handle_event(input hnv_event_t event_word);
+    bit found;
+    int unsigned tag, sqid;
+    hnv_sqe_t sqe;
+    fw_events.push_back('{event_word: event_word, stamp: cycle});
+    tb_info($sformatf("firmware event %s arg %h", event_word.code.name(), event_word.arg));
+    case (event_word.code)
+      EvtSqDeleted, EvtCqDeleted: begin
+        foreach (fw_deletes[i]) begin
+          if (fw_deletes[i].qid == event_word.arg[7:0] &&
+              fw_deletes[i].is_cq == (event_word.code == EvtCqDeleted)) begin
+            fw_complete(fw_deletes[i].tag, status_of(SctGeneric, ScSuccess), 0);
+            fw_deletes.delete(i);
+            break;
+          end
+        end
+      end
+      EvtDisable: begin
+        // the back end answers every command it took, then no tag is held here
+        while (be_open_commands != 0 && vif.rst_n) @(posedge vif.clk);
+        do fw_pop_rcmd(found, tag, sqid, sqe); while (found && vif.rst_n);
+        fw_deletes.delete();
+        fw_write(FwCtrl, 32'd1 << FwCtrlDrainAckBit);
+        fw_ack_cycle = lite_b_cycle;
+      end
+      default: ;
+    endcase
+  endtask
+
+  task automatic fw_run(input int unsigned my_epoch);
+    bit [31:0] status, data;
+    bit found;
+    int unsigned tag, sqid;
+    hnv_sqe_t sqe;
+    fw_deletes.delete();
+
+    // Nothing from before the reset is held here or in the back-end model
+    wait (vif.rst_n);
+    @(posedge vif.clk);
+    if (epoch != my_epoch) return;
+    fw_write(FwCtrl, 32'd1 << FwCtrlTagsClearBit);
+
+    forever begin
+      @(posedge vif.clk);
+      if (epoch != my_epoch) return;
+      if (!vif.rst_n) continue;
+
+      if (!vif.fw_irq) continue;
+      fw_read(FwIrqStatus, status);
+      if (status[FwIrqEventBit]) begin
+        fw_read(FwEvtData, data);
+        if (data[31:24] != 0) begin
+          fw_write(FwEvtPop, 0);
+          fw_handle_event(data);
+        end
+      end
+      if (status[FwIrqRcmdBit]) begin
+        fw_pop_rcmd(found, tag, sqid, sqe);
+        if (found) fw_handle_rcmd(tag, sqid, sqe);
+      end
+    end
+  endtask

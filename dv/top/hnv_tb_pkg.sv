@@ -1,0 +1,637 @@
+package hnv_tb_pkg;
+  import hnv_pkg::*;
+
+  // RUN STATE
+
+  longint unsigned cycle = 0;      // cycles since time 0, advanced by tb_top
+  int unsigned     errors = 0;
+  int unsigned     error_limit = 20;
+  int unsigned     epoch = 0;      // bumped at every reset so stale processes exit
+  bit              verbose = 0;
+
+  function automatic void tb_error(string msg);
+    errors++;
+    $display("ERROR [%0d] %s", cycle, msg);
+    if (errors >= error_limit) begin
+      $display("TEST FAILED (%0d errors)", errors);
+      $finish;
+    end
+  endfunction
+
+  function automatic void tb_info(string msg);
+    if (verbose) $display("INFO  [%0d] %s", cycle, msg);
+  endfunction
+
+  function automatic int unsigned urange(int unsigned lo, int unsigned hi);
+    if (hi <= lo) return lo;
+    return $urandom_range(hi, lo);
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  // KNOBS
+  // Latencies are in cycles from the request handshake to the first response
+  // beat. 1 means the answer comes in the next cycle.
+
+  int unsigned host_rd_lat_min = 1;
+  int unsigned host_rd_lat_max = 1;
+  int unsigned host_b_lat_min = 1;
+  int unsigned host_b_lat_max = 1;
+  int unsigned host_cqe_b_lat_min = 1;
+  int unsigned host_cqe_b_lat_max = 1;
+  int unsigned host_ready_pct = 100;   // AR, AW and W ready
+  int unsigned host_resp_gap_pct = 0;  // idle cycles on R and B
+  bit          host_reorder = 0;       // answer ready bursts in random order
+  bit          host_interleave = 0;    // interleave R beats of different IDs
+  bit          host_w_before_aw = 0;   // accept W beats ahead of their AW
+
+  int unsigned buf_rd_lat_min = 1;
+  int unsigned buf_rd_lat_max = 1;
+  int unsigned buf_b_lat_min = 1;
+  int unsigned buf_b_lat_max = 1;
+  int unsigned buf_ready_pct = 100;
+  int unsigned buf_resp_gap_pct = 0;
+  bit          buf_reorder = 0;
+
+  int unsigned be_cmd_ready_pct = 100;
+  int unsigned be_xrsp_ready_pct = 100;
+  int unsigned be_lat_min = 1;         // command accept to first transfer request
+  int unsigned be_lat_max = 1;
+  int unsigned be_crsp_lat_min = 1;    // last transfer response to command response
+  int unsigned be_crsp_lat_max = 1;
+  int unsigned be_xfer_min = 0;        // transfer size, 0 means the whole command
+  int unsigned be_xfer_max = 0;
+  int unsigned be_xfer_open_max = 4;   // transfer requests open per tag
+  bit          be_buf_unaligned = 0;   // dword-aligned rather than line-aligned buffer addresses
+  bit          be_reorder = 1;
+  int          be_stray_tag = -1;      // transfer request for no command, offered through reset
+
+  int unsigned msix_ready_pct = 100;
+  int unsigned lite_ready_pct = 100;   // B and R ready on the register port
+
+  int unsigned host_consume_delay = 0; // cycles between a CQE landing and its consumption
+  bit          host_cq_hold = 0;       // host stops consuming CQEs
+  int unsigned host_db_batch = 1;      // SQEs written per SQ tail doorbell
+
+  int unsigned watchdog_cycles = 400000;
+
+  // SPARSE MEMORIES
+  // One associative array of 32-byte lines holds every memory of the bench.
+  // Lines never written read as a hash of their address, and both media
+  // spaces share one hash so the back end and the prediction agree on them.
+
+  typedef enum int unsigned {
+    SpHost     = 0,
+    SpBuffer   = 1,
+    SpMedia    = 2,   // what the back end holds
+    SpExpMedia = 3    // what the reference model expects
+  } space_e;
+
+  bit [255:0] mem[longint unsigned];
+
+  function automatic bit [31:0] mix32(longint unsigned x);
+    bit [63:0] z;
+    z = x + 64'h9e37_79b9_7f4a_7c15;
+    z = (z ^ (z >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+    z = (z ^ (z >> 27)) * 64'h94d0_49bb_1331_11eb;
+    z = z ^ (z >> 31);
+    return z[31:0] ^ z[63:32];
+  endfunction
+
+  function automatic longint unsigned mem_key(space_e space, longint unsigned addr);
+    return (longint'(space) << 60) | (addr >> 5);
+  endfunction
+
+  function automatic bit [255:0] fill_line(space_e space, longint unsigned line);
+    bit [255:0] data;
+    longint unsigned salt;
+    salt = (space == SpExpMedia) ? longint'(SpMedia) : longint'(space);
+    for (int i = 0; i < 8; i++) data[32*i+:32] = mix32((salt << 56) ^ (line << 3) ^ i);
+    return data;
+  endfunction
+
+  function automatic bit [255:0] line_rd(space_e space, longint unsigned addr);
+    longint unsigned key;
+    key = mem_key(space, addr);
+    if (mem.exists(key)) return mem[key];
+    return fill_line(space, addr >> 5);
+  endfunction
+
+  function automatic void line_wr(space_e space, longint unsigned addr, bit [255:0] data,
+                                  bit [31:0] strb);
+    bit [255:0] line;
+    if (strb == '1) begin
+      mem[mem_key(space, addr)] = data;
+      return;
+    end
+    line = line_rd(space, addr);
+    for (int b = 0; b < 32; b++) if (strb[b]) line[8*b+:8] = data[8*b+:8];
+    mem[mem_key(space, addr)] = line;
+  endfunction
+
+  // 32 bytes from any dword address, byte 0 in bits 7:0
+  function automatic bit [255:0] rd32(space_e space, longint unsigned addr);
+    bit [511:0] pair;
+    int unsigned shift;
+    shift = 8 * int'(addr[4:0]);
+    pair[255:0] = line_rd(space, addr & ~64'd31);
+    if (shift == 0) return pair[255:0];
+    pair[511:256] = line_rd(space, (addr & ~64'd31) + 32);
+    pair = pair >> shift;
+    return pair[255:0];
+  endfunction
+
+  // Write the first nbytes of data at addr
+  function automatic void wr_bytes(space_e space, longint unsigned addr, bit [255:0] data,
+                                   int unsigned nbytes);
+    bit [511:0] pair;
+    bit [63:0] strb;
+    int unsigned off;
+    off = int'(addr[4:0]);
+    pair = {256'b0, data} << (8 * off);
+    strb = ((64'd1 << nbytes) - 1) << off;
+    if (nbytes == 32) strb = 64'hffff_ffff << off;
+    if (strb[31:0] != 0) line_wr(space, addr & ~64'd31, pair[255:0], strb[31:0]);
+    if (strb[63:32] != 0) line_wr(space, (addr & ~64'd31) + 32, pair[511:256], strb[63:32]);
+  endfunction
+
+  function automatic void mem_copy(space_e dst_space, longint unsigned dst, space_e src_space,
+                                   longint unsigned src, longint unsigned len);
+    int unsigned chunk;
+    while (len > 0) begin
+      chunk = (len > 32) ? 32 : int'(len);
+      wr_bytes(dst_space, dst, rd32(src_space, src), chunk);
+      dst += chunk;
+      src += chunk;
+      len -= chunk;
+    end
+  endfunction
+
+  // Offset of the first differing byte, or -1
+  function automatic longint mem_diff(space_e a_space, longint unsigned a, space_e b_space,
+                                      longint unsigned b, longint unsigned len);
+    bit [255:0] da, db;
+    int unsigned chunk;
+    longint unsigned done;
+    done = 0;
+    while (done < len) begin
+      chunk = (len - done > 32) ? 32 : int'(len - done);
+      da = rd32(a_space, a + done);
+      db = rd32(b_space, b + done);
+      for (int i = 0; i < chunk; i++) if (da[8*i+:8] != db[8*i+:8]) return longint'(done + i);
+      done += chunk;
+    end
+    return -1;
+  endfunction
+
+  function automatic void mem_fill_random(space_e space, longint unsigned addr,
+                                          longint unsigned len, bit [31:0] salt);
+    bit [255:0] data;
+    int unsigned chunk;
+    longint unsigned i;
+    i = 0;
+    while (len > 0) begin
+      for (int d = 0; d < 8; d++) data[32*d+:32] = mix32({salt, 32'(i + d)});
+      chunk = (len > 32) ? 32 : int'(len);
+      wr_bytes(space, addr, data, chunk);
+      addr += chunk;
+      len -= chunk;
+      i += 8;
+    end
+  endfunction
+
+  // Drop whole lines so that a reused region reads as its hash again
+  function automatic void mem_free(space_e space, longint unsigned addr, longint unsigned len);
+    longint unsigned line, last;
+    line = (addr + 31) & ~64'd31;
+    last = (addr + len) & ~64'd31;
+    while (line < last) begin
+      mem.delete(mem_key(space, line));
+      line += 32;
+    end
+  endfunction
+
+  function automatic longint unsigned media_addr(int unsigned nsid, longint unsigned byte_addr);
+    return (longint'(nsid) << 48) | byte_addr;
+  endfunction
+
+  // NAMESPACES
+
+  typedef struct {
+    bit              active;
+    bit              lba_4k;
+    longint unsigned nsze;
+  } ns_model_t;
+
+  ns_model_t ns_table[HnvDefaultCfg.num_ns];
+
+  function automatic int unsigned lba_bytes(int unsigned nsid);
+    if (nsid == 0 || nsid > HnvDefaultCfg.num_ns) return 512;
+    return ns_table[nsid-1].lba_4k ? 4096 : 512;
+  endfunction
+
+  // COMMANDS
+
+  localparam int unsigned PageBytes = 4096;
+
+  typedef struct {
+    longint unsigned addr;
+    int unsigned     len;
+    int unsigned     offset;     // position in the command's data
+    bit              bit_bucket;
+  } seg_t;
+
+  typedef enum int unsigned {
+    CmdBuilt,
+    CmdSubmitted,    // SQE in the SQ
+    CmdFetched,
+    CmdCqeWritten,
+    CmdDone          // CQE consumed by the host
+  } cmd_state_e;
+
+  class tb_cmd;
+    int unsigned     id;
+    int unsigned     sqid;
+    int unsigned     cid;
+    int unsigned     slot;
+    longint unsigned seq;             // SQEs placed in its SQ before it
+    hnv_sqe_t        sqe;
+    bit [7:0]        opcode;
+    int unsigned     nsid;
+    longint unsigned slba;
+    int unsigned     nlb;
+    longint unsigned data_len;
+    bit              is_read;
+    bit              is_write;
+    bit              is_admin;
+    bit              routed;          // firmware completes it
+    bit              uses_sgl;
+
+    seg_t            segs[$];
+    longint unsigned data_pages[$];
+    longint unsigned list_pages[$];
+    int unsigned     page_lo[longint unsigned];  // writable byte range per data page
+    int unsigned     page_hi[longint unsigned];
+
+    // prediction
+    hnv_status_t     exp_status;
+    bit [31:0]       exp_dw0;
+    bit              exp_backend;     // reaches the back end
+    bit              exp_data;        // data moves at the host
+    bit [2:0]        be_sct;          // status the back end returns
+    bit [7:0]        be_sc;
+    bit              buf_error;       // data buffer answers with an error
+    longint unsigned buf_error_offset;  // at this byte of the data
+
+    // tracking
+    cmd_state_e      state;
+    int unsigned     data_aw_open;
+    longint unsigned last_data_b;
+    bit              data_b_error;
+    bit              be_seen;
+    longint unsigned be_hash;         // key of its back-end command fields
+    longint unsigned submit_cycle;
+    longint unsigned fetch_cycle;     // AR handshake of its SQE read
+    longint unsigned db_cycle;
+    longint unsigned cqe_cycle;
+    hnv_cqe_t        cqe;
+    bit              admin_cdw_valid;
+
+    function new();
+      exp_status = '0;
+      exp_dw0 = '0;
+      state = CmdBuilt;
+      be_sct = '0;
+      be_sc = '0;
+    endfunction
+
+    function string describe();
+      return $sformatf("cmd %0d (sq %0d cid %0d opc %02h ns %0d slba %0d nlb %0d len %0d)", id,
+                       sqid, cid, opcode, nsid, slba, nlb, data_len);
+    endfunction
+  endclass
+
+  class tb_cmd_list;
+    tb_cmd q[$];
+  endclass
+
+  int unsigned     next_cmd_id;
+  tb_cmd           cmd_live[int unsigned];        // sqid << 16 | cid
+  tb_cmd           data_page_owner[longint unsigned];
+  tb_cmd           list_page_owner[longint unsigned];
+  tb_cmd_list      be_expect[longint unsigned];   // by hash of the back-end fields
+  int unsigned     be_credit[longint unsigned];   // commands taken by the back end, no CQE yet
+  int unsigned     cmds_done;
+  int unsigned     cmds_submitted;
+
+  function automatic int unsigned cmd_key(int unsigned sqid, int unsigned cid);
+    return (sqid << 16) | cid;
+  endfunction
+
+  // Commands with equal back-end fields are told apart only by count: a
+  // command may move data or complete once one of them has reached the back end.
+  function automatic bit be_reached(tb_cmd cmd);
+    return be_credit.exists(cmd.be_hash) && be_credit[cmd.be_hash] > 0;
+  endfunction
+
+  function automatic longint unsigned be_key(bit [7:0] opcode, int unsigned nsid,
+                                             longint unsigned slba, int unsigned nlb);
+    return {32'(mix32({opcode, nsid[23:0]}) ^ mix32(slba)), 16'(nlb), opcode, nsid[7:0]};
+  endfunction
+
+  // One AXI burst held by a memory model
+  class tb_burst;
+    int unsigned     id;
+    longint unsigned addr;
+    int unsigned     len;        // AXI len, beats minus one
+    int unsigned     beat;
+    longint unsigned due;        // first cycle it may be answered
+    bit [1:0]        resp;
+    bit              is_cqe;
+    tb_cmd           cmd;
+    int unsigned     cq;
+    int unsigned     slot;
+    bit              phase;
+    longint unsigned aw_cycle;
+  endclass
+
+  // HOST PAGE ALLOCATION
+
+  localparam longint unsigned QueueRegion = 64'h0000_0000_1000_0000;
+  localparam longint unsigned DataRegion = 64'h0000_0040_0000_0000;
+  localparam int unsigned DataPages = 32768;
+
+  longint unsigned queue_bump;
+  int unsigned     free_pages[$];
+
+  function automatic void pages_reset();
+    free_pages.delete();
+    for (int unsigned i = 0; i < DataPages; i++) free_pages.push_back(i);
+    free_pages.shuffle();
+    queue_bump = QueueRegion;
+  endfunction
+
+  function automatic longint unsigned page_alloc();
+    int unsigned index;
+    if (free_pages.size() == 0) begin
+      tb_error("host data pages exhausted");
+      return DataRegion;
+    end
+    index = free_pages.pop_front();
+    return DataRegion + longint'(index) * PageBytes;
+  endfunction
+
+  function automatic void page_free(longint unsigned page);
+    mem_free(SpHost, page, PageBytes);
+    free_pages.push_back(int'((page - DataRegion) / PageBytes));
+  endfunction
+
+  function automatic longint unsigned queue_alloc(longint unsigned bytes);
+    longint unsigned base;
+    base = queue_bump;
+    queue_bump += (bytes + PageBytes - 1) & ~64'(PageBytes - 1);
+    queue_bump += PageBytes;  // guard page between queues
+    return base;
+  endfunction
+
+  // QUEUES
+  // Doorbell values reach the model with the cycle of their handshake, and a
+  // check made in cycle c uses only doorbells accepted before c.
+
+  typedef struct {
+    bit              valid;
+    longint unsigned base;
+    int unsigned     entries;
+    int unsigned     cqid;
+    int unsigned     prio;
+    int unsigned     tail;          // host's own tail, SQEs written
+    int unsigned     db_tail_prev;  // doorbell values seen by the block
+    int unsigned     db_tail;
+    longint unsigned db_stamp;
+    int unsigned     rung;          // tail last written to the doorbell
+    int unsigned     sqhd;          // from the latest consumed CQE
+    int unsigned     next_fetch;    // where the next SQE read must start
+    int unsigned     outstanding;
+    longint unsigned placed_seq;    // SQEs placed since creation
+    longint unsigned db_seq;        // the same count at the latest doorbell
+    longint unsigned db_seq_prev;
+    longint unsigned head_seq;      // latest SQHD reported, as a count
+    tb_cmd           slot_cmd[int unsigned];
+  } sq_model_t;
+
+  typedef struct {
+    bit              valid;
+    longint unsigned base;
+    int unsigned     entries;
+    int unsigned     vector;
+    bit              ien;
+    int unsigned     head;          // host consumption point
+    bit              phase;         // phase the host expects at head
+    int unsigned     db_head_prev;
+    int unsigned     db_head;
+    longint unsigned db_stamp;
+    int unsigned     dut_tail;      // next slot the block must write
+    bit              dut_phase;
+    int unsigned     arrived;       // CQEs written and not yet consumed
+  } cq_model_t;
+
+  sq_model_t sqs[NumQueuesMax];
+  cq_model_t cqs[NumQueuesMax];
+  int        sq_by_page[longint unsigned];
+  int        cq_by_page[longint unsigned];
+
+  function automatic int unsigned sq_db_tail(int unsigned q);
+    return (sqs[q].db_stamp < cycle) ? sqs[q].db_tail : sqs[q].db_tail_prev;
+  endfunction
+
+  function automatic longint unsigned sq_db_seq(int unsigned q);
+    return (sqs[q].db_stamp < cycle) ? sqs[q].db_seq : sqs[q].db_seq_prev;
+  endfunction
+
+  function automatic int unsigned cq_db_head(int unsigned q);
+    return (cqs[q].db_stamp < cycle) ? cqs[q].db_head : cqs[q].db_head_prev;
+  endfunction
+
+  function automatic int unsigned ring_dist(int unsigned from, int unsigned to,
+                                            int unsigned entries);
+    return (to + entries - from) % entries;
+  endfunction
+
+  function automatic void queue_register(bit is_cq, int unsigned q, longint unsigned base,
+                                         int unsigned bytes);
+    for (longint unsigned page = base >> 12; page <= (base + bytes - 1) >> 12; page++) begin
+      if (is_cq) cq_by_page[page] = int'(q);
+      else sq_by_page[page] = int'(q);
+    end
+  endfunction
+
+  function automatic void queue_unregister(bit is_cq, int unsigned q);
+    longint unsigned base;
+    int unsigned bytes;
+    base = is_cq ? cqs[q].base : sqs[q].base;
+    bytes = is_cq ? cqs[q].entries * CqeBytes : sqs[q].entries * SqeBytes;
+    for (longint unsigned page = base >> 12; page <= (base + bytes - 1) >> 12; page++) begin
+      if (is_cq) cq_by_page.delete(page);
+      else sq_by_page.delete(page);
+    end
+  endfunction
+
+  // INTERRUPTS
+  // Per vector, the B cycles of CQEs not yet covered by an MSI-X, and of
+  // CQEs that an MSI-X may or may not have covered
+
+  longint unsigned vec_credit[NumQueuesMax][$];
+  longint unsigned vec_grace[NumQueuesMax][$];
+  int unsigned     msix_count[NumQueuesMax];
+  longint unsigned msix_last[NumQueuesMax];
+
+  // HOST ERROR INJECTION
+
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;   // exclusive
+    bit [1:0]        resp;
+    bit              on_read;
+    bit              on_write;
+  } host_err_t;
+
+  host_err_t host_errs[$];
+  host_err_t buf_errs[$];
+
+  function automatic bit [1:0] err_lookup(bit is_buf, bit is_write, longint unsigned lo,
+                                          longint unsigned hi);
+    host_err_t list[$];
+    list = is_buf ? buf_errs : host_errs;
+    foreach (list[i]) begin
+      if ((is_write ? list[i].on_write : list[i].on_read) && lo < list[i].hi && list[i].lo < hi)
+        return list[i].resp;
+    end
+    return AxiRespOkay;
+  endfunction
+
+  // DATA BUFFER REGIONS
+  // The back end model lists the buffer range of every open transfer so that
+  // the buffer model can tell a stray access.
+
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    bit              to_device;
+    int unsigned     tag;
+  } buf_region_t;
+
+  buf_region_t buf_regions[int unsigned];  // by transfer number
+
+  // A read fetches whole beats, so it need only touch a transfer. Returns the
+  // transfer number, or -1.
+  function automatic int buf_region_touch(longint unsigned lo, longint unsigned hi);
+    foreach (buf_regions[i])
+      if (!buf_regions[i].to_device && lo < buf_regions[i].hi && buf_regions[i].lo < hi &&
+          lo >= (buf_regions[i].lo & ~64'd31) && hi <= ((buf_regions[i].hi + 31) & ~64'd31))
+        return int'(i);
+    return -1;
+  endfunction
+
+  function automatic bit buf_region_ok(longint unsigned lo, longint unsigned hi, bit to_device);
+    foreach (buf_regions[i])
+      if (buf_regions[i].to_device == to_device && lo >= buf_regions[i].lo &&
+          hi <= buf_regions[i].hi)
+        return 1;
+    return 0;
+  endfunction
+
+  // FIRMWARE EVENTS SEEN
+
+  typedef struct {
+    hnv_event_t      event_word;
+    longint unsigned stamp;
+  } fw_event_t;
+
+  fw_event_t fw_events[$];
+
+  function automatic int unsigned fw_event_count(hnv_evt_code_e code);
+    int unsigned n;
+    n = 0;
+    foreach (fw_events[i]) if (fw_events[i].event_word.code == code) n++;
+    return n;
+  endfunction
+
+  // DISABLE TRACKING
+  // No new request valid may rise more than DisableBound cycles after the B
+  // of the CC.EN = 0 write. The bound checked here is loose and the test
+  // reports the cycles actually seen.
+
+  localparam int unsigned DisableBound = 64;
+  bit              disable_pending = 0;
+  longint unsigned disable_stamp = 0;
+  longint unsigned disable_last_rise = 0;
+
+  function automatic void note_request_rise(string what);
+    if (!disable_pending || cycle < disable_stamp) return;
+    if (cycle > disable_last_rise) disable_last_rise = cycle;
+    if (cycle > disable_stamp + DisableBound)
+      tb_error($sformatf("%s issued %0d cycles after the disable", what, cycle - disable_stamp));
+  endfunction
+
+  int unsigned be_open_commands = 0;  // commands the back-end model holds
+  bit          dump_request = 0;       // models print their state while it is set
+  bit          be_abort_all = 0;       // abort_all as the back end last saw it
+
+  // Last response cycle seen on each port, for the drain bound
+  longint unsigned last_host_rsp = 0;
+  longint unsigned last_buf_rsp = 0;
+  longint unsigned last_be_crsp = 0;
+  int unsigned     host_reads_open = 0;  // data reads at the host
+  int unsigned     host_writes_open = 0; // data writes at the host, AW to B
+  longint unsigned host_data_bytes = 0;  // data bytes at the host, R beats and W strobes
+
+  // RESET OF THE MODEL STATE
+
+  function automatic void model_reset();
+    mem.delete();
+    cmd_live.delete();
+    data_page_owner.delete();
+    list_page_owner.delete();
+    be_expect.delete();
+    be_credit.delete();
+    sq_by_page.delete();
+    cq_by_page.delete();
+    for (int q = 0; q < NumQueuesMax; q++) begin
+      sqs[q].valid = 0;
+      sqs[q].slot_cmd.delete();
+      cqs[q].valid = 0;
+      vec_credit[q].delete();
+      vec_grace[q].delete();
+      msix_count[q] = 0;
+      msix_last[q] = 0;
+    end
+    host_errs.delete();
+    buf_errs.delete();
+    buf_regions.delete();
+    fw_events.delete();
+    disable_pending = 0;
+    pages_reset();
+  endfunction
+
+  // Drop every queue and command after a disable or a reset, keeping memory
+  function automatic void queues_forget();
+    cmd_live.delete();
+    data_page_owner.delete();
+    list_page_owner.delete();
+    be_expect.delete();
+    be_credit.delete();
+    sq_by_page.delete();
+    cq_by_page.delete();
+    for (int q = 0; q < NumQueuesMax; q++) begin
+      sqs[q].valid = 0;
+      sqs[q].slot_cmd.delete();
+      cqs[q].valid = 0;
+      vec_credit[q].delete();
+      vec_grace[q].delete();
+    end
+    pages_reset();
+  endfunction
+
+endpackage

@@ -39,8 +39,11 @@ firmware, which completes them through the same path.
   firmware transfer, descriptor fetch and completion requests.
 - Controller enable, gated after a reset by a firmware tags-clear bit,
   disable drain, SQ and CQ deletion, SQE fetch error halt and resume.
-- Planned: the completion engine (CQ-full backpressure, phase tags, CQE and
-  then MSI-X ordering) and per-vector interrupt coalescing.
+- Completion engine with per-CQ pending lists, CQ-full backpressure that
+  holds only its own CQ, phase tags, CQE writes only after every data write
+  of the command is acknowledged, and MSI-X only after the CQE write is
+  acknowledged. CQ slots are reserved at the SQ grant.
+- Per-vector interrupt coalescing with threshold, timer and disable.
 
 The design is described in `doc/architecture.rst`, the ports and registers in
 `doc/interface.rst`, and the register map for software in
@@ -55,15 +58,16 @@ The design is described in `doc/architecture.rst`, the ports and registers in
 | `dv/unit/` | Unit testbenches, each with `files.f` and `tests.txt` |
 | `dv/top/` | Top-level testbench, behavioral models and reference model |
 | `include/` | Register header for host and firmware software |
-| `doc/` | Architecture, interface and design review |
+| `doc/` | Architecture, interface, verification, design review, known issues |
 | `model/` | Murphi models of the completion ordering |
 | `syn/` | OpenROAD flow configuration and SDC |
-| `scripts/` | Test runner |
+| `scripts/` | Test and mutation runners, layout check |
+| `formal/` | SymbiYosys proofs |
 
 ## Running
 
 ```
-make lint test elab        # Verilator and slang lint, simulation, Yosys checks
+make lint elab formal mutants test   # the checks that CI runs, in its order
 make test-one T='dma_c2h_throughput dma_h2c_throughput'
 make model                 # needs rumur
 make synth                 # needs FLOW_HOME set to the OpenROAD flow scripts
@@ -72,10 +76,25 @@ make pnr
 
 `make synth` and `make pnr` take the whole design by default. `SYN_TOP`,
 `SYN_F` and `SYN_PARAMS` select another block, file list or parameter set
-from the same configuration and SDC. No synthesis or layout result is listed
-here yet.
+from the same configuration and SDC. The whole block is above 40,000 cells,
+so layout runs unit by unit. `doc/synthesis.rst` gives what was run.
+
+## Verification
+
+`make test` runs the unit testbenches in `dv/unit` and the top-level
+testbench in `dv/top`, which has its own reference model and was written from
+the specification. `make formal` proves the FIFOs, the arbiter and the context
+update pipeline unbounded with SymbiYosys, `make mutants` runs the 30 drawn
+faults of `dv/mutants.tsv`, and `make model` checks the completion protocol in
+Murphi. Open items are listed in `doc/known_issues.rst`.
 
 ## Measured results
+
+| Figure | Target | Result | Measured by |
+| --- | --- | --- | --- |
+| QD1 4 KiB read, cycles added by the block | at most 120 | 115 | `make test`, `top_latency` |
+| Synthesis setup slack at WC, whole block | 0 or more | +255 ps | `make synth` (see `doc/synthesis.rst`) |
+
 
 DMA throughput in data beats per cycle on the 256-bit path, from the unit
 testbenches.
