@@ -41,13 +41,12 @@ First review
        and tail. Adds and removals are serialized per CQ, and an add that
        meets the removal of the last entry makes the added tag the new head.
      - ``make model`` (completion pipeline model) and ``cpl_add_meets_last_remove``
-       (*planned*)
    * - 3
      - 128 KiB write with PRP1 at offset 0x004. Each 512-byte host read spans
        17 beats, and the 17th overwrites the next reassembly slot.
      - data corruption
      - Data requests stay inside one 512-byte-aligned block of host addresses.
-     - ``dma_h2c_offsets`` unit test and ``top_prp1_offsets`` (*planned*)
+     - ``dma_h2c_sweep`` unit test and ``top_prp1_offsets``
    * - 4
      - A 16 KiB Get Log Page routed to firmware has a PRP list that nobody
        fetches, so firmware transfers walk another command's stale
@@ -62,7 +61,8 @@ First review
      - hang across queues
      - Pool chunks are freed when the data phase ends. Commands that need no
        pool pass commands that wait for it.
-     - ``top_full_cq_lists`` (*planned*)
+     - ``top_cq_full`` with short transfers, and ``top_full_cq_lists`` with list
+       commands on other queues (*planned*)
    * - 6
      - SQ 3 is deleted while one of its SQEs is fetched but not parsed. The
        count is zero, deletion completes, and the CQE later lands in a freed
@@ -79,7 +79,8 @@ First review
      - On an SQE read error every later read of that SQ is dropped, head and
        fetch pointer stay at the failed slot, and the SQ halts until
        firmware resumes it or sets CSTS.CFS.
-     - ``sq_fetch`` unit test ``fetch_error_drops_later_reads``
+     - ``sq_fetch_random_1`` to ``_3``, which inject SQE read errors with later
+       reads of the same SQ outstanding and then resume
    * - 8
      - The CQ head doorbell is checked against the acknowledged tail. The host
        consumes a CQE whose B is still in flight, its head write is
@@ -87,8 +88,8 @@ First review
      - hang
      - The engine exports the issued tail, and any head from the old head up
        to it is legal.
-     - ``queue_state`` unit test ``cq_head_bound`` and ``top_cq_wrap_slow_b``
-       (*planned*)
+     - ``queue_state_random_1`` and ``_2`` (head bound by the issued tail) and
+       ``cpl_head_doorbell_before_cqe_b``
    * - 9
      - Disable drops pending CQEs but pool chunks, coalescer counts and armed
        timers survive, so list commands hang after enable and a stray MSI-X
@@ -96,13 +97,14 @@ First review
      - hang, wrong interrupt
      - One reinitialization pulse returns every listed piece of state to its
        reset value. CC.EN = 1 acts only after CSTS.RDY falls.
-     - ``top_disable_full_cq`` (*planned*)
+     - ``top_disable_full_cq`` (*planned*). ``top_disable`` fails, see the
+       known issues
    * - 10
      - Host write staging on one single-port RAM needs a fill and a drain per
        beat, so host W gets at most half the cycles.
      - target missed
      - Fill and drain never share a RAM port.
-     - ``dma_c2h`` unit throughput check and ``top_perf_seq_read``
+     - ``dma_c2h_throughput`` and ``dma_c2h_latency``, and ``top_perf_seq_read``
        (*planned*)
    * - 11
      - Write IDs tied to staging slots allow 8 writes in flight, about
@@ -110,28 +112,28 @@ First review
      - target missed
      - A staging slot is freed at WLAST. The 64 write IDs are tracked in
        flops until their B.
-     - ``dma_c2h`` unit throughput check and ``top_perf_seq_read``
-       (*planned*)
+     - ``dma_c2h_latency`` and ``top_perf_seq_read`` (*planned*)
    * - 12
      - The arbiter grants a normal queue that has no context, and the fetcher
        waits up to 28,800 cycles while an urgent doorbell waits behind it.
      - target missed
      - A class is eligible only when its pool covers an SQE, and the grant
        takes the reservation. Admin and urgent have their own reserves.
-     - ``sq_arbiter`` unit test and ``top_urgent_latency`` (*planned*)
+     - ``sq_arbiter_random_1`` and ``_2`` (urgent grant with normal contexts
+       exhausted) and ``top_urgent_latency`` (*planned*)
    * - 13
      - An accepted 1 MiB host-to-device transfer keeps issuing reads after
        disable, and the bound counted only from the last response.
      - target definition weakened
      - Nothing issues after the disable, transfers in progress abort, and the
        bound runs from the CC.EN write.
-     - ``top_disable_outstanding`` (*planned*)
+     - ``top_disable``, which fails (see the known issues)
    * - 14
      - Reassembly banked by slot puts R beats into the bank being drained a
        quarter of the time, capping writes near 12.3 GB/s.
      - target missed
      - Banks by row (row modulo 4) with a landing buffer of a few beats.
-     - ``dma_h2c`` unit throughput check and ``top_perf_seq_write``
+     - ``dma_h2c_throughput`` and ``dma_h2c_latency``, and ``top_perf_seq_write``
        (*planned*)
 
 Second review
@@ -154,7 +156,8 @@ Second review
      - The reinitialization pulse flushes the routed-command FIFO and every
        queue of parsed commands, and the parser accepts nothing while the
        disable drains.
-     - ``top_disable_routed_fifo`` (*planned*)
+     - ``fw_queue_random_1`` and ``_2`` (flush by reinitialization) and
+       ``top_disable_routed_fifo`` (*planned*)
    * - 16
      - An SGL with data blocks of 2,046 and 2,050 bytes passes every check and
        a dword data path misplaces bytes.
@@ -162,7 +165,7 @@ Second review
      - A data block or bit bucket whose address or length is not a dword
        multiple completes the command with SGL Data Block Granularity
        Invalid.
-     - ``desc_walk`` unit test ``sgl_granularity`` (*planned*)
+     - ``desc_walk_sgl``
    * - 17
      - ``rst_ni`` is pulsed alone while the back end works on tag 5. After
        enable tag 5 is reused and the old transfer request matches the new
@@ -176,8 +179,10 @@ Second review
      - CQ 5 is never serviced. Its 1,000 pending completions hold every normal
        context and all other queues stop.
      - hang across queues
-     - See the known-issues list.
-     - ``top_full_cq_isolation`` (*planned*)
+     - A grant also reserves one CQ slot per SQE. An SQ is eligible only while
+       its CQ has unreserved slots, so a CQ that is never serviced holds at
+       most its own size in contexts.
+     - ``sq_arbiter_random_1`` and ``_2`` (stuck-CQ phase)
    * - 19
      - SQ 7 halts on a failed read while a later read is still in flight.
        Firmware resumes it early, the late data is accepted, and slots 8 to
@@ -185,7 +190,8 @@ Second review
      - data corruption
      - A resume takes effect only after every read of that SQ issued before
        the halt has returned and been dropped.
-     - ``queue_state`` unit test ``resume_waits_for_drop``
+     - ``queue_state_random_1`` and ``_2`` (halt, then resume waiting for the
+       dropped reads)
    * - 20
      - CQ 3 halts on a CQE write error. Its 19 pending completions are never
        written, the SQ count stays at 19, and the SQ cannot be deleted.
@@ -193,4 +199,61 @@ Second review
      - A halted CQ drains its pending list without writing CQEs. Each drained
        command frees its context and decrements its SQ count, and raises no
        interrupt.
-     - ``top_cqe_write_error_delete`` (*planned*)
+     - ``cpl_b_error`` and ``top_cqe_write_error_delete`` (*planned*)
+
+Model check
+-----------
+
+The Murphi models in ``model/`` found no error in the plan as written. The
+rows below are the variants in which one rule was removed or reversed, each
+caught by the models (see ``doc/model_check.rst``), with the RTL test that
+covers the same rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Variant caught by the models
+     - Found as
+     - Covered by
+   * - data phase ignores the open-transfer count
+     - CQE before its data B
+     - ``ctx_table_random_1`` to ``_3`` at random, directed
+       ``cpl_early_cmd_response_waits_data_b`` (*planned*)
+   * - data phase checked only at the command response
+     - deadlock
+     - ``ctx_table_random_1`` to ``_3`` at random, directed
+       ``cpl_cmd_response_before_last_transfer_response`` (*planned*)
+   * - doorbell checked against the acknowledged tail
+     - legal doorbell rejected
+     - ``cpl_head_doorbell_before_cqe_b``
+   * - slot-free check against the acknowledged tail
+     - one slot always empty broken
+     - ``cpl_cq_full_with_cqe_b_outstanding``
+   * - vector credited at CQE issue
+     - MSI-X before its CQE B
+     - ``cpl_msix_waits_cqe_b``
+   * - no stall when the CQE-B FIFO is full
+     - FIFO overflow
+     - ``cpl_cqe_b_fifo_full``
+   * - reinitialization before the last CQE B
+     - CQE write in flight after reinitialization
+     - ``cpl_disable_with_cqe_b_outstanding``
+   * - coalescer not reinitialized
+     - MSI-X with no CQE
+     - ``cpl_disable_clears_coalescer``
+   * - aborted transfer answered before its B
+     - B for an idle transfer
+     - ``dma_c2h_stop``
+   * - last removal loads the head at R2
+     - head overwritten
+     - ``cpl_add_after_last_remove``
+   * - no busy stall
+     - removal out of add order
+     - ``cpl_back_to_back_remove_one_cq``
+   * - add sees the count before the removal
+     - added tag lost
+     - ``cpl_add_meets_last_remove``
+   * - R0 trusts the stale proposal
+     - removal from an empty list
+     - ``cpl_stale_pick_dropped``
