@@ -17,17 +17,12 @@ Failing tests
 Targets not yet measured or met
 -------------------------------
 
-- 3.0 M 4 KiB random reads per second with 64 queues at QD 32: not measured,
-  because the top-level performance test is not yet in ``make test``.
-- 13.5 GB/s for 128 KiB sequential reads and writes at 1 us host latency: not
-  measured at the top level. The DMA unit tests measure the data paths alone
-  (see the README).
-- Urgent SQE at most 256 cycles from doorbell to fetch under full WRR load:
-  not measured at the top level. The arbiter unit test measures the arbiter
-  alone.
+- The throughput and urgent-latency figures are measured over one window
+  each on fixed seeds, not as the worst case over several seeds.
 - Disable bound in cycles: not measured, because ``top_disable`` fails.
 - The 200,000-command acceptance run of the first use case is not in
-  ``make test``. The random tests run 600 to 800 commands each.
+  ``make test``. The random tests run 600 to 800 commands each, and no run of
+  200,000 commands has been made.
 - ``make pnr`` has been run on two units only, and the whole-block synthesis
   has no area by unit (see ``doc/synthesis.rst``). The gate-level test of the
   synthesized netlist from unknown state has not been run.

@@ -935,7 +935,8 @@
 
   // 64 queues at depth 32, 4 KiB random reads, back end 60 us, host up to 2 us
   task automatic test_perf_reads();
-    longint unsigned start, window;
+    longint unsigned start;
+    int unsigned window;
     int unsigned done_start;
     real rate;
     knobs_fast();
@@ -964,7 +965,8 @@
   // The rate is the data moved at the host port: W strobes for Reads and R
   // beats for Writes, whose transfers are beat aligned.
   task automatic test_perf_seq(input bit [7:0] opcode);
-    longint unsigned start, window, bytes_start;
+    longint unsigned start, bytes_start;
+    int unsigned window;
     int unsigned done_start;
     real rate;
     string direction;
@@ -989,7 +991,7 @@
     start = cycle;
     done_start = cmds_done;
     bytes_start = host_data_bytes;
-    repeat (window) @(posedge vif.clk);
+    repeat (int'(window)) @(posedge vif.clk);
     rate = real'(host_data_bytes - bytes_start) * 0.48 / real'(cycle - start);
     direction = (opcode == OpcRead) ? "read" : "write";
     $display("  %0d commands of 128 KiB completed in the window", cmds_done - done_start);

@@ -93,11 +93,17 @@ Murphi. Open items are listed in `doc/known_issues.rst`.
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
 | QD1 4 KiB read, cycles added by the block | at most 120 | 115 | `make test`, `top_latency` |
+| Urgent SQE, doorbell to fetch, full WRR load | at most 256 cycles | 23 cycles | `make test`, `top_urgent_latency` |
+| 4 KiB random reads, 64 queues at QD 32, back end 60 us | 3.0 M/s | 3.71 M/s | `make test`, `top_perf_reads` |
+| 128 KiB sequential reads, host latency 1 us | 13.5 GB/s | 15.36 GB/s | `make test`, `top_perf_seq_read` |
+| 128 KiB sequential writes, host latency 1 us | 13.5 GB/s | 15.32 GB/s | `make test`, `top_perf_seq_write` |
 | Synthesis setup slack at WC, whole block | 0 or more | +255 ps | `make synth` (see `doc/synthesis.rst`) |
 
 
-DMA throughput in data beats per cycle on the 256-bit path, from the unit
-testbenches.
+The definitions of the top-level figures are in `doc/verification.rst`. The
+disable bound is not measured, because `top_disable` fails (see
+`doc/known_issues.rst`). DMA throughput in data beats per cycle on the
+256-bit path, from the unit testbenches:
 
 | Figure | Result | Measured by |
 | --- | --- | --- |
