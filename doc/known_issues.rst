@@ -11,8 +11,11 @@ Failing tests
 
 - ``top_disable``: after CC.EN is cleared with 64 host reads open, CSTS.RDY
   never falls and EvtDrainDone is never raised, so the controller disable
-  hangs. The cause is not yet found. This is a hang, so a release needs it
-  fixed.
+  hangs. The block holds host ``r_ready`` low on an R beat of the descriptor
+  ID (65), so the data reads queued behind it never drain and an open Write
+  transfer is never answered. The fault is in the descriptor prefetch's
+  handling of R data under a disable and is not yet fixed. This is a hang, so
+  a release needs it fixed.
 
 Targets not yet measured or met
 -------------------------------

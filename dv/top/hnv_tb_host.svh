@@ -427,7 +427,10 @@
       polls++;
     end while (csts[0] && polls < 100000 && vif.rst_n);
     rdy_low = lite_r_cycle;
-    if (csts[0]) tb_error("CSTS.RDY did not fall after CC.EN = 0");
+    if (csts[0]) begin
+      tb_error("CSTS.RDY did not fall after CC.EN = 0");
+      rdy_low = 0;
+    end
   endtask
 
   task automatic host_admin(tb_cmd cmd, input string what);

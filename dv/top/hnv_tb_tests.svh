@@ -881,7 +881,7 @@
     if (fw_ack_cycle > last_rsp) last_rsp = fw_ack_cycle;
     $display("METRIC disable_stop_cycles %0d",
              disable_last_rise > disable_stamp ? disable_last_rise - disable_stamp : 0);
-    $display("METRIC disable_drain_cycles %0d", rdy_low - last_rsp);
+    if (rdy_low != 0) $display("METRIC disable_drain_cycles %0d", rdy_low - last_rsp);
     if (fw_event_count(EvtDisable) != 1) tb_error("no EvtDisable");
     repeat (100) @(posedge vif.clk);
     if (fw_event_count(EvtDrainDone) != 1) tb_error("no EvtDrainDone");
