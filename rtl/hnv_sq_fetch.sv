@@ -113,7 +113,6 @@ module hnv_sq_fetch
   logic grant_hs;
   logic ar_hs;
   logic skip_grant;
-  logic [3:0] read_slot_ok;  // by pool code
 
   // OUTSTANDING READS
   logic rd_push;
@@ -172,18 +171,8 @@ module hnv_sq_fetch
   logic [SqeBurstW-1:0] unused_count;
 
   // GRANT INTAKE
-  // Admin and urgent grants keep read slots that normal grants never take,
-  // so an urgent fetch does not wait behind a host round trip of normal reads.
-
-  assign read_slot_ok[PoolAdmin] = rd_total_q < ReadsOutW'(ReadsOut);
-  assign read_slot_ok[PoolUrgent] = rd_total_q < ReadsOutW'(ReadsOut) &&
-      (rd_urgent_q + rd_normal_q) < ReadsOutW'(ReadsOut - 1);
-  assign read_slot_ok[PoolNormal] = rd_total_q < ReadsOutW'(ReadsOut) &&
-      (rd_urgent_q + rd_normal_q) < ReadsOutW'(ReadsOut - 1) &&
-      rd_normal_q < ReadsOutW'(ReadsOut - 2);
-  assign read_slot_ok[3] = 1'b0;
-
-  // The arbiter loads a grant only when a read slot waits for it. The grant in
+  // Admin and urgent grants keep read slots that normal grants never take. The
+  // arbiter loads a grant only when a read slot waits for it, and the grant in
   // progress counts as one more read, so a loaded grant never waits for a host
   // round trip and an urgent grant never queues behind it.
   always_comb begin
@@ -202,7 +191,9 @@ module hnv_sq_fetch
         ({1'b0, rd_normal_q} + (ReadsOutW + 1)'(busy_normal)) < (ReadsOutW + 1)'(ReadsOut - 2);
   end
 
-  assign grant_ready_o = (state_q == FsIdle) && (!grant_valid_i || read_slot_ok[grant_i.pool]);
+  // In FsIdle no grant is in progress, so the hint is exactly the slot rule
+  assign grant_ready_o = (state_q == FsIdle) &&
+      (!grant_valid_i || (grant_i.pool != 2'd3 && read_slot_ok_o[grant_i.pool]));
   assign grant_hs = grant_valid_i && grant_ready_o;
   assign ar_hs = ar_valid_o && ar_ready_i;
 
