@@ -129,6 +129,9 @@ package hnv_tb_env_pkg;
     endtask
 
     `include "hnv_tb_tests.svh"
+    `include "hnv_tb_tests_recovery.svh"
+    `include "hnv_tb_tests_firmware.svh"
+    `include "hnv_tb_tests_acceptance.svh"
 
     task automatic run(input string name);
       vif.rst_n <= 1'b0;

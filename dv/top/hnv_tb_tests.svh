@@ -1064,6 +1064,12 @@
       "perf_seq_read": test_perf_seq(OpcRead);
       "perf_seq_write": test_perf_seq(OpcWrite);
       "urgent_latency": test_urgent_latency();
-      default: tb_error($sformatf("unknown test %s", name));
+      default: begin
+        bit found;
+        run_test_recovery(name, found);
+        if (!found) run_test_firmware(name, found);
+        if (!found) run_test_acceptance(name, found);
+        if (!found) tb_error($sformatf("unknown test %s", name));
+      end
     endcase
   endtask

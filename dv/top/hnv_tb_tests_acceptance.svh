@@ -1,0 +1,10 @@
+  // ACCEPTANCE TESTS
+
+  // DISPATCH
+
+  task automatic run_test_acceptance(input string name, output bit found);
+    found = 1;
+    case (name)
+      default: found = 0;
+    endcase
+  endtask

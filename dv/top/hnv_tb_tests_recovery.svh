@@ -1,0 +1,10 @@
+  // RECOVERY TESTS
+
+  // DISPATCH
+
+  task automatic run_test_recovery(input string name, output bit found);
+    found = 1;
+    case (name)
+      default: found = 0;
+    endcase
+  endtask
