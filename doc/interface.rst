@@ -520,19 +520,6 @@ SQ resume
    have returned, and then the SQ refetches from its head and EvtSqResumed is
    raised. A resume of an SQ that is being deleted is ignored.
 
-Arbitration
-   CC.AMS selects round robin, in which the admin SQ and all I/O SQs take
-   turns, or weighted round robin, in which the admin SQ, then urgent SQs, are
-   served strictly before the high, medium and low classes. These classes take
-   turns in that order, with HPW + 1, MPW + 1 and LPW + 1 grants per turn, and
-   an empty class is skipped. Inside a class SQs take turns by QID. The urgent
-   class and its reserved contexts exist only in weighted round robin.
-
-Per-queue burst
-   A grant fetches at most 2^burst SQEs (FwQueueCfg bits 18:16, capped at
-   eight), fewer when the class has fewer free contexts or staging slots, or
-   when fewer are posted before the queue end or the 4 KiB page.
-
 Routed commands
    On ``fw_irq_o`` or FwIrqStatus bit 1, firmware reads FwRcmdHeader and the
    16 FwRcmdSqe dwords and then writes FwRcmdPop. The tag names the command's
@@ -571,6 +558,82 @@ Controller status
    Firmware sets CSTS.CFS after a fatal error it cannot recover and reports
    shutdown progress in CSTS.SHST after EvtShutdown, both through FwCtrl. The
    block does nothing else on a shutdown request.
+
+SQ arbitration
+--------------
+
+The arbiter grants one SQ at a time, and each grant becomes one SQE read on
+host ID 64, so the order of those reads is the grant order. An SQ is eligible
+when it holds posted SQEs that have not been fetched, is neither halted nor
+being deleted, its CQ has a slot that no grant has reserved, and its pool has
+a free context, a free staging slot and a free SQE read slot. The admin SQ has
+a pool of its own, and so does the urgent class in weighted round robin. All
+other SQs share the normal pool.
+
+CC.AMS selects one of two modes:
+
+* Round robin. The admin SQ and all I/O SQs form one class.
+* Weighted round robin. The admin SQ is served first, then urgent SQs, and
+  both are strict. The high, medium and low classes take turns after them in
+  that order, with HPW + 1, MPW + 1 and LPW + 1 grants per turn (FwArbWeights,
+  used from the next grant).
+
+The turns follow these rules:
+
+* Inside a class SQs take turns by ascending QID, starting after the SQ that
+  had the class's last grant.
+* A class is empty when none of its SQs is eligible. The turn of an empty
+  class is skipped and its remaining grants are lost. The next class in the
+  order high, medium, low that is not empty starts a full turn.
+* A granted SQ is not picked again until its fetch pointer has moved. While
+  every eligible SQ of the class to be served waits for this, the arbiter
+  waits too, so the class keeps its turn however few SQs it has.
+* Admin and urgent grants neither count toward a turn nor move it. Grants
+  picked before an admin or urgent SQ became eligible still go first. There
+  are at most three, namely the read being sized, one grant waiting for the
+  fetcher and one in the pick pipeline.
+* The high, medium and low classes share the normal pool. When it has no
+  free context, staging slot or read slot, all three are empty at once and
+  the turn stays where it was until the pool has room again.
+
+A read fetches 2^burst SQEs (FwQueueCfg bits 18:16, capped at eight), or
+fewer when one of these is smaller: the SQEs posted and not yet fetched, the
+slots left before the queue end or the 4 KiB page end, the free contexts or
+staging slots of the SQ's pool, and the CQ slots not yet reserved. A CQ of E
+entries has E - 1 slots to reserve. A slot is reserved for each SQE at its
+grant and freed when the host releases the CQE's slot with a CQ head doorbell.
+The unused part of a cut read is freed when the read is sized.
+
+Shares
+~~~~~~
+
+The shares below follow from the rules above. They hold over a window of
+consecutive SQE reads in which every SQ that has SQEs posted keeps at least
+one SQE posted and not yet fetched, and every CQ keeps at least eight slots
+that are neither reserved nor holding an unreleased CQE. K is the number of SQs
+with SQEs posted in the class (or in round robin, in the whole block), N is the
+number of reads in the window counted in that class (or block), and W is the
+0's based weight.
+
+.. table::
+
+   ========================  ==================================================================
+   Quantity                  Rule
+   ========================  ==================================================================
+   Order, weighted classes   Exactly the turn order. Each class that is not empty gets W + 1
+                             consecutive reads, then the next one in the order. Only the
+                             turns at the ends of the window can be shorter.
+   Reads of a class          Over N consecutive reads of the weighted classes, class c gets
+                             N x (W_c + 1) / P reads, where P is the sum of W + 1 over the
+                             classes that are not empty, with an error of less than W_c + 1
+                             reads.
+   Reads of one SQ           Over N consecutive reads of its class, or of the block in round
+                             robin, each of the K SQs gets the floor or the ceiling of N / K.
+   SQEs                      A read that nothing cuts fetches 2^burst SQEs. If no read in the
+                             window is cut and all SQs of a class share one burst, the class's
+                             SQEs are its reads times 2^burst, so its SQE share carries the
+                             same error scaled by 2^burst.
+   ========================  ==================================================================
 
 Requests that meet
 ------------------
