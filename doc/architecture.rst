@@ -110,7 +110,7 @@ Units
                          resume.
    ``hnv_sq_arbiter``    Round robin, or weighted round robin with strict admin and
                          urgent classes, per-queue bursts, context and staging
-                         reservations.
+                         reservations, and CQ slot credits (``hnv_cq_credit``).
    ``hnv_sq_fetch``      Host reads of up to eight SQEs, SQE staging RAM, SQ head
                          advance and SQE fetch errors.
    ``hnv_cmd_parser``    Field decode and checks, namespace table, routing to
@@ -202,11 +202,12 @@ are listed below.
                         state one cycle after the write is taken.
    Doorbell check       Three stages: queue select, ring distances, compare and
                         write.
-   Arbiter              Four pick stages (eligible queues, class, first request in
-                        each group of 16 queues, combine groups) and a grant
-                        register. The candidate may be four cycles old, so the
-                        grant register checks readiness, the recent-grant mask and
-                        the pool again.
+   Arbiter              Five pick stages (eligible queues, class, first request in
+                        each group of 16 queues, combine groups, candidate pool,
+                        burst and CQ credit) and a grant register. The candidate
+                        may be five cycles old, so the grant register checks
+                        readiness, the recent-grant mask, the pool and the CQ
+                        credit again. A grant restarts the pick stages.
    SQ fetch             One grant at a time: lookup (answered two cycles later),
                         sizing, decision, AR issue.
    Parser               Four stages (capture, decode and namespace lookup, LBA
@@ -303,6 +304,19 @@ by a command that has not started.
 * Contexts and staging slots are taken at the grant, before the SQE read
   issues. Eight of each are kept for the admin queue and 16 for the urgent
   class.
+* Each grant reserves one slot of the SQ's CQ per SQE, so a CQ that the host
+  does not service holds at most its own size in contexts. The arbiter keeps
+  a credit per CQ (entries minus one, less the reserved slots and the CQEs
+  the host has not released). A CQ head doorbell adds to it through one
+  port, the unused part of a grant and the SQEs of a dropped read through a
+  second, and the grant subtracts through a third. Ports that meet on one CQ
+  are summed, so the credit stays exact.
+* SQ eligibility does not look up each SQ's CQ. Each SQ keeps a credit flag,
+  and a CQ whose credit turns zero or nonzero is broadcast, one per cycle, to
+  every SQ, which compares it with its own CQID. The flag is only a hint. The
+  grant register checks the candidate's credit itself, and a candidate
+  refused for credit broadcasts its CQ at once. An SQ that is not ready keeps
+  its flag set, so an SQ created on another CQ starts eligible.
 * SQE reads are reserved as well. At most eight are outstanding, the normal
   classes use at most six and normal plus urgent at most seven. An admin or
   urgent fetch does not wait behind a host round trip of normal reads.

@@ -568,7 +568,9 @@ when it holds posted SQEs that have not been fetched, is neither halted nor
 being deleted, its CQ has a slot that no grant has reserved, and its pool has
 a free context, a free staging slot and a free SQE read slot. The admin SQ has
 a pool of its own, and so does the urgent class in weighted round robin. All
-other SQs share the normal pool.
+other SQs share the normal pool. In round robin the urgent pool serves the I/O
+SQs whenever the normal pool has no room, so all contexts except the admin
+reserve can hold I/O commands.
 
 CC.AMS selects one of two modes:
 

@@ -54,7 +54,6 @@ module hnv_sq_arbiter
   localparam int unsigned StageFreeW = $clog2(Cfg.sqe_stage_entries + 1);
   localparam int unsigned BurstMax = $clog2(Cfg.sqe_per_fetch);
   localparam int unsigned SettleCycles = 3;
-  localparam int unsigned CqSumW = QPtrW + 2;
 
   typedef enum logic [2:0] {
     ClsAdmin  = 3'd0,
@@ -73,20 +72,13 @@ module hnv_sq_arbiter
   logic [NumPools-1:0][CtxFreeW-1:0] ctx_free_q;
   logic [NumPools-1:0][StageFreeW-1:0] stage_free_q;
   logic [NumPools-1:0] pool_ok;
+  logic [NumPools-1:0] room;  // pool_ok, with the urgent reserve lent to I/O SQs in round robin
 
   // CQ SLOT CREDITS
-  logic [NumQ-1:0][QPtrW-1:0] cq_credit_q;  // size - used - in flight
-  logic [NumQ-1:0] cq_live_q;  // created, credit loaded
-  logic [NumQ-1:0][SqeBurstW-1:0] cq_cap;
-  logic [NumQ-1:0] sq_credit_ok_q;
-  logic [NumQ-1:0][CqSumW-1:0] cq_gain;
-  logic [NumQ-1:0][SqeBurstW-1:0] cq_charge;
-  logic size_ret_valid_q;
-  logic [QidW-1:0] size_ret_cqid_q;
-  logic [SqeBurstW-1:0] size_ret_count_q;
-  logic drop_ret_valid_q;
-  logic [QidW-1:0] drop_ret_cqid_q;
-  logic [SqeBurstW-1:0] drop_ret_count_q;
+  logic [NumQueuesMax-1:0] sq_credit_ok;
+  logic [SqeBurstW-1:0] e_cap;
+  logic e_live;
+  logic miss;
 
   // RECENT GRANTS
   logic fetch_busy_q;  // handshaken grant still in the fetcher
@@ -98,11 +90,14 @@ module hnv_sq_arbiter
 
   // PICK PIPELINE
   logic load;
+  logic [NumQ-1:0] present;  // would be eligible but for a recent grant
   logic [NumQ-1:0] elig;
-  logic [NumClasses-1:0] any_class;
+  logic [NumClasses-1:0] any_present;
+  logic [NumClasses-1:0] any_elig;
   logic a_valid_q;
   logic [NumQ-1:0] a_elig_q;
-  logic [NumClasses-1:0] a_any_q;
+  logic [NumClasses-1:0] a_present_q;
+  logic [NumClasses-1:0] a_elig_any_q;
 
   logic [NumClasses-1:0][QIdxW-1:0] ptr_q;
   class_e wrr_cls_q;
@@ -133,9 +128,15 @@ module hnv_sq_arbiter
   logic [QIdxW-1:0] d_qid_q;
   logic [QidW-1:0] d_cqid_q;
 
+  logic e_valid_q;
+  class_e e_cls_q;
+  logic [QIdxW-1:0] e_qid_q;
+  logic [QidW-1:0] e_cqid_q;
+  hnv_pool_e e_pool_q;
+  logic [SqeBurstW-1:0] e_burst_q;
+
   // GRANT
   hnv_pool_e cand_pool;
-  logic [SqeBurstW-1:0] cand_credit;
   logic [SqeBurstW-1:0] cand_count;
   logic cand_ok;
   logic handshake;
@@ -164,12 +165,21 @@ module hnv_sq_arbiter
     return PoolNormal;
   endfunction
 
-  function automatic logic [QidW-1:0] cq_of(input int unsigned qid);
-    return (qid < NumQ) ? sq_cqid_i[qid] : '0;
+  // Indexed reads are AND-OR over a decoded select, because a variable index
+  // into a packed array synthesizes as a wide shifter.
+  function automatic logic [NumQ-1:0] select_of(input logic [QIdxW-1:0] index);
+    logic [NumQ-1:0] select;
+    for (int q = 0; q < NumQ; q++) select[q] = index == QIdxW'(q);
+    return select;
   endfunction
 
-  function automatic logic cq_in_range(input logic [QidW-1:0] cqid);
-    return 32'(cqid) < NumQ;
+  function automatic logic [QidW-1:0] cq_of(input logic [QIdxW-1:0] qid);
+    logic [NumQ-1:0] select;
+    logic [QidW-1:0] result;
+    select = select_of(qid);
+    result = '0;
+    for (int q = 0; q < NumQ; q++) result = result | (sq_cqid_i[q] & {QidW{select[q]}});
+    return result;
   endfunction
 
   function automatic class_e next_weighted(input class_e cls);
@@ -190,6 +200,13 @@ module hnv_sq_arbiter
 
   for (genvar p = 0; p < NumPools; p++) begin : g_pool_ok
     assign pool_ok[p] = (ctx_free_q[p] != '0) && (stage_free_q[p] != '0) && read_slot_ok_i[p];
+  end
+
+  // Round robin has no urgent class, so I/O SQs take the urgent reserve once
+  // the normal pool is out of room.
+  always_comb begin
+    room = pool_ok;
+    room[PoolNormal] = pool_ok[PoolNormal] || (!wrr_i && pool_ok[PoolUrgent]);
   end
 
   // RECENTLY GRANTED QUEUES
@@ -243,55 +260,51 @@ module hnv_sq_arbiter
   // STAGE A: ELIGIBLE QUEUES
 
   always_comb begin
-    any_class = '0;
+    any_present = '0;
+    any_elig = '0;
     for (int q = 0; q < NumQ; q++) begin
-      elig[q] = sq_ready_i[q] && !recent_mask[q] && sq_credit_ok_q[q] &&
-          pool_ok[pool_of(q, sq_prio_i[q], wrr_i)];
-      if (elig[q]) any_class[class_of(q, sq_prio_i[q], wrr_i)] = 1'b1;
+      present[q] = sq_ready_i[q] && sq_credit_ok[q] && room[pool_of(q, sq_prio_i[q], wrr_i)];
+      elig[q] = present[q] && !recent_mask[q];
+      if (present[q]) any_present[class_of(q, sq_prio_i[q], wrr_i)] = 1'b1;
+      if (elig[q]) any_elig[class_of(q, sq_prio_i[q], wrr_i)] = 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      a_valid_q <= 1'b0;
-      a_elig_q  <= '0;
-      a_any_q   <= '0;
+      a_valid_q    <= 1'b0;
+      a_elig_q     <= '0;
+      a_present_q  <= '0;
+      a_elig_any_q <= '0;
     end else if (ctrl_i.reinit || load) begin
-      a_valid_q <= 1'b0;
-      a_elig_q  <= '0;
-      a_any_q   <= '0;
+      a_valid_q    <= 1'b0;
+      a_elig_q     <= '0;
+      a_present_q  <= '0;
+      a_elig_any_q <= '0;
     end else begin
-      a_valid_q <= run;
-      a_elig_q  <= elig;
-      a_any_q   <= any_class;
+      a_valid_q    <= run;
+      a_elig_q     <= elig;
+      a_present_q  <= any_present;
+      a_elig_any_q <= any_elig;
     end
   end
 
   // STAGE B: CLASS SELECT
   // Admin and urgent are strict. The weighted classes take turns from the
-  // class holding the current turn, and an empty class is skipped.
+  // class holding the current turn, and an empty class is skipped. A class
+  // whose SQs are all masked by their own recent grants is not empty, so the
+  // pick waits for it rather than handing its turn on.
 
   always_comb begin
     pick_cls = ClsAll;
-    pick_any = 1'b0;
-    if (!wrr_i) begin
-      pick_any = a_any_q[ClsAll];
-    end else if (a_any_q[ClsAdmin]) begin
-      pick_cls = ClsAdmin;
-      pick_any = 1'b1;
-    end else if (a_any_q[ClsUrgent]) begin
-      pick_cls = ClsUrgent;
-      pick_any = 1'b1;
-    end else if (a_any_q[wrr_cls_q]) begin
-      pick_cls = wrr_cls_q;
-      pick_any = 1'b1;
-    end else if (a_any_q[next_weighted(wrr_cls_q)]) begin
-      pick_cls = next_weighted(wrr_cls_q);
-      pick_any = 1'b1;
-    end else if (a_any_q[next_weighted(next_weighted(wrr_cls_q))]) begin
-      pick_cls = next_weighted(next_weighted(wrr_cls_q));
-      pick_any = 1'b1;
+    if (wrr_i) begin
+      if (a_present_q[ClsAdmin]) pick_cls = ClsAdmin;
+      else if (a_present_q[ClsUrgent]) pick_cls = ClsUrgent;
+      else if (a_present_q[wrr_cls_q]) pick_cls = wrr_cls_q;
+      else if (a_present_q[next_weighted(wrr_cls_q)]) pick_cls = next_weighted(wrr_cls_q);
+      else pick_cls = next_weighted(next_weighted(wrr_cls_q));
     end
+    pick_any = a_elig_any_q[pick_cls];
 
     for (int q = 0; q < NumQ; q++) begin
       pick_vec[q] = a_elig_q[q] && (class_of(q, sq_prio_i[q], wrr_i) == pick_cls);
@@ -399,42 +412,78 @@ module hnv_sq_arbiter
       d_valid_q <= c_valid_q && d_found;
       d_cls_q   <= c_cls_q;
       d_qid_q   <= d_qid;
-      d_cqid_q  <= cq_of(32'(d_qid));
+      d_cqid_q  <= cq_of(d_qid);
+    end
+  end
+
+  // STAGE E: CANDIDATE LOOKUPS
+  // The pool, burst and CQ credit of the candidate are registered here so the
+  // grant check starts from flops.
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e_valid_q <= 1'b0;
+      e_cls_q   <= ClsAll;
+      e_qid_q   <= '0;
+      e_cqid_q  <= '0;
+      e_pool_q  <= PoolAdmin;
+      e_burst_q <= '0;
+    end else if (ctrl_i.reinit || load) begin
+      e_valid_q <= 1'b0;
+      e_cls_q   <= ClsAll;
+      e_qid_q   <= '0;
+      e_cqid_q  <= '0;
+      e_pool_q  <= PoolAdmin;
+      e_burst_q <= '0;
+    end else begin
+      logic       [NumQ-1:0] select;
+      logic       [     2:0] burst_log;
+      hnv_qprio_e            prio;
+      select = select_of(d_qid_q);
+      burst_log = '0;
+      prio = QprioUrgent;
+      for (int q = 0; q < NumQ; q++) begin
+        burst_log = burst_log | (sq_burst_i[q] & {3{select[q]}});
+        prio = hnv_qprio_e'(prio | (sq_prio_i[q] & {$bits(hnv_qprio_e) {select[q]}}));
+      end
+      if (burst_log > 3'(BurstMax)) burst_log = 3'(BurstMax);
+
+      e_valid_q <= d_valid_q;
+      e_cls_q   <= d_cls_q;
+      e_qid_q   <= d_qid_q;
+      e_cqid_q  <= d_cqid_q;
+      e_pool_q  <= pool_of(32'(d_qid_q), prio, wrr_i);
+      e_burst_q <= SqeBurstW'(1) << burst_log;
     end
   end
 
   // GRANT LOAD
-  // The candidate is up to four cycles old, so readiness, the mask, the pool
+  // The candidate is up to five cycles old, so readiness, the mask, the pool
   // and the CQ credit are checked again here against current state.
 
   always_comb begin
-    logic [SqeBurstW-1:0] burst_count;
     logic [SqeBurstW-1:0] ctx_cap;
     logic [SqeBurstW-1:0] stage_cap;
-    logic [          2:0] burst_log;
 
-    cand_pool = pool_of(32'(d_qid_q), sq_prio_i[d_qid_q], wrr_i);
-    burst_log = sq_burst_i[d_qid_q];
-    if (burst_log > 3'(BurstMax)) burst_log = 3'(BurstMax);
-    burst_count = SqeBurstW'(1) << burst_log;
+    cand_pool = e_pool_q;
+    if (e_pool_q == PoolNormal && !pool_ok[PoolNormal] && !wrr_i) cand_pool = PoolUrgent;
 
     ctx_cap = (ctx_free_q[cand_pool] >= CtxFreeW'(Cfg.sqe_per_fetch)) ?
         SqeBurstW'(Cfg.sqe_per_fetch) : SqeBurstW'(ctx_free_q[cand_pool]);
     stage_cap = (stage_free_q[cand_pool] >= StageFreeW'(Cfg.sqe_per_fetch)) ?
         SqeBurstW'(Cfg.sqe_per_fetch) : SqeBurstW'(stage_free_q[cand_pool]);
 
-    cand_credit = cq_in_range(d_cqid_q) ? cq_cap[d_cqid_q] : '0;
-
-    cand_count = burst_count;
+    cand_count = e_burst_q;
     if (ctx_cap < cand_count) cand_count = ctx_cap;
     if (stage_cap < cand_count) cand_count = stage_cap;
-    if (cand_credit < cand_count) cand_count = cand_credit;
+    if (e_cap < cand_count) cand_count = e_cap;
 
-    cand_ok = d_valid_q && run && sq_ready_i[d_qid_q] && !recent_mask[d_qid_q] &&
-        pool_ok[cand_pool] && cand_credit != '0;
+    cand_ok = e_valid_q && run && (select_of(e_qid_q) & NumQ'(sq_ready_i) & ~recent_mask) != '0 &&
+        pool_ok[cand_pool] && e_live && e_cap != '0;
   end
 
   assign load = cand_ok && !grant_valid_o;
+  assign miss = e_valid_q && (!e_live || e_cap == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -445,7 +494,7 @@ module hnv_sq_arbiter
       grant_o       <= '0;
     end else if (load) begin
       grant_valid_o <= 1'b1;
-      grant_o.qid   <= QidW'(d_qid_q);
+      grant_o.qid   <= QidW'(e_qid_q);
       grant_o.pool  <= cand_pool;
       grant_o.count <= cand_count;
     end else if (handshake) begin
@@ -465,16 +514,16 @@ module hnv_sq_arbiter
       wrr_cls_q  <= ClsHigh;
       wrr_used_q <= '0;
     end else if (load) begin
-      ptr_q[d_cls_q] <= (d_qid_q == QIdxW'(NumQ - 1)) ? '0 : d_qid_q + 1'b1;
+      ptr_q[e_cls_q] <= (e_qid_q == QIdxW'(NumQ - 1)) ? '0 : e_qid_q + 1'b1;
 
-      if (d_cls_q inside {ClsHigh, ClsMedium, ClsLow}) begin
+      if (e_cls_q inside {ClsHigh, ClsMedium, ClsLow}) begin
         logic [8:0] used;
-        used = (d_cls_q == wrr_cls_q) ? wrr_used_q + 1'b1 : 9'd1;
-        if (used > {1'b0, weight_of(d_cls_q, arb_cfg_i)}) begin
-          wrr_cls_q  <= next_weighted(d_cls_q);
+        used = (e_cls_q == wrr_cls_q) ? wrr_used_q + 1'b1 : 9'd1;
+        if (used > {1'b0, weight_of(e_cls_q, arb_cfg_i)}) begin
+          wrr_cls_q  <= next_weighted(e_cls_q);
           wrr_used_q <= '0;
         end else begin
-          wrr_cls_q  <= d_cls_q;
+          wrr_cls_q  <= e_cls_q;
           wrr_used_q <= used;
         end
       end
@@ -519,97 +568,34 @@ module hnv_sq_arbiter
 
   // CQ SLOT CREDITS
   // A grant takes one CQ slot per SQE, so a CQ that the host does not service
-  // holds no more contexts than it has slots. A CQE issue moves a slot from
-  // in flight to used and leaves the credit alone.
+  // holds no more contexts than it has slots.
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      size_ret_valid_q <= 1'b0;
-      size_ret_cqid_q  <= '0;
-      size_ret_count_q <= '0;
-      drop_ret_valid_q <= 1'b0;
-      drop_ret_cqid_q  <= '0;
-      drop_ret_count_q <= '0;
-    end else if (ctrl_i.reinit) begin
-      size_ret_valid_q <= 1'b0;
-      size_ret_cqid_q  <= '0;
-      size_ret_count_q <= '0;
-      drop_ret_valid_q <= 1'b0;
-      drop_ret_cqid_q  <= '0;
-      drop_ret_count_q <= '0;
-    end else begin
-      size_ret_valid_q <= size_ret_valid_i;
-      size_ret_cqid_q  <= cq_of(32'(size_ret_i.qid));
-      size_ret_count_q <= size_ret_i.count;
-      drop_ret_valid_q <= drop_ret_valid_i;
-      drop_ret_cqid_q  <= cq_of(32'(drop_ret_i.qid));
-      drop_ret_count_q <= drop_ret_i.count;
-    end
-  end
-
-  always_comb begin
-    for (int c = 0; c < NumQ; c++) begin
-      cq_gain[c] = CqSumW'(cq_credit_q[c]);
-      if (cq_free_valid_i && cq_free_qid_i == QidW'(c)) begin
-        cq_gain[c] = cq_gain[c] + CqSumW'(cq_free_count_i);
-      end
-      if (size_ret_valid_q && size_ret_cqid_q == QidW'(c)) begin
-        cq_gain[c] = cq_gain[c] + CqSumW'(size_ret_count_q);
-      end
-      if (drop_ret_valid_q && drop_ret_cqid_q == QidW'(c)) begin
-        cq_gain[c] = cq_gain[c] + CqSumW'(drop_ret_count_q);
-      end
-      cq_charge[c] = (load && d_cqid_q == QidW'(c)) ? cand_count : '0;
-    end
-  end
-
-  always_comb begin
-    for (int c = 0; c < NumQ; c++) begin
-      cq_cap[c] = '0;
-      if (cq_valid_i[c] && cq_live_q[c]) begin
-        cq_cap[c] = (cq_credit_q[c] >= QPtrW'(Cfg.sqe_per_fetch)) ?
-            SqeBurstW'(Cfg.sqe_per_fetch) : SqeBurstW'(cq_credit_q[c]);
-      end
-    end
-  end
-
-  // A deleted CQ keeps no credit, so its SQs stay ineligible until the CQ is
-  // created again and the credit is loaded with its size.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cq_credit_q <= '0;
-      cq_live_q   <= '0;
-    end else if (ctrl_i.reinit) begin
-      cq_credit_q <= '0;
-      cq_live_q   <= '0;
-    end else begin
-      for (int c = 0; c < NumQ; c++) begin
-        cq_live_q[c] <= cq_valid_i[c];
-        if (!cq_valid_i[c]) begin
-          cq_credit_q[c] <= '0;
-        end else if (!cq_live_q[c]) begin
-          cq_credit_q[c] <= cq_size_i[c];
-        end else begin
-          cq_credit_q[c] <= QPtrW'(cq_gain[c] - CqSumW'(cq_charge[c]));
-        end
-      end
-    end
-  end
-
-  // The map from SQ to CQ is a wide mux, so eligibility takes a registered
-  // copy. It can be two cycles stale, and the load check above uses the
-  // current credit.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sq_credit_ok_q <= '0;
-    end else if (ctrl_i.reinit) begin
-      sq_credit_ok_q <= '0;
-    end else begin
-      for (int q = 0; q < NumQ; q++) begin
-        sq_credit_ok_q[q] <= cq_in_range(sq_cqid_i[q]) && cq_cap[sq_cqid_i[q]] != '0;
-      end
-    end
-  end
+  hnv_cq_credit #(
+      .Cfg(Cfg)
+  ) u_cq_credit (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .reinit_i        (ctrl_i.reinit),
+      .sq_ready_i      (sq_ready_i),
+      .sq_cqid_i       (sq_cqid_i),
+      .cq_valid_i      (cq_valid_i),
+      .cq_size_i       (cq_size_i),
+      .cq_free_valid_i (cq_free_valid_i),
+      .cq_free_qid_i   (cq_free_qid_i),
+      .cq_free_count_i (cq_free_count_i),
+      .size_ret_valid_i(size_ret_valid_i),
+      .size_ret_i      (size_ret_i),
+      .drop_ret_valid_i(drop_ret_valid_i),
+      .drop_ret_i      (drop_ret_i),
+      .lookup_cqid_i   (d_cqid_q),
+      .lookup_cap_o    (e_cap),
+      .charge_cqid_i   (e_cqid_q),
+      .charge_live_o   (e_live),
+      .charge_valid_i  (load),
+      .charge_count_i  (cand_count),
+      .miss_valid_i    (miss),
+      .sq_credit_ok_o  (sq_credit_ok)
+  );
 
   // ASSERTIONS
 
@@ -649,28 +635,17 @@ module hnv_sq_arbiter
       stage_free_q[PoolNormal] <= StageFreeW'(StagePoolNormal));
 
   a_load_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> d_qid_q < QIdxW'(NumQ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> e_qid_q < QIdxW'(NumQ));
 
-  a_grant_credit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> cq_in_range(
-      d_cqid_q
-  ) && d_cqid_q == cq_of(
-      32'(d_qid_q)
-  ) && QPtrW'(cand_count) <= cq_credit_q[d_cqid_q]);
+  a_load_cq :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> e_cqid_q == cq_of(e_qid_q));
 
-  for (genvar c = 0; c < NumQ; c++) begin : g_credit_checks
-    a_credit_no_underflow :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || ctrl_i.reinit)
-        cq_valid_i[c] && cq_live_q[c] |-> cq_gain[c] >= CqSumW'(cq_charge[c]));
-
-    a_credit_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        cq_valid_i[c] && cq_live_q[c] |-> cq_credit_q[c] <= cq_size_i[c]);
-  end
+  a_load_within_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> cand_count <= e_cap);
 
   a_no_regrant :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      load |-> !(fetch_busy_q && fetch_qid_q == QidW'(d_qid_q)));
+      load |-> !(fetch_busy_q && fetch_qid_q == QidW'(e_qid_q)));
 `endif
 
 endmodule

@@ -4,7 +4,7 @@ module tb_sq_arbiter;
 
   localparam hnv_cfg_t Cfg = HnvDefaultCfg;
   localparam int NumQ = Cfg.num_queues;
-  localparam int Watchdog = 400000;
+  localparam int Watchdog = 600000;
   localparam int UrgentBound = 40;
   localparam int NumCq = 16;  // CQs in use, SQ q maps to CQ q mod NumCq unless a phase says otherwise
   localparam int StuckCq = 5;
@@ -27,6 +27,7 @@ module tb_sq_arbiter;
     hnv_pool_e pool;
     int count;
     int cq;
+    int sq;
   } release_t;
 
   typedef struct {
@@ -105,9 +106,23 @@ module tb_sq_arbiter;
   int cq_peak[NumQ];
   drop_t drops[$];
   int drop_pct;
+  longint last_drop;
   int credit_grants;  // grants cut short by the CQ credit
   int stuck_grants;
   int other_grants;
+  int sq_inflight[NumQ];  // SQEs granted and not yet completed or returned
+  bit sq_gone[NumQ];  // deleted by the testbench, no doorbells
+  int meet_count;  // grants that met a slot return on the same CQ
+  int miss_count;  // candidates refused for CQ credit at the grant check
+  int lent_grants;  // round-robin grants from the urgent reserve
+  int
+      dbg_present,
+      dbg_recent,
+      dbg_elig,
+      dbg_b,
+      dbg_e,
+      dbg_ok,
+      dbg_pool;  // candidates refused for CQ credit at the grant check
 
   // CLOCK AND DUT
   initial begin
@@ -189,7 +204,11 @@ module tb_sq_arbiter;
   endtask
 
   task automatic clear_model();
-    foreach (pending[q]) pending[q] = 0;
+    foreach (pending[q]) begin
+      pending[q] = 0;
+      sq_inflight[q] = 0;
+      sq_gone[q] = 0;
+    end
     foreach (cq_used[c]) begin
       cq_used[c] = 0;
       cq_inflight[c] = 0;
@@ -257,6 +276,10 @@ module tb_sq_arbiter;
         hnv_pool_e p;
         q = int'(grant.qid);
         p = pool_of(q);
+        if (!wrr && p == PoolNormal && grant.pool == PoolUrgent) begin
+          p = PoolUrgent;
+          lent_grants++;
+        end
         if (pending[q] == 0 && cycle > quiet_until) begin
           fail($sformatf("grant of queue %0d with nothing posted", q));
         end
@@ -280,6 +303,8 @@ module tb_sq_arbiter;
         end
         if (int'(grant.count) < exp_count && credit_of(cq_of[q]) < exp_count) credit_grants++;
         cq_inflight[cq_of[q]] += int'(grant.count);
+        sq_inflight[q] += int'(grant.count);
+        if (sq_gone[q] && cycle > quiet_until) fail($sformatf("grant of deleted SQ %0d", q));
         if (cq_used[cq_of[q]] + cq_inflight[cq_of[q]] > cq_peak[cq_of[q]]) begin
           cq_peak[cq_of[q]] = cq_used[cq_of[q]] + cq_inflight[cq_of[q]];
         end
@@ -342,6 +367,7 @@ module tb_sq_arbiter;
           size_ret_valid <= 1'b1;
           size_ret <= '{qid: QidW'(q), count: SqeBurstW'(int'(taken.count) - n)};
           cq_inflight[cq_of[q]] -= int'(taken.count) - n;
+          sq_inflight[q] -= int'(taken.count) - n;
           cq_gain_cycle[cq_of[q]] = cycle;
         end
         // A read that fails gives its SQEs back when its beats drain
@@ -350,13 +376,13 @@ module tb_sq_arbiter;
                           qid: q, count: n});
         end else if (n != 0) begin
           stage_releases.push_back('{due: cycle + longint'($urandom_range(2, 20)),
-                                   pool: taken.pool, count: n, cq: cq_of[q]});
+                                   pool: taken.pool, count: n, cq: cq_of[q], sq: q});
           for (int i = 0; i < n; i++) begin
             int life;
             life = (taken.pool == PoolNormal) ? $urandom_range(life_min, life_max) :
                 $urandom_range(20, 400);
             ctx_releases.push_back('{due: cycle + longint'(life), pool: taken.pool, count: 1,
-                                   cq: cq_of[q]});
+                                   cq: cq_of[q], sq: q});
           end
         end
         grant_ready <= 1'b1;
@@ -364,15 +390,19 @@ module tb_sq_arbiter;
         grant_ready <= 1'b1;
       end
 
-      if (drops.size() != 0 && drops[0].due <= cycle) begin
+      // A dropped read ends at its last beat and has at least two, so drops
+      // are never on consecutive cycles
+      if (drops.size() != 0 && drops[0].due <= cycle && cycle > last_drop + 1) begin
         drop_t d;
         d = drops.pop_front();
+        last_drop = cycle;
         ret_ctx[d.pool] += d.count;
         ret_stage[d.pool] += d.count;
-        pending[d.qid] += d.count;
+        if (!sq_gone[d.qid]) pending[d.qid] += d.count;
         drop_ret_valid <= 1'b1;
         drop_ret <= '{qid: QidW'(d.qid), count: SqeBurstW'(d.count)};
         cq_inflight[cq_of[d.qid]] -= d.count;
+        sq_inflight[d.qid] -= d.count;
         cq_gain_cycle[cq_of[d.qid]] = cycle;
       end
 
@@ -393,6 +423,7 @@ module tb_sq_arbiter;
           ctx_free_pool  <= ctx_releases[i].pool;
           cq_used[ctx_releases[i].cq]++;
           cq_inflight[ctx_releases[i].cq]--;
+          sq_inflight[ctx_releases[i].sq]--;
           ctx_releases.delete(i);
           break;
         end
@@ -429,7 +460,7 @@ module tb_sq_arbiter;
       // Host doorbells, then the registered non-empty vector
       if (refill) begin
         for (int q = 0; q < NumQ; q++) begin
-          if (q != urgent_qid && !((q == 0 || q == 77) && phase == "urgent") &&
+          if (q != urgent_qid && !sq_gone[q] && !((q == 0 || q == 77) && phase == "urgent") &&
               !(q == StuckSq && phase == "stuck CQ") && $urandom_range(
                   999
               ) < refill_pct) begin
@@ -439,6 +470,16 @@ module tb_sq_arbiter;
       end
       for (int q = 0; q < NumQ; q++) sq_ready[q] <= pending[q] != 0;
     end
+  end
+
+  // A grant that meets a slot return on its own CQ, seen between edges
+  always @(negedge clk) begin
+    if (rst_n && u_dut.load && (cq_free_valid && cq_free_qid == u_dut.e_cqid_q ||
+                                u_dut.u_cq_credit.return_valid_q &&
+                                u_dut.u_cq_credit.return_cqid_q == u_dut.e_cqid_q)) begin
+      meet_count++;
+    end
+    if (rst_n && u_dut.miss) miss_count++;
   end
 
   // PHASES
@@ -454,8 +495,10 @@ module tb_sq_arbiter;
     foreach (pending[q]) pending[q] = 0;
     quiet_until = cycle + 20;
     timeout = 0;
+    // A dropped read posts its SQEs again, so pending is part of the wait
     while ((grant_valid || busy_left != 0 || stage_releases.size() != 0 ||
-            ctx_releases.size() != 0 || drops.size() != 0) && timeout < 200000) begin
+            ctx_releases.size() != 0 || drops.size() != 0 || pending.sum() != 0) &&
+           timeout < 200000) begin
       @(posedge clk);
       timeout++;
     end
@@ -505,22 +548,13 @@ module tb_sq_arbiter;
     settle();
   endtask
 
-  // Weighted classes: the class pattern per round and round robin inside each
-  task automatic phase_weighted(input int hpw, input int mpw, input int lpw);
-    int class_of_q[NumQ];
+  // Class pattern per round, and round robin by QID inside each class over
+  // the SQs that have a class
+  task automatic check_turns(input int class_of_q[NumQ], input int hpw, input int mpw,
+                             input int lpw);
     int last_in_class[4];
     string pattern;
     string expected;
-    setup(1'b1, hpw, mpw, lpw);
-    for (int q = 1; q < NumQ; q++) begin
-      sq_prio[q] = hnv_qprio_e'(1 + $urandom_range(2));
-      sq_burst[q] = 3'd0;
-      pending[q] = 1000000;
-      class_of_q[q] = int'(sq_prio[q]);
-    end
-    life_min = 5;
-    life_max = 20;
-    while (grants.size() < 400) @(posedge clk);
     expected = "";
     for (int i = 0; i <= hpw; i++) expected = {expected, "H"};
     for (int i = 0; i <= mpw; i++) expected = {expected, "M"};
@@ -530,11 +564,15 @@ module tb_sq_arbiter;
     foreach (grants[i]) begin
       int c;
       c = class_of_q[grants[i]];
+      if (c == 0) begin
+        fail($sformatf("grant of SQ %0d outside the loaded classes", grants[i]));
+        continue;
+      end
       pattern = {pattern, c == 1 ? "H" : c == 2 ? "M" : "L"};
       if (last_in_class[c] >= 0) begin
         int next;
         next = last_in_class[c];
-        do next = (next + 1) % NumQ; while (next == 0 || class_of_q[next] != c);
+        do next = (next + 1) % NumQ; while (class_of_q[next] != c);
         if (grants[i] != next)
           fail($sformatf("class %0d: %0d after %0d", c, grants[i], last_in_class[c]));
       end
@@ -558,7 +596,86 @@ module tb_sq_arbiter;
              ));
       end
     end
+  endtask
+
+  // Round robin lends the urgent reserve to I/O SQs, so every context but the
+  // admin reserve can be in use at once
+  task automatic phase_rr_capacity();
+    int peak;
+    setup(1'b0, 0, 0, 0);
+    for (int q = 1; q < NumQ; q++) begin
+      sq_prio[q]  = hnv_qprio_e'($urandom_range(3));
+      sq_burst[q] = 3'($urandom_range(7));
+    end
+    refill = 1;
+    refill_pct = 100;
+    fetch_min = 1;
+    fetch_max = 6;
+    life_min = 20000;
+    life_max = 40000;
+    lent_grants = 0;
+    peak = 0;
+    repeat (8000) begin
+      @(posedge clk);
+      if (ctx_out[PoolNormal] + ctx_out[PoolUrgent] > peak) begin
+        peak = ctx_out[PoolNormal] + ctx_out[PoolUrgent];
+      end
+    end
+    $display("round robin capacity: %0d I/O contexts in use at the peak, %0d grants lent", peak,
+             lent_grants);
+    if (peak != PoolSizeCtx[PoolNormal] + PoolSizeCtx[PoolUrgent]) begin
+      fail("round robin did not use the urgent reserve");
+    end
     settle();
+    fetch_min = 3;
+    fetch_max = 3;
+    life_min  = 5;
+    life_max  = 20;
+  endtask
+
+  // Weighted classes over every I/O queue
+  task automatic phase_weighted(input int hpw, input int mpw, input int lpw);
+    int class_of_q[NumQ];
+    setup(1'b1, hpw, mpw, lpw);
+    class_of_q[0] = 0;
+    for (int q = 1; q < NumQ; q++) begin
+      sq_prio[q] = hnv_qprio_e'(1 + $urandom_range(2));
+      sq_burst[q] = 3'd0;
+      pending[q] = 1000000;
+      class_of_q[q] = int'(sq_prio[q]);
+    end
+    life_min = 5;
+    life_max = 20;
+    while (grants.size() < 400) @(posedge clk);
+    check_turns(class_of_q, hpw, mpw, lpw);
+    settle();
+  endtask
+
+  // Classes of one, two and three SQs keep their whole turns while their SQs
+  // wait out their own recent grants
+  task automatic phase_weighted_few(input int hpw, input int mpw, input int lpw);
+    int class_of_q[NumQ];
+    int members[$];
+    setup(1'b1, hpw, mpw, lpw);
+    foreach (class_of_q[q]) class_of_q[q] = 0;
+    members = '{5, 17, 40, 3, 60, 100};
+    foreach (members[i]) begin
+      int c;
+      c = (i == 0) ? 1 : (i < 3) ? 2 : 3;
+      sq_prio[members[i]] = hnv_qprio_e'(c);
+      sq_burst[members[i]] = 3'd0;
+      pending[members[i]] = 1000000;
+      class_of_q[members[i]] = c;
+    end
+    fetch_min = 6;
+    fetch_max = 12;
+    life_min  = 5;
+    life_max  = 20;
+    while (grants.size() < 300) @(posedge clk);
+    check_turns(class_of_q, hpw, mpw, lpw);
+    settle();
+    fetch_min = 3;
+    fetch_max = 3;
   endtask
 
   // Random load with pools running short, then an urgent queue under full load
@@ -609,6 +726,8 @@ module tb_sq_arbiter;
     fetch_max = 8;
     life_min = 50;
     life_max = 400;
+    // Eight per grant, so the stuck SQ fills its CQ within the window below
+    sq_burst[StuckSq] = 3'd3;
     pending[StuckSq] = 1063;
     stuck_grants = 0;
     repeat (500) @(posedge clk);
@@ -660,6 +779,105 @@ module tb_sq_arbiter;
     while (pending[StuckSq] != 0) @(posedge clk);
     settle();
     map_all(1'b0);
+  endtask
+
+  // Grants and slot returns meet on two small CQs that every SQ shares
+  task automatic phase_credit_meet();
+    setup(1'b0, 0, 0, 0);
+    @(negedge clk);
+    for (int c = 0; c < NumQ; c++) cq_config(c, 1'b0, 0);
+    repeat (3) @(negedge clk);
+    cq_config(0, 1'b1, 3);
+    cq_config(1, 1'b1, 4);
+    for (int q = 0; q < NumQ; q++) begin
+      map_sq(q, q % 2);
+      sq_burst[q] = 3'($urandom_range(3));
+    end
+    foreach (cq_peak[c]) cq_peak[c] = 0;
+    meet_count = 0;
+    refill = 1;
+    refill_pct = 50;
+    fetch_min = 1;
+    fetch_max = 4;
+    life_min = 1;
+    life_max = 12;
+    drop_pct = 10;
+    repeat (20000) @(posedge clk);
+    settle();
+    drop_pct = 0;
+    if (cq_peak[0] > 3 || cq_peak[1] > 4) fail("small CQ overbooked");
+    $display("credit meet: %0d grants met a slot return on their own CQ", meet_count);
+    if (meet_count < 20) fail("too few grants met a slot return");
+    map_all(1'b0);
+    recreate_cqs(0, 0);
+  endtask
+
+  // SQs, and sometimes their CQ, are deleted and created again on other CQs
+  // while the rest keep running
+  task automatic phase_map_churn();
+    setup(1'b1, 2, 1, 0);
+    for (int q = 1; q < NumQ; q++) begin
+      sq_prio[q]  = hnv_qprio_e'($urandom_range(3));
+      sq_burst[q] = 3'($urandom_range(7));
+    end
+    refill = 1;
+    refill_pct = 30;
+    fetch_min = 1;
+    fetch_max = 10;
+    life_min = 20;
+    life_max = 600;
+    miss_count = 0;
+    for (int round = 0; round < 40; round++) begin
+      int victims [$];
+      int c;
+      int timeout;
+      bit cq_too;
+      c = $urandom_range(NumCq - 1);
+      cq_too = round % 3 == 0;
+      repeat ($urandom_range(50, 400)) @(posedge clk);
+      @(negedge clk);
+      for (int q = 0; q < NumQ; q++) begin
+        if (cq_of[q] == c && (cq_too || victims.size() == 0)) victims.push_back(q);
+      end
+      foreach (victims[i]) begin
+        sq_gone[victims[i]] = 1;
+        pending[victims[i]] = 0;
+      end
+      quiet_until = cycle + 20;
+
+      // A grant loaded before the deletion may still be fetched, and queue
+      // commands are 32 cycles apart
+      repeat (32) @(negedge clk);
+      timeout = 0;
+      while (timeout < 50000) begin
+        int left;
+        left = 0;
+        foreach (victims[i]) left += sq_inflight[victims[i]];
+        if (left == 0) break;
+        @(negedge clk);
+        timeout++;
+      end
+      if (timeout == 50000) fail($sformatf("SQs of CQ %0d did not drain", c));
+      if (cq_too) begin
+        cq_config(c, 1'b0, 0);
+        repeat ($urandom_range(1, 4)) @(negedge clk);
+        cq_config(c, 1'b1, $urandom_range(1, 64));
+        cq_peak[c] = 0;
+      end
+      foreach (victims[i]) begin
+        map_sq(victims[i], $urandom_range(NumCq - 1));
+        if (victims[i] != 0) sq_prio[victims[i]] = hnv_qprio_e'($urandom_range(3));
+      end
+      repeat ($urandom_range(0, 5)) @(negedge clk);
+      foreach (victims[i]) sq_gone[victims[i]] = 0;
+    end
+    settle();
+    for (int c = 0; c < NumQ; c++) begin
+      if (cq_on[c] && cq_peak[c] > cq_entries[c]) fail($sformatf("CQ %0d overbooked", c));
+    end
+    $display("map churn: %0d candidates refused for CQ credit", miss_count);
+    map_all(1'b0);
+    recreate_cqs(0, 0);
   endtask
 
   // Admin and urgent doorbells under full weighted load
@@ -716,6 +934,10 @@ module tb_sq_arbiter;
     sq_burst = '0;
     ctx_free_pool = PoolAdmin;
     drop_pct = 0;
+    last_drop = 0;
+    meet_count = 0;
+    miss_count = 0;
+    lent_grants = 0;
     sq_cqid = '0;
     cq_valid = '0;
     cq_size = '0;
@@ -735,13 +957,21 @@ module tb_sq_arbiter;
 
     phase = "round robin";
     phase_round_robin();
+    phase = "round robin capacity";
+    phase_rr_capacity();
     phase = "weighted";
     phase_weighted(3, 1, 0);
     phase_weighted(0, 2, 5);
+    phase_weighted_few(3, 1, 2);
+    phase_weighted_few(0, 4, 0);
     phase = "random";
     phase_random();
     phase = "stuck CQ";
     phase_stuck();
+    phase = "credit meet";
+    phase_credit_meet();
+    phase = "map churn";
+    phase_map_churn();
     phase = "urgent";
     phase_urgent(1'b1);
     phase_urgent(1'b0);
