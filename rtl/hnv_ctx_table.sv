@@ -54,7 +54,23 @@ module hnv_ctx_table
 
   localparam int unsigned CountW = $clog2(Cfg.num_ctx + 1);
   localparam int unsigned ClientW = $clog2(NumFieldClients);
-  localparam int unsigned FieldsW = $bits(hnv_ctx_fields_t);
+  // The SQ, CID, pool and routing of a command live in the state RAM, and no
+  // field reader uses them, so the fields RAM leaves them out and they read
+  // as zero.
+  typedef struct packed {
+    logic [7:0]          opcode;
+    logic [NsIdxW-1:0]   ns_index;
+    logic [63:0]         slba;
+    logic [15:0]         nlb;
+    logic                fua;
+    logic                lba_4k;
+    hnv_psdt_e           psdt;
+    hnv_dptr_t           dptr;
+    logic [XferLenW-1:0] data_len;
+    logic                to_device;
+  } stored_fields_t;
+
+  localparam int unsigned FieldsW = $bits(stored_fields_t);
   localparam int unsigned HwCmdDepth = 4;
   localparam int unsigned AddrW = $clog2(Cfg.num_ctx);
 
@@ -139,13 +155,14 @@ module hnv_ctx_table
 
   // FIELDS RAM
 
-  logic [NumFieldClients-1:0] client_req;
-  logic [NumFieldClients-1:0] client_gnt;
-  logic [        ClientW-1:0] client_idx;
-  logic                       field_read;
-  logic [NumFieldClients-1:0] rsp_stage1;
-  logic [NumFieldClients-1:0] rsp_stage2;
-  logic [        FieldsW-1:0] field_rdata;
+  logic           [NumFieldClients-1:0] client_req;
+  logic           [NumFieldClients-1:0] client_gnt;
+  logic           [        ClientW-1:0] client_idx;
+  logic                                 field_read;
+  logic           [NumFieldClients-1:0] rsp_stage1;
+  logic           [NumFieldClients-1:0] rsp_stage2;
+  stored_fields_t                       field_wdata;
+  stored_fields_t                       field_rdata;
 
   // parser writes win the port
   assign client_req = fld_req_valid_i & {NumFieldClients{!new_accept}};
@@ -164,6 +181,19 @@ module hnv_ctx_table
   assign fld_req_ready_o = client_gnt;
   assign field_read = |client_gnt;
 
+  always_comb begin
+    field_wdata.opcode    = ctx_new_i.fields.opcode;
+    field_wdata.ns_index  = ctx_new_i.fields.ns_index;
+    field_wdata.slba      = ctx_new_i.fields.slba;
+    field_wdata.nlb       = ctx_new_i.fields.nlb;
+    field_wdata.fua       = ctx_new_i.fields.fua;
+    field_wdata.lba_4k    = ctx_new_i.fields.lba_4k;
+    field_wdata.psdt      = ctx_new_i.fields.psdt;
+    field_wdata.dptr      = ctx_new_i.fields.dptr;
+    field_wdata.data_len  = ctx_new_i.fields.data_len;
+    field_wdata.to_device = ctx_new_i.fields.to_device;
+  end
+
   hnv_ram_sp #(
       .Depth(Cfg.num_ctx),
       .Width(FieldsW)
@@ -173,7 +203,7 @@ module hnv_ctx_table
       .req_i  (new_accept || field_read),
       .we_i   (new_accept),
       .addr_i (new_accept ? ctx_new_i.tag[AddrW-1:0] : fld_req_tag_i[client_idx][AddrW-1:0]),
-      .wdata_i(ctx_new_i.fields),
+      .wdata_i(field_wdata),
       .rdata_o(field_rdata)
   );
 
@@ -191,7 +221,19 @@ module hnv_ctx_table
   end
 
   assign fld_rsp_valid_o = rsp_stage2;
-  assign fld_rsp_o = hnv_ctx_fields_t'(field_rdata);
+  always_comb begin
+    fld_rsp_o           = '0;
+    fld_rsp_o.opcode    = field_rdata.opcode;
+    fld_rsp_o.ns_index  = field_rdata.ns_index;
+    fld_rsp_o.slba      = field_rdata.slba;
+    fld_rsp_o.nlb       = field_rdata.nlb;
+    fld_rsp_o.fua       = field_rdata.fua;
+    fld_rsp_o.lba_4k    = field_rdata.lba_4k;
+    fld_rsp_o.psdt      = field_rdata.psdt;
+    fld_rsp_o.dptr      = field_rdata.dptr;
+    fld_rsp_o.data_len  = field_rdata.data_len;
+    fld_rsp_o.to_device = field_rdata.to_device;
+  end
 
   // UPDATE PIPELINE
 

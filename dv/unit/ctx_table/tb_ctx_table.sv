@@ -426,7 +426,14 @@ module tb_ctx_table;
       for (int c = 0; c < NumFieldClients; c++) begin
         hs_fld[c] = fld_req_valid[c] && fld_req_ready[c];
         exp_field_valid[0][c] = hs_fld[c];
-        if (hs_fld[c]) exp_field[0][c] = model[int'(fld_req_tag[c])].fields;
+        if (hs_fld[c]) begin
+          // SQ, CID, pool and routing are not kept in the fields RAM
+          exp_field[0][c] = model[int'(fld_req_tag[c])].fields;
+          exp_field[0][c].sqid = '0;
+          exp_field[0][c].cid = '0;
+          exp_field[0][c].pool = PoolAdmin;
+          exp_field[0][c].routed = 1'b0;
+        end
       end
 
       // tag hand-out
