@@ -488,6 +488,81 @@ What the block does when a rule is broken:
 Transfer requests that arrive while ``abort_all`` is high are answered as
 aborted without an event.
 
+Transfer service
+~~~~~~~~~~~~~~~~
+
+The block serves transfers in the order it takes them. Back-end and firmware
+transfer requests meet at the dispatcher's intake, which takes them round
+robin. From there every transfer follows one path: a hold register, the
+dispatcher's pending queue, the walker's queue, the walk, the walker's segment
+register and the segment register of the DMA of its direction. The walker
+handles one transfer at a time for both directions. Nothing on this path picks
+among tags, so a transfer waits for every transfer taken before it, and a
+short command gets no share of the path ahead of a long one. How long a
+4 KiB Read waits behind a 1 MiB Read is therefore decided first by the order
+in which the back end offers their transfers.
+
+Once a transfer is offered, its wait is bounded. At most 16 older transfers
+can be in the block ahead of it:
+
+.. table::
+
+   ==========================================  =========
+   Stage                                       Transfers
+   ==========================================  =========
+   Dispatcher hold register                    1
+   Dispatcher pending queue                    8
+   Walker queue (intake register and FIFOs)    4
+   Walk                                        1
+   Walker segment register                     1
+   DMA segment register                        1
+   ==========================================  =========
+
+Behind the device-to-host segment register, at most 148 beats of older data
+are still to be written to the host: eight staging slots and the request
+register of 16 beats each, and four beats read ahead of W.
+
+The path serves one transfer every ``C`` cycles, where ``C`` is the larger of
+S / 32 beats on host W at one beat per cycle and 12 cycles of walk (four
+states and an 8-cycle descriptor pool read), for transfers of S bytes that
+each stay in one PRP page. The context update pipeline takes a dispatcher
+event at least every third cycle and each transfer needs two, so it does not
+set ``C``.
+
+``W_hol`` is the time from the first cycle a Read transfer X is offered to the
+first cycle its transfer response is valid, less the same time for X with the
+block otherwise idle. For a 4 KiB Read's transfer X behind one 1 MiB Read,
+
+   ``W_hol`` <= 16 x ``C`` + 148 + 16 cycles,
+
+where the last 16 cycles let X's response pass up to four older responses at
+the dispatcher's event round robin of four producers. The bound holds under
+these conditions:
+
+* Host memory and the data buffer answer in the next cycle at full rate, and
+  the back end takes transfer responses at once.
+* Both commands use PRP, and every transfer of the 1 MiB Read has S bytes, a
+  multiple of 32, with 32-byte-aligned host and buffer addresses.
+* No firmware transfer, Write transfer or descriptor fetch runs meanwhile.
+
+.. table::
+
+   =========================================  ========  =======  ============
+   Back-end order                             S         ``C``    ``W_hol``
+   =========================================  ========  =======  ============
+   Open tags in turn, one transfer each       64 B      12       356 cycles
+   Open tags in turn, one transfer each       512 B     16       420 cycles
+   Open tags in turn, one transfer each       4 KiB     128      2,212 cycles
+   All 1 MiB transfers before the 4 KiB one   512 B     16       not bounded
+                                                                 by the block
+   =========================================  ========  =======  ============
+
+When the back end takes open tags in turn, X is offered as soon as the 1 MiB
+transfer being offered at that moment is taken, which is at most ``C`` cycles
+later. When it sends every 1 MiB transfer first, X is offered only after the
+block has taken 2,048 transfers of 512 bytes, so it waits at least
+2,032 x 16 = 32,512 cycles, and the wait is the back end's to bound.
+
 Firmware procedures
 -------------------
 

@@ -55,3 +55,7 @@ Weaknesses found by reasoning or review
   top-level testbench was written without reading the RTL.
 - Mutant m28 is waived by argument, not by an ``eqy`` or ``mcy`` proof.
 - The completion engine pending lists have no formal proof yet.
+- Transfers are served in the order the block takes them, with no share per
+  tag, so a short Read behind a long one waits as long as the back end's own
+  transfer order makes it. The block bounds only the wait once a transfer is
+  offered (Transfer service in ``doc/interface.rst``).
