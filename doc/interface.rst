@@ -607,10 +607,10 @@ Requests that meet
    Disable and a doorbell      Doorbells are still checked and applied while the drain runs,
                                since CSTS.RDY is still 1, and nothing is fetched. The queue
                                state is cleared when RDY falls.
-   Disable and a host or       No new request valid rises later than ``N_stop`` cycles after
-   buffer request              BVALID of the CC write. A request already valid stays valid
-                               until taken. W beats of a taken AW are sent. Later R data is
-                               dropped.
+   Disable and a host or       No new request starts later than N_stop cycles after BVALID
+   buffer request              of the CC write (see Controller disable). A request already
+                               valid stays valid until taken. W beats of a taken AW are sent.
+                               Later R data is dropped.
    Disable and a CQE write     A CQE write whose AW was taken completes. Pending completions
                                are dropped without CQE.
    Disable and a transfer      Queued and running transfers end as aborted, answered to the
@@ -629,15 +629,84 @@ Controller disable
 ------------------
 
 When the host writes CC.EN = 0 the block starts the drain and raises
-EvtDisable. Two bounds are stated for it:
+EvtDisable. Cycle 0 below is the cycle in which BVALID of that write rises.
+CC.EN reads 0 from cycle 0, and every unit sees the stop from cycle 1.
 
-* ``N_stop``: no new request valid rises at the host, buffer or back-end port
-  later than ``N_stop`` cycles after BVALID of the CC.EN = 0 write. Its value
-  is measured by the disable test.
-* ``T_drain``: CSTS.RDY falls within ``T_drain`` cycles of the last response
-  owed to a request issued before the disable, the back end's command
-  responses and the firmware drain acknowledge included, with 64 host reads
-  outstanding. Its value is measured by the disable test.
+.. table::
+
+   =========  =====  ==========================================================
+   Bound      Value  Rule
+   =========  =====  ==========================================================
+   N_stop     2      No request starts at the host AR or AW channel, the data
+                     buffer AR or AW channel, the back-end command channel or
+                     the MSI-X port after cycle N_stop, except the requests
+                     listed below that were already waiting inside the block.
+   T_drain    46     Every CSTS read whose AR handshake comes T_drain cycles or
+                     more after the last response owed returns RDY = 0.
+   =========  =====  ==========================================================
+
+A request starts when its valid rises, or when its valid stays high after
+the handshake of the request before it. The requests that may still start
+after cycle N_stop are those a unit offered by then and that the port had
+not yet taken. They start only when the port takes the request ahead of
+them, or, on host AW, when the W order queue has room:
+
+* host AR, at most 4 (the AR skid register, and one each from the SQ
+  fetcher, the descriptor prefetch and the host-to-device DMA),
+* host AW, at most 3 (the AW skid register, and one each from the
+  device-to-host DMA and the completion engine),
+* none on the data buffer port, the back-end command channel and the MSI-X
+  port, whose valids come straight from the unit that decided them.
+
+The responses owed are the R beats and B responses of every request taken
+at the host and buffer ports, the back end's command response for every
+command it accepted, the MSI-X handshake of a request already raised, and
+the firmware drain acknowledge, counted at BVALID of its FwCtrl write. We
+count T_drain from the last of them, so back-end latency and firmware
+reaction time are outside the bound. The bound assumes that the firmware
+event queue has room for the results still owed to firmware. Every R beat
+and B response is taken in the cycle it is offered from cycle 2 until
+CSTS.RDY falls, so no response waits on another unit.
+
+N_stop comes from the pipeline ahead of the ports. The recovery unit
+registers the stop, so a request decided in cycle 0 is offered by its unit
+in cycle 1. The host port passes AR and AW through a register slice, which
+adds cycle 2. The data buffer port, the back-end command channel and the
+MSI-X port have no slice, so their last new request starts in cycle 1.
+
+T_drain is set by the longest path from a late response to the idle state
+of every unit, which is a descriptor list read whose last beat is the last
+response. Shorter paths (an SQE read, a CQE write B, a data read or write of
+a firmware transfer, a buffer response, the drain acknowledge) end inside
+it.
+
+.. table::
+
+   ==========================================================  ======
+   Step                                                        Cycles
+   ==========================================================  ======
+   R register slice of the host port                           1
+   Stop count of the last beat, three fill stages, finished    6
+   FIFO and result register of the descriptor prefetch
+   Chain entry at a list page or segment end, turned into an   4
+   end marker and passed to the fill stage again
+   Up to six results ahead of it, 4 cycles each in the result  24
+   register (round-robin wait of up to 2 cycles at the context
+   update, then the dispatcher or firmware hand-over)
+   Its own context event: round-robin wait, three update       7
+   stages, completion FIFO and completion engine intake
+   Idle summary register of the recovery unit                  1
+   Reinitialization cycle, then RDY = 0                        2
+   CSTS sampled one cycle after its AR handshake               1
+   Total                                                       46
+   ==========================================================  ======
+
+The eight-cycle settling wait of the recovery unit after the stop ends long
+before the drain acknowledge can arrive, because firmware must first read
+EvtDisable through the register target. A CSTS read returns its data two
+cycles after its AR handshake when the target is idle, so a host that polls
+CSTS back to back sees RDY = 0 at most T_drain plus one poll period plus two
+cycles after the last response.
 
 After the drain the block is in its reset state, except that the register
 target, the firmware window, the namespace table, the arbitration weights and
