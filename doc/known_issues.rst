@@ -9,20 +9,17 @@ hang entries.
 Failing tests
 -------------
 
-- ``top_disable``: after CC.EN is cleared with 64 host reads open, CSTS.RDY
-  never falls and EvtDrainDone is never raised, so the controller disable
-  hangs. The block holds host ``r_ready`` low on an R beat of the descriptor
-  ID (65), so the data reads queued behind it never drain and an open Write
-  transfer is never answered. The fault is in the descriptor prefetch's
-  handling of R data under a disable and is not yet fixed. This is a hang, so
-  a release needs it fixed.
+None.
 
 Targets not yet measured or met
 -------------------------------
 
 - The throughput and urgent-latency figures are measured over one window
   each on fixed seeds, not as the worst case over several seeds.
-- Disable bound in cycles: not measured, because ``top_disable`` fails.
+- The disable bounds N_stop and T_drain are measured by ``top_disable`` on
+  one fixed seed, with list reads and data reads open but without port
+  backpressure. The path that sets T_drain (a descriptor list read as the
+  last response, behind six waiting results) is not forced by any test.
 - The 200,000-command acceptance run of the first use case is not in
   ``make test``. The random tests run 600 to 800 commands each, and no run of
   200,000 commands has been made.

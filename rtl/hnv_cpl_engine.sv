@@ -50,6 +50,7 @@ module hnv_cpl_engine
   localparam int unsigned TagAddrW = $clog2(NumTags);
   localparam int unsigned CountW = $clog2(NumTags + 1);
   localparam int unsigned CqeWritesOut = 64;  // CQE-B FIFO entries
+  localparam int unsigned AckCountW = $clog2(CqeWritesOut + 1);
   localparam int unsigned IssueDepth = 6;  // CQEs waiting for the AW/W register
   localparam int unsigned NumStages = 4;  // S1 to S4 between R0 and the issue FIFO
   localparam int unsigned InFlightW = $clog2(CqeWritesOut + NumStages + 1);
@@ -179,6 +180,8 @@ module hnv_cpl_engine
   logic [$clog2(CqeWritesOut+1)-1:0] ack_count;
   logic ack_pop;
   logic b_take;
+  logic b_pair;  // B of the head entry
+  logic [AckCountW-1:0] stop_b_q;  // B taken under a stop ahead of its entry
   logic b_error;
   logic evt_valid_q;
   logic [CqIdxW-1:0] evt_cq_q;
@@ -366,7 +369,7 @@ module hnv_cpl_engine
               cq_phase_q[q] <= !cq_phase_q[q];
             end
           end
-          if (b_take && b_error && 32'(ack_head.cq) == q) begin
+          if (b_pair && b_error && 32'(ack_head.cq) == q) begin
             cq_halted_q[q] <= 1'b1;
           end
         end
@@ -546,11 +549,24 @@ module hnv_cpl_engine
       .count_o    (ack_count)
   );
 
-  // An error B waits while the previous error event is still offered.
-  assign b_ready_o = ack_valid && !ack_head.drop && !evt_valid_q;
+  // An error B waits while the previous error event is still offered. Under a
+  // stop every B is taken at once, and one that meets a dropped entry at the
+  // head is counted and retires the next written entry instead.
+  assign b_ready_o = ctrl_i.stop || (ack_valid && !ack_head.drop && !evt_valid_q);
   assign b_take = b_valid_i && b_ready_o;
+  assign b_pair = b_take && ack_valid && !ack_head.drop && stop_b_q == '0;
   assign b_error = b_i.resp != AxiRespOkay;
-  assign ack_pop = b_take || (ack_valid && ack_head.drop);
+  assign ack_pop = ack_valid && (ack_head.drop || b_take || stop_b_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_b_q <= '0;
+    end else if (ctrl_i.reinit) begin
+      stop_b_q <= '0;
+    end else begin
+      stop_b_q <= stop_b_q + AckCountW'(b_take) - AckCountW'(ack_pop && !ack_head.drop);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -567,9 +583,9 @@ module hnv_cpl_engine
     end else begin
       cqe_done_valid_q <= ack_pop;
       cqe_done_q       <= '{tag: ack_head.tag, sqid: ack_head.sqid, pool: ack_head.pool};
-      credit_valid_q   <= b_take && !b_error && ack_head.ien && !cq_halted_q[ack_head.cq];
+      credit_valid_q   <= b_pair && !b_error && ack_head.ien && !cq_halted_q[ack_head.cq];
       credit_vector_q  <= ack_head.vector;
-      if (b_take && b_error) begin
+      if (b_pair && b_error) begin
         evt_valid_q <= 1'b1;
         evt_cq_q    <= ack_head.cq;
       end else if (evt_ready_i) begin
@@ -648,6 +664,9 @@ module hnv_cpl_engine
 
   a_b_id :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_take |-> b_i.id == HostIdCqe);
+
+  a_b_pair_outside_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ctrl_i.stop |-> b_take == b_pair);
 
   a_b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_i |-> ack_valid);

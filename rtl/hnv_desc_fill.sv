@@ -3,6 +3,7 @@ module hnv_desc_fill
   import hnv_pkg::*;
 #(
     parameter hnv_cfg_t Cfg = HnvDefaultCfg,
+    parameter int unsigned ReadsOut = 8,
     localparam int unsigned Chunks = Cfg.pool_chunks,
     localparam int unsigned ChunkW = $clog2(Chunks),
     localparam int unsigned RowsPerChunk = DataBlockBytes / (PoolRowW / 8),
@@ -15,6 +16,7 @@ module hnv_desc_fill
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic stop_i,
     input logic reinit_i,
     // oldest outstanding read
     input logic rd_valid_i,
@@ -70,6 +72,7 @@ module hnv_desc_fill
   localparam int unsigned DoneDepth = 8;
   localparam int unsigned SumW = XferLenW + 2;
   localparam int unsigned RowCountW = RowW + SlotW;
+  localparam int unsigned StopCountW = $clog2(ReadsOut + 1);
 
   typedef struct packed {
     logic [TagW-1:0] tag;
@@ -124,6 +127,9 @@ module hnv_desc_fill
   logic                           s1_load;
   logic                           s1_take_marker;
   logic                           s1_take_beat;
+  logic                           s1_take_token;
+  logic                           stop_last;
+  logic [         StopCountW-1:0] stop_reads_q;  // reads ended under a stop, not yet popped
   logic [              BeatW-1:0] beat_q;
   logic                           rerr_q;  // host error seen in this command
 
@@ -153,9 +159,25 @@ module hnv_desc_fill
   assign done_room      = done_count <= ($clog2(DoneDepth + 1))'(DoneDepth - 5);
   assign s1_load        = (!s1_valid_q | s1_adv) & done_room;
   assign s1_take_marker = s1_load & rd_valid & rd_head.marker;
-  assign s1_take_beat   = s1_load & rd_valid & !rd_head.marker & r_valid_i;
-  assign r_ready_o      = s1_load & rd_valid & !rd_head.marker;
-  assign rd_pop         = s1_take_marker | (s1_take_beat & r_i.last);
+  assign s1_take_beat   = !stop_i & s1_load & rd_valid & !rd_head.marker & r_valid_i;
+  assign s1_take_token  = stop_i & s1_load & rd_valid & !rd_head.marker & (stop_reads_q != '0);
+  assign rd_pop         = s1_take_marker | s1_take_token | (s1_take_beat & r_i.last);
+
+  // Under a stop every beat is taken at once and dropped, so a stalled pipeline
+  // can never hold the shared R channel. Each read whose last beat has arrived
+  // then passes the pipeline as one empty token marked as a read error.
+  assign r_ready_o      = stop_i | (s1_load & rd_valid & !rd_head.marker);
+  assign stop_last      = stop_i & r_valid_i & r_i.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_reads_q <= '0;
+    end else if (reinit_i) begin
+      stop_reads_q <= '0;
+    end else begin
+      stop_reads_q <= stop_reads_q + StopCountW'(stop_last) - StopCountW'(s1_take_token);
+    end
+  end
 
   always_comb begin
     logic [LaneW+1:0] end_excl;
@@ -194,6 +216,11 @@ module hnv_desc_fill
     if (rd_head.marker) begin
       s1_d.count = '0;
       s1_d.chain = 1'b0;
+    end else if (stop_i) begin
+      s1_d.rerr    = 1'b1;
+      s1_d.cmd_end = rd_head.last;
+      s1_d.count   = '0;
+      s1_d.chain   = rd_head.chain_end;
     end
   end
 
@@ -211,13 +238,15 @@ module hnv_desc_fill
       if (s1_adv) begin
         s1_valid_q <= 1'b0;
       end
-      if (s1_take_marker || s1_take_beat) begin
+      if (s1_take_marker || s1_take_beat || s1_take_token) begin
         s1_valid_q <= 1'b1;
         s1_q       <= s1_d;
         rerr_q     <= s1_d.cmd_end ? 1'b0 : s1_d.rerr;
       end
       if (s1_take_beat) begin
         beat_q <= r_i.last ? '0 : beat_q + 1'b1;
+      end else if (s1_take_token) begin
+        beat_q <= '0;
       end
     end
   end
@@ -571,6 +600,11 @@ module hnv_desc_fill
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s1_take_beat |-> r_i.last == (32'(beat_q) ==
       ((32'(rd_head.lane) + 32'(rd_head.qwords) + 3) >> 2) - 1));
+  stop_beat_owed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stop_i && r_valid_i |-> rd_valid && 32'(stop_reads_q) < ReadsOut);
+  stop_ready_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stop_i |-> r_ready_o);
   pop_valid_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_pop |-> rd_valid);
   chunk_in_reservation_a :

@@ -366,10 +366,12 @@ module hnv_desc_list
   logic fill_idle;
 
   hnv_desc_fill #(
-      .Cfg(Cfg)
+      .Cfg     (Cfg),
+      .ReadsOut(ReadsOut)
   ) u_fill (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .stop_i        (stop_i),
       .reinit_i      (reinit_i),
       .rd_valid_i    (rd_valid),
       .rd_marker_i   (rd_head.marker),

@@ -148,7 +148,9 @@ module hnv_dispatch
   assign cmd_room = tag_in_ready && (tag_count + wait_count) < CmdCountW'(CmdDepth);
   assign fld_req_valid_o = ready_valid_i && cmd_room && !stop;
   assign fld_req_tag_o = ready_tag_i;
-  assign ready_ready_o = fld_req_ready_i && cmd_room && !stop;
+  // Commands that become ready during a stop are taken and dropped, so the
+  // descriptor prefetch can always empty.
+  assign ready_ready_o = stop || (fld_req_ready_i && cmd_room);
   assign fld_handshake = fld_req_valid_o && fld_req_ready_i;
 
   // The field response carries no tag, so requested tags wait here in order.

@@ -14,6 +14,7 @@ module hnv_recovery
     input  logic                            tags_clear_i,
     input  logic           [NumIdleSrc-1:0] unit_idle_i,
     output hnv_ctrl_t                       ctrl_o,
+    output logic                            drain_o,
     output logic                            csts_rdy_o,
     output logic           [           7:0] fw_status_o,
     // admin queue creation
@@ -55,6 +56,7 @@ module hnv_recovery
   logic          [        1:0] shutdown_shn_q;
   logic          [        1:0] shn_seen_q;
   logic                        unused_cc;
+  logic                        stop_seen_q;
 
   assign unused_cc = ^{cc_i.reserved_high, cc_i.iocqes, cc_i.iosqes, cc_i.ams, cc_i.mps, cc_i.css,
                        cc_i.reserved_low, aqa_i.reserved_high, aqa_i.reserved_low};
@@ -128,7 +130,20 @@ module hnv_recovery
     end
   end
 
-  assign csts_rdy_o  = ctrl_o.enabled;
+  assign csts_rdy_o = ctrl_o.enabled;
+
+  // DRAIN WINDOW
+  // Port ready flops follow the units one cycle after they see the stop, so
+  // the window in which every response must be taken opens one cycle later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_seen_q <= 1'b0;
+    end else begin
+      stop_seen_q <= ctrl_o.stop;
+    end
+  end
+
+  assign drain_o = ctrl_o.stop && stop_seen_q;
 
   // The state, the idle summary and the seen acknowledge are shown to firmware:
   //   bits 2:0  state (0 disabled, 1 and 2 admin queue creation, 3 enabled,

@@ -341,7 +341,8 @@ module hnv_sq_fetch
   // last beat arrives with every beat OKAY. A failed or dropped read moves the
   // write row back to the last commit.
 
-  assign r_ready_o = evt_in_ready;
+  // No event is raised under a stop, so beats are taken whatever the event room.
+  assign r_ready_o = evt_in_ready || ctrl_i.stop;
   assign r_hs = r_valid_i && r_ready_o;
   assign rd_pop = r_hs && r_i.last;
 

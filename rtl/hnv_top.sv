@@ -46,6 +46,7 @@ module hnv_top
   logic                                               drain_ack;
   logic                                               tags_clear;
   logic            [     NumIdleSrc-1:0]              unit_idle;
+  logic                                               drain;
 
   // EVENTS
 
@@ -276,6 +277,7 @@ module hnv_top
       .tags_clear_i(tags_clear),
       .unit_idle_i (unit_idle),
       .ctrl_o      (ctrl),
+      .drain_o     (drain),
       .csts_rdy_o  (csts_rdy),
       .fw_status_o (fw_status),
       .qcmd_valid_o(qcmd_admin_valid),
@@ -761,5 +763,23 @@ module hnv_top
       .msix_ready_i   (msix_ready_i),
       .idle_o         (unit_idle[IdleCoalesce])
   );
+
+  // ASSERTIONS
+
+`ifndef SYNTHESIS
+  // Responses are never held while a disable drains, whichever unit owns the ID
+  a_drain_host_r :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drain && host_rsp_i.r_valid |-> host_req_o.r_ready);
+  a_drain_host_b :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drain && host_rsp_i.b_valid |-> host_req_o.b_ready);
+  a_drain_buf_r :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drain && buf_rsp_i.r_valid |-> buf_req_o.r_ready);
+  a_drain_buf_b :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drain && buf_rsp_i.b_valid |-> buf_req_o.b_ready);
+`endif
 
 endmodule

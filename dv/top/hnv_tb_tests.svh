@@ -879,9 +879,13 @@
     if (last_buf_rsp > last_rsp) last_rsp = last_buf_rsp;
     if (last_be_crsp > last_rsp) last_rsp = last_be_crsp;
     if (fw_ack_cycle > last_rsp) last_rsp = fw_ack_cycle;
-    $display("METRIC disable_stop_cycles %0d",
+    // The drain figure runs to the R handshake of the first CSTS poll that shows
+    // RDY = 0, so it also holds up to one poll period and the read latency.
+    $display("METRIC disable_stop_cycles %0d (N_stop 2)",
              disable_last_rise > disable_stamp ? disable_last_rise - disable_stamp : 0);
-    if (rdy_low != 0) $display("METRIC disable_drain_cycles %0d", rdy_low - last_rsp);
+    if (rdy_low != 0)
+      $display("METRIC disable_drain_cycles %0d (T_drain 46, to the AR of the CSTS read)",
+               rdy_low - last_rsp);
     if (fw_event_count(EvtDisable) != 1) tb_error("no EvtDisable");
     repeat (100) @(posedge vif.clk);
     if (fw_event_count(EvtDrainDone) != 1) tb_error("no EvtDrainDone");

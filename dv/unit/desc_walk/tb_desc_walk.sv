@@ -981,8 +981,8 @@ module tb_desc_walk;
   end
 
   // STOP AND RESET CHECKS
-  // No AR may start once stop has been seen, and no valid or ready may be
-  // high in reset.
+  // No AR may start once stop has been seen, every R beat is taken at once
+  // from then on, and no valid or ready may be high in reset.
 
   logic ar_valid_last = 1'b0;
   logic stop_last = 1'b0;
@@ -990,6 +990,7 @@ module tb_desc_walk;
 
   always @(posedge clk) begin
     if (rst_n && ar_valid && !ar_valid_last && stop_last) fail("AR started after stop");
+    if (rst_n && r_valid && !r_ready && stop_last && ctrl.stop) fail("R beat held after stop");
     ar_valid_last <= ar_valid;
     stop_last     <= ctrl.stop;
     rst_last      <= rst_n;

@@ -33,6 +33,7 @@ module tb_recovery;
   bit                              drain_ready;  // idle and acknowledged, as driven
   int                              drain_ready_cycle;
   bit                              ack_given;
+  logic                            drain;
 
   hnv_recovery #(
       .Cfg(Cfg)
@@ -47,6 +48,7 @@ module tb_recovery;
       .tags_clear_i(1'b1),
       .unit_idle_i (unit_idle),
       .ctrl_o      (ctrl),
+      .drain_o     (drain),
       .csts_rdy_o  (csts_rdy),
       .fw_status_o (fw_status),
       .qcmd_valid_o(qcmd_valid),
@@ -123,6 +125,7 @@ module tb_recovery;
         fail("RDY fell without a reinit in the cycle before");
       end
       if (csts_rdy !== ctrl.enabled) fail("CSTS.RDY differs from ctrl.enabled");
+      if (drain !== (ctrl.stop && ctrl_before.stop)) fail("drain window differs from stop");
       if (ctrl.stop && !ctrl.enabled) fail("stop without enabled");
       if (qcmd_valid && ctrl.enabled) fail("admin queue command while enabled");
       if (32'(fw_status[2:0]) > 5) fail("status encoding out of range");
