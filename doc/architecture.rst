@@ -111,8 +111,8 @@ Units
    ``hnv_sq_arbiter``    Round robin, or weighted round robin with strict admin and
                          urgent classes, per-queue bursts, context and staging
                          reservations, and CQ slot credits (``hnv_cq_credit``).
-   ``hnv_sq_fetch``      Host reads of up to eight SQEs, SQE staging RAM, SQ head
-                         advance and SQE fetch errors.
+   ``hnv_sq_fetch``      Host reads of up to eight SQEs, SQ head advance, SQE fetch
+                         errors and the SQE staging ring (``hnv_sqe_stage``).
    ``hnv_cmd_parser``    Field decode and checks, namespace table, routing to
                          hardware, to firmware or to an immediate error completion.
    ``hnv_ctx_table``     Context fields and state RAMs, tag allocator

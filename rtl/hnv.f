@@ -5,6 +5,7 @@ rtl/hnv_recovery.sv
 rtl/hnv_queue_state.sv
 rtl/hnv_cq_credit.sv
 rtl/hnv_sq_arbiter.sv
+rtl/hnv_sqe_stage.sv
 rtl/hnv_sq_fetch.sv
 rtl/hnv_cmd_parser.sv
 rtl/hnv_tag_alloc.sv

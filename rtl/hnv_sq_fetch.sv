@@ -59,8 +59,6 @@ module hnv_sq_fetch
   localparam int unsigned RowW = $clog2(StageRows);
   localparam int unsigned SqesPerPage = Cfg.page_bytes / SqeBytes;
   localparam int unsigned PageSlotW = $clog2(SqesPerPage);
-  localparam int unsigned OutDepth = 2;
-  localparam int unsigned OutResvW = $clog2(OutDepth + 1);
   localparam int unsigned EvtDepth = 4;
   localparam int unsigned SettleCycles = 4;
   localparam int unsigned SizeW = QPtrW + 1;
@@ -80,17 +78,6 @@ module hnv_sq_fetch
     logic [SqeBurstW-1:0] count;
     hnv_pool_e            pool;
   } read_t;
-
-  typedef struct packed {
-    logic [QidW-1:0] sqid;
-    hnv_pool_e       pool;
-  } stage_meta_t;
-
-  typedef struct packed {
-    logic        valid;
-    logic        high;
-    stage_meta_t meta;
-  } row_read_t;
 
   function automatic logic [SqeBurstW-1:0] cap_burst(input logic [SizeW-1:0] value);
     return (value >= SizeW'(Cfg.sqe_per_fetch)) ? SqeBurstW'(Cfg.sqe_per_fetch) : SqeBurstW'(value);
@@ -142,21 +129,9 @@ module hnv_sq_fetch
   logic ram_write;
   logic [RowW:0] wr_row_q;  // extra bit tells a full ring from an empty one
   logic [RowW:0] commit_row_q;
-  stage_meta_t [Cfg.sqe_stage_entries-1:0] meta_q;
 
-  // STAGING READ SIDE
-  logic [RowW:0] rd_row_q;
-  logic ram_read;
-  logic ram_req;
-  logic [RowW-1:0] ram_addr;
-  logic [HostDataW-1:0] ram_rdata;
-  row_read_t [1:0] row_pipe_q;
-  logic [HostDataW-1:0] low_row_q;
-  logic [OutResvW-1:0] out_resv_q;
-  logic out_push;
-  hnv_staged_sqe_t out_in;
-  logic out_in_ready;
-  logic [$clog2(OutDepth+1)-1:0] out_count;
+  // STAGING
+  logic stage_idle;
   logic sqe_take;
 
   // EVENTS
@@ -385,12 +360,6 @@ module hnv_sq_fetch
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (ram_write) begin
-      meta_q[wr_row_q[RowW-1:1]] <= '{sqid: rd_head.qid, pool: rd_head.pool};
-    end
-  end
-
   // DROP FLAGS
   // A failed read of an SQ drops every read of that SQ still outstanding, and
   // any grant of it that was already on its way when the halt went out.
@@ -485,72 +454,24 @@ module hnv_sq_fetch
     end
   end
 
-  // STAGING RAM
-  // R beats own the port whenever they arrive. The parser side reads a row in
-  // any other cycle and keeps one output entry reserved per SQE it started.
+  // STAGING
 
-  assign ram_read = !ram_write && (rd_row_q != commit_row_q) &&
-      (rd_row_q[0] || (!ctrl_i.stop && out_resv_q < OutResvW'(OutDepth)));
-  assign ram_req = ram_write || ram_read;
-  assign ram_addr = ram_write ? wr_row_q[RowW-1:0] : rd_row_q[RowW-1:0];
-
-  hnv_ram_sp #(
-      .Depth(StageRows),
-      .Width(HostDataW)
-  ) u_stage_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (ram_req),
-      .we_i   (ram_write),
-      .addr_i (ram_addr),
-      .wdata_i(r_i.data),
-      .rdata_o(ram_rdata)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_row_q   <= '0;
-      row_pipe_q <= '0;
-      out_resv_q <= '0;
-    end else if (ctrl_i.reinit) begin
-      rd_row_q   <= '0;
-      row_pipe_q <= '0;
-      out_resv_q <= '0;
-    end else begin
-      if (ram_read) rd_row_q <= rd_row_q + 1'b1;
-      row_pipe_q[0] <= '{valid: ram_read, high: rd_row_q[0], meta: meta_q[rd_row_q[RowW-1:1]]};
-      row_pipe_q[1] <= row_pipe_q[0];
-      out_resv_q <= out_resv_q + OutResvW'(ram_read && !rd_row_q[0]) - OutResvW'(sqe_take);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (row_pipe_q[1].valid && !row_pipe_q[1].high) begin
-      low_row_q <= ram_rdata;
-    end
-  end
-
-  assign out_push = row_pipe_q[1].valid && row_pipe_q[1].high;
-  assign out_in = '{
-          sqe: hnv_sqe_t'({ram_rdata, low_row_q}),
-          sqid: row_pipe_q[1].meta.sqid,
-          pool: row_pipe_q[1].meta.pool
-      };
-
-  hnv_fifo #(
-      .T    (hnv_staged_sqe_t),
-      .Depth(OutDepth)
-  ) u_out_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (ctrl_i.reinit),
-      .in_valid_i (out_push),
-      .in_ready_o (out_in_ready),
-      .in_data_i  (out_in),
-      .out_valid_o(sqe_valid_o),
-      .out_ready_i(sqe_ready_i),
-      .out_data_o (sqe_o),
-      .count_o    (out_count)
+  hnv_sqe_stage #(
+      .Cfg(Cfg)
+  ) u_stage (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ctrl_i      (ctrl_i),
+      .write_i     (ram_write),
+      .write_row_i (wr_row_q),
+      .write_data_i(r_i.data),
+      .write_sqid_i(rd_head.qid),
+      .write_pool_i(rd_head.pool),
+      .commit_row_i(commit_row_q),
+      .sqe_valid_o (sqe_valid_o),
+      .sqe_o       (sqe_o),
+      .sqe_ready_i (sqe_ready_i),
+      .idle_o      (stage_idle)
   );
 
   assign sqe_take = sqe_valid_o && sqe_ready_i;
@@ -602,8 +523,7 @@ module hnv_sq_fetch
 
   // IDLE
 
-  assign idle_o = state_q == FsIdle && rd_total_q == '0 && !sqe_valid_o && !row_pipe_q[0].valid &&
-      !row_pipe_q[1].valid && !evt_valid_o && (ctrl_i.stop || rd_row_q == commit_row_q);
+  assign idle_o = state_q == FsIdle && rd_total_q == '0 && stage_idle && !evt_valid_o;
 
   // ASSERTIONS
 
@@ -618,12 +538,6 @@ module hnv_sq_fetch
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ar_valid_o |-> count_q != '0 && count_q <= SqeBurstW'(Cfg.sqe_per_fetch) &&
       (ar_o.addr[11:0] + 12'(2 * count_q * BeatBytes - 1)) >= ar_o.addr[11:0]);
-
-  a_sqe_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ctrl_i.reinit)
-      sqe_valid_o && !sqe_ready_i |=> sqe_valid_o && $stable(
-      sqe_o
-  ));
 
   a_evt_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni || ctrl_i.reinit)
@@ -659,24 +573,12 @@ module hnv_sq_fetch
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sq_info_valid_i |-> sq_info_i.base[PageOffW-1:0] == '0);
 
-  a_out_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_push |-> out_in_ready);
-
-  a_out_resv :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_resv_q <= OutResvW'(OutDepth) && OutResvW'(out_count) <= out_resv_q);
-
-  a_ring_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (RowW + 1)'(commit_row_q - rd_row_q) <= (RowW + 1)'(wr_row_q - rd_row_q) &&
-      (RowW + 1)'(wr_row_q - rd_row_q) <= (RowW + 1)'(StageRows));
-
   a_grant_split :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == FsDecide |-> unused_count <= grant_q.count);
 
   a_config :
-  assert property (@(posedge clk_i) ReadsOut >= 3 && StageRows <= 256 && OutDepth >= 1);
+  assert property (@(posedge clk_i) ReadsOut >= 3);
 `endif
 
 endmodule
