@@ -27,9 +27,10 @@ Targets not yet measured or met
   has no area by unit (see ``doc/synthesis.rst``). The gate-level test of the
   synthesized netlist from unknown state has not been run.
 - The whole block synthesizes to about 563,000 cells, far more than the
-  RAM-based plan suggests. About 29 % of the generic gates are in the SQ
-  arbiter, mostly the per-SQ lookup of its CQ's slot credit, which should be
-  restructured.
+  RAM-based plan suggests. About 29 % of the generic gates were in the SQ
+  arbiter, mostly the per-SQ lookup of its CQ's slot credit. That lookup has
+  since been replaced by per-SQ credit flags, and ``make synth`` has not been
+  run again since then.
 - ``make coverage`` does not exist yet, so the 90 % line and branch target is
   unmeasured.
 
@@ -51,6 +52,13 @@ Weaknesses found by reasoning or review
 - The unit testbenches were written by the designers of their units. Only the
   top-level testbench was written without reading the RTL.
 - Mutant m28 is waived by argument, not by an ``eqy`` or ``mcy`` proof.
+- The SQ credit flags are updated by a broadcast of one CQ per cycle. When
+  many CQs turn from no credit to credit at once, an SQ of the last CQ
+  broadcast can become eligible up to 129 cycles late. No test forces this.
+- The interrupt coalescer keeps its per-vector settings, counts and timers in
+  flops and compares every vector in each cycle (about 28,800 generic gates
+  in a flattened Yosys synthesis). Moving them behind a RAM wrapper needs a
+  serial timer scan and has not been done.
 - The completion engine pending lists have no formal proof yet.
 - Transfers are served in the order the block takes them, with no share per
   tag, so a short Read behind a long one waits as long as the back end's own
