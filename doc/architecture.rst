@@ -239,7 +239,7 @@ has not written since reset.
    ============================  =============  ================  ========================
    RAM                           Words x bits   Wrapper           ASAP7 tiling
    ============================  =============  ================  ========================
-   Context fields                1,024 x 247    ``hnv_ram_sp``    4 x 8 fakeram7_256x32
+   Context fields                1,024 x 247    ``hnv_ram_sp``    4 fakeram7_256x256
    Context state                 1,024 x 128    ``hnv_ram_1r1w``  8 x 2 fakeregfile_128x64
    Free tags                     1,024 x 10     ``hnv_fifo_ram``  8 fakeregfile_128x64
    SQE staging (128 SQEs)        256 x 256      ``hnv_ram_sp``    1 fakeram7_256x256
