@@ -182,7 +182,8 @@ Second review
      - A grant also reserves one CQ slot per SQE. An SQ is eligible only while
        its CQ has unreserved slots, so a CQ that is never serviced holds at
        most its own size in contexts.
-     - ``sq_arbiter_random_1`` and ``_2`` (stuck-CQ phase)
+     - ``sq_arbiter_random_1`` and ``_2`` (stuck-CQ, credit meet and map
+       churn phases)
    * - 19
      - SQ 7 halts on a failed read while a later read is still in flight.
        Firmware resumes it early, the late data is accepted, and slots 8 to
