@@ -309,6 +309,8 @@ module hnv_backend_model
                    live[tag].data_len, live[tag].open.size(), live[tag].aborted,
                    live[tag].crsp_sent);
       be_open_commands = live.num() - (be_stray_tag >= 0 && live.exists(be_stray_tag));
+      be_open_xfers = 0;
+      foreach (live[tag]) be_open_xfers += live[tag].open.size();
       rsp_o.cmd_ready <= chance(be_cmd_ready_pct);
       rsp_o.xrsp_ready <= chance(be_xrsp_ready_pct);
     end

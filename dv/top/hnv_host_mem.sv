@@ -158,6 +158,12 @@ module hnv_host_mem
     burst.due = cycle + urange(host_rd_lat_min, host_rd_lat_max);
     last = (ax.addr & ~64'd31) + 32 * ax.len + 32;
     burst.resp = err_lookup(0, 0, ax.addr, last);
+    if (ax.id == HostIdSqe && sq_by_page.exists(ax.addr >> 12)) begin
+      burst.cq = sq_by_page[ax.addr>>12];
+      burst.slot = int'((ax.addr - sqs[burst.cq].base) / SqeBytes);
+      burst.due += host_sqe_rd_lat_extra;
+    end
+    if (ax.id == HostIdSqe) sqe_reads_open++;
     reads.push_back(burst);
   endfunction
 
@@ -303,12 +309,23 @@ module hnv_host_mem
 
   // RESPONSES
 
+  function automatic void sqe_data_seen(tb_burst burst);
+    int unsigned slot;
+    if (!sqs[burst.cq].valid) return;
+    for (int unsigned i = 0; i < (burst.len + 1) / 2; i++) begin
+      slot = (burst.slot + i) % sqs[burst.cq].entries;
+      if (sqs[burst.cq].slot_cmd.exists(slot) && sqs[burst.cq].slot_cmd[slot].state == CmdFetched)
+        sqs[burst.cq].slot_cmd[slot].sqe_data_cycle = cycle;
+    end
+  endfunction
+
   function automatic void b_done(tb_burst burst);
     if (burst.id < HostIdCqe) begin
       wr_id_busy[burst.id[5:0]] = 0;
       if (burst.cmd != null) host_writes_open--;
     end
     if (burst.is_cqe) begin
+      if (burst.cmd != null) burst.cmd.cqe_b_cycle = cycle;
       if (burst.cmd != null && cqs[burst.cq].ien && burst.resp == AxiRespOkay) begin
         vec_credit[cqs[burst.cq].vector].push_back(cycle);
         tb_info($sformatf("CQE B for CQ %0d credits vector %0d", burst.cq, cqs[burst.cq].vector));
@@ -331,6 +348,9 @@ module hnv_host_mem
       r_current = null;
       rd_id_busy = '0;
       wr_id_busy = '0;
+      sqe_reads_open = 0;
+      host_w_owed = 0;
+      host_cqe_b_owed = 0;
       host_reads_open = 0;
       host_writes_open = 0;
       rsp_o <= '0;
@@ -354,6 +374,10 @@ module hnv_host_mem
       if (rsp_o.r_valid && req_i.r_ready) begin
         r_current.beat++;
         if (r_current.beat > r_current.len) begin
+          if (r_current.id == HostIdSqe) begin
+            sqe_data_seen(r_current);
+            if (sqe_reads_open > 0) sqe_reads_open--;
+          end
           if (r_current.id < HostIdSqe) begin
             rd_id_busy[r_current.id[5:0]] = 0;
             host_reads_open--;
@@ -402,6 +426,11 @@ module hnv_host_mem
           rsp_o.b_valid <= 1'b0;
         end
       end
+
+      host_w_owed = writes.size();
+      host_cqe_b_owed = 0;
+      foreach (writes[i]) if (writes[i].is_cqe) host_cqe_b_owed++;
+      foreach (bresps[i]) if (bresps[i].is_cqe) host_cqe_b_owed++;
 
       rsp_o.ar_ready <= chance(host_ready_pct);
       rsp_o.aw_ready <= chance(host_ready_pct);

@@ -563,6 +563,20 @@ package hnv_ref_pkg;
       endcase
     endfunction
 
+    // DNR is set on the errors that the parser and the descriptor prefetch
+    // find in the command itself. A retry cannot succeed there, while a data
+    // transfer, buffer or deletion error may pass on a retry.
+    static function automatic bit predict_dnr(tb_cmd cmd);
+      if (cmd.routed || cmd.exp_status.sct != SctGeneric) return cmd.exp_status.dnr;
+      case (cmd.exp_status.sc)
+        ScInvalidField, ScInvalidNamespace, ScLbaOutOfRange, ScPrpOffsetInvalid,
+        ScInvalidSglSegment, ScInvalidSglCount, ScDataSglLength, ScSglTypeInvalid,
+        ScSglGranularity:
+        return 1;
+        default: return 0;
+      endcase
+    endfunction
+
     // CQE CHECK
     // Called when the CQE write reaches host memory
 
@@ -571,11 +585,30 @@ package hnv_ref_pkg;
       longint unsigned lower, head;
       longint diff;
 
+      // SQE that reached the parser after its SQ began deletion
+      if (cmd.abort_ok && !cmd.be_seen && cqe.status.sct == SctGeneric &&
+          cqe.status.sc == ScAbortSqDeletion) begin
+        cmd.exp_status = status_of(SctGeneric, ScAbortSqDeletion);
+        cmd.exp_data = 0;
+        if (cmd.exp_backend && be_expect.exists(cmd.be_hash)) begin
+          foreach (be_expect[cmd.be_hash].q[i])
+            if (be_expect[cmd.be_hash].q[i] == cmd) begin
+              be_expect[cmd.be_hash].q.delete(i);
+              break;
+            end
+          if (be_expect[cmd.be_hash].q.size() == 0) be_expect.delete(cmd.be_hash);
+        end
+        cmd.exp_backend = 0;
+      end
+
       if (cqe.status.sct != cmd.exp_status.sct || cqe.status.sc != cmd.exp_status.sc)
         tb_error($sformatf("%s: CQE status %s, expected %s", cmd.describe(),
                            status_str(cqe.status), status_str(cmd.exp_status)));
       if (cqe.status.more || cqe.status.crd != 0)
         tb_error($sformatf("%s: CQE status has More or CRD set", cmd.describe()));
+      if (check_dnr && cqe.status.dnr != predict_dnr(cmd))
+        tb_error($sformatf("%s: CQE DNR %0d, expected %0d", cmd.describe(), cqe.status.dnr,
+                           predict_dnr(cmd)));
       if (cqe.dw0 != cmd.exp_dw0)
         tb_error($sformatf("%s: CQE dw0 %h, expected %h", cmd.describe(), cqe.dw0, cmd.exp_dw0));
       if (cqe.dw1 != 0) tb_error($sformatf("%s: CQE dw1 %h", cmd.describe(), cqe.dw1));

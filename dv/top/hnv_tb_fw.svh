@@ -108,6 +108,7 @@
       AdmDeleteSq, AdmDeleteCq: begin
         fw_deletes.push_back('{tag: tag, qid: qid, is_cq: sqe.cdw0.opcode == AdmDeleteCq});
         fw_queue_cmd(sqe.cdw0.opcode == AdmDeleteCq ? QopDeleteCq : QopDeleteSq, qid, 0, cfg);
+        fw_delete_stamp[qid] = lite_b_cycle;
       end
       default: fw_complete(tag, fw_policy_status(sqid, sqe), fw_policy_dw0(sqid, sqe));
     endcase
@@ -131,6 +132,36 @@
     fw_write(FwRcmdPop, 0);
   endtask
 
+  // SQE FETCH ERROR
+  // The failed read and every later read of the SQ are dropped, so their
+  // SQEs go back to waiting at the host. The injected error is taken away
+  // so that the refetch succeeds.
+
+  function automatic void sqe_fetch_rewind(input int unsigned q, input int unsigned slot);
+    int unsigned s;
+    longint unsigned lo, hi;
+    if (!sqs[q].valid) return;
+    s = slot;
+    while (s != sqs[q].next_fetch) begin
+      if (sqs[q].slot_cmd.exists(s) && sqs[q].slot_cmd[s].state == CmdFetched)
+        sqs[q].slot_cmd[s].state = CmdSubmitted;
+      s = (s + 1) % sqs[q].entries;
+    end
+    sqs[q].next_fetch = slot;
+    lo = sqs[q].base;
+    hi = sqs[q].base + sqs[q].entries * SqeBytes;
+    for (int i = host_errs.size() - 1; i >= 0; i--)
+      if (host_errs[i].lo < hi && lo < host_errs[i].hi) host_errs.delete(i);
+  endfunction
+
+  task automatic fw_resume_sq(input int unsigned q);
+    hnv_fw_queue_cfg_reg_t cfg;
+    cfg = '0;
+    fw_resume_reads_open = sqe_reads_open;
+    fw_queue_cmd(QopResumeSq, q, 0, cfg);
+    fw_resume_stamp[q] = lite_b_cycle;
+  endtask
+
   task automatic fw_handle_event(input hnv_event_t event_word);
     bit found;
     int unsigned tag, sqid;
@@ -148,10 +179,18 @@
           end
         end
       end
+      EvtSqeFetchError: begin
+        if (fw_auto_resume) begin
+          sqe_fetch_rewind(event_word.arg[23:16], event_word.arg[11:0]);
+          fw_resume_sq(event_word.arg[23:16]);
+        end
+      end
       EvtDisable: begin
         // the back end answers every command it took, then no tag is held here
         while (be_open_commands != 0 && vif.rst_n) @(posedge vif.clk);
-        do fw_pop_rcmd(found, tag, sqid, sqe); while (found && vif.rst_n);
+        repeat (fw_drain_ack_delay) @(posedge vif.clk);
+        // a held FIFO is left for the block to flush
+        if (!fw_rcmd_hold) do fw_pop_rcmd(found, tag, sqid, sqe); while (found && vif.rst_n);
         fw_deletes.delete();
         fw_write(FwCtrl, 32'd1 << FwCtrlDrainAckBit);
         fw_ack_cycle = lite_b_cycle;
@@ -171,7 +210,7 @@
     wait (vif.rst_n);
     @(posedge vif.clk);
     if (epoch != my_epoch) return;
-    fw_write(FwCtrl, 32'd1 << FwCtrlTagsClearBit);
+    if (!fw_tags_clear_hold) fw_write(FwCtrl, 32'd1 << FwCtrlTagsClearBit);
 
     forever begin
       @(posedge vif.clk);
@@ -187,9 +226,10 @@
           fw_handle_event(data);
         end
       end
-      if (status[FwIrqRcmdBit]) begin
+      if (status[FwIrqRcmdBit] && !fw_rcmd_hold) begin
         fw_pop_rcmd(found, tag, sqid, sqe);
         if (found) fw_handle_rcmd(tag, sqid, sqe);
       end
+      if (!status[FwIrqEventBit] && fw_rcmd_hold) repeat (16) @(posedge vif.clk);
     end
   endtask

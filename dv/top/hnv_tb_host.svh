@@ -363,7 +363,8 @@
       if (!vif.rst_n || host_cq_hold) continue;
       list = active_cqs;
       foreach (list[i]) begin
-        if (!cqs[list[i]].valid || cqs[list[i]].arrived == 0) continue;
+        if (!cqs[list[i]].valid || cqs[list[i]].arrived == 0 || host_cq_hold_one[list[i]])
+          continue;
         host_consume(list[i], taken);
         if (taken > 0) ring_cq(list[i], cqs[list[i]].head);
         if (epoch != my_epoch) return;

@@ -73,9 +73,16 @@ package hnv_tb_pkg;
 
   int unsigned host_consume_delay = 0; // cycles between a CQE landing and its consumption
   bit          host_cq_hold = 0;       // host stops consuming CQEs
+  bit          host_cq_hold_one[NumQueuesMax];  // host stops consuming CQEs of one CQ
+  int unsigned host_sqe_rd_lat_extra = 0;  // added to the latency of SQE reads
+  bit          fw_rcmd_hold = 0;       // firmware leaves the routed-command FIFO alone
+  bit          fw_auto_resume = 0;     // firmware resumes an SQ after an SQE fetch error
+  bit          fw_tags_clear_hold = 0; // the test, not the firmware model, sets tags clear
+  int unsigned fw_drain_ack_delay = 0; // cycles from a quiet back end to the drain acknowledge
   int unsigned host_db_batch = 1;      // SQEs written per SQ tail doorbell
 
   int unsigned watchdog_cycles = 400000;
+  bit          check_dnr = 0;          // CQE DNR against the prediction
 
   // SPARSE MEMORIES
   // One associative array of 32-byte lines holds every memory of the bench.
@@ -298,6 +305,9 @@ package hnv_tb_pkg;
     longint unsigned cqe_cycle;
     hnv_cqe_t        cqe;
     bit              admin_cdw_valid;
+    bit              abort_ok;        // may complete as aborted by an SQ deletion
+    longint unsigned sqe_data_cycle;  // last R beat of its SQE read
+    longint unsigned cqe_b_cycle;     // B of its CQE write
 
     function new();
       exp_status = '0;
@@ -551,6 +561,9 @@ package hnv_tb_pkg;
 
   fw_event_t fw_events[$];
 
+  longint unsigned fw_delete_stamp[NumQueuesMax];  // B of the latest Delete SQ or CQ write
+  longint unsigned fw_resume_stamp[NumQueuesMax];  // B of the latest Resume SQ write
+
   function automatic int unsigned fw_event_count(hnv_evt_code_e code);
     int unsigned n;
     n = 0;
@@ -586,6 +599,11 @@ package hnv_tb_pkg;
   int unsigned     host_reads_open = 0;  // data reads at the host
   int unsigned     host_writes_open = 0; // data writes at the host, AW to B
   longint unsigned host_data_bytes = 0;  // data bytes at the host, R beats and W strobes
+  int unsigned     host_w_owed = 0;      // writes whose AW was taken and W is not all in
+  int unsigned     host_cqe_b_owed = 0;  // CQE writes whose B has not arrived
+  int unsigned     sqe_reads_open = 0;   // SQE reads at the host
+  int unsigned     be_open_xfers = 0;    // transfers the back-end model holds open
+  int unsigned     fw_resume_reads_open; // SQE reads open when the latest resume was written
 
   // RESET OF THE MODEL STATE
 
