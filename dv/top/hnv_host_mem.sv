@@ -161,7 +161,8 @@ module hnv_host_mem
     if (ax.id == HostIdSqe && sq_by_page.exists(ax.addr >> 12)) begin
       burst.cq = sq_by_page[ax.addr>>12];
       burst.slot = int'((ax.addr - sqs[burst.cq].base) / SqeBytes);
-      burst.due += host_sqe_rd_lat_extra;
+      if (host_sqe_slow_sq < 0 || host_sqe_slow_sq == int'(burst.cq))
+        burst.due += host_sqe_rd_lat_extra;
     end
     if (ax.id == HostIdSqe) sqe_reads_open++;
     reads.push_back(burst);

@@ -66,6 +66,37 @@ module hnv_tb_checks
     end
   end
 
+  // REQUEST STARTS AFTER A DISABLE
+
+  logic host_ar_took, host_aw_took, buf_ar_took, buf_aw_took, be_cmd_took;
+  logic msix_busy, msix_took;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_ar_took <= 1'b0;
+      host_aw_took <= 1'b0;
+      buf_ar_took <= 1'b0;
+      buf_aw_took <= 1'b0;
+      be_cmd_took <= 1'b0;
+      msix_busy <= 1'b0;
+      msix_took <= 1'b0;
+    end else begin
+      if (host_req_i.ar_valid && !host_ar_busy) note_disable_start("host AR", host_ar_took);
+      if (host_req_i.aw_valid && !host_aw_busy) note_disable_start("host AW", host_aw_took);
+      if (buf_req_i.ar_valid && !buf_ar_busy) note_disable_start("buffer AR", buf_ar_took);
+      if (buf_req_i.aw_valid && !buf_aw_busy) note_disable_start("buffer AW", buf_aw_took);
+      if (be_req_i.cmd_valid && !be_cmd_busy) note_disable_start("back-end command", be_cmd_took);
+      if (msix_valid_i && !msix_busy) note_disable_start("MSI-X", msix_took);
+      host_ar_took <= host_req_i.ar_valid && host_rsp_i.ar_ready;
+      host_aw_took <= host_req_i.aw_valid && host_rsp_i.aw_ready;
+      buf_ar_took <= buf_req_i.ar_valid && buf_rsp_i.ar_ready;
+      buf_aw_took <= buf_req_i.aw_valid && buf_rsp_i.aw_ready;
+      be_cmd_took <= be_req_i.cmd_valid && be_rsp_i.cmd_ready;
+      msix_busy <= msix_valid_i && !msix_ready_i;
+      msix_took <= msix_valid_i && msix_ready_i;
+    end
+  end
+
   // VALID HELD, PAYLOAD STABLE
 
 `define HNV_TB_HOLD(name, valid, ready, payload) \

@@ -75,6 +75,7 @@ package hnv_tb_pkg;
   bit          host_cq_hold = 0;       // host stops consuming CQEs
   bit          host_cq_hold_one[NumQueuesMax];  // host stops consuming CQEs of one CQ
   int unsigned host_sqe_rd_lat_extra = 0;  // added to the latency of SQE reads
+  int          host_sqe_slow_sq = -1;  // the only SQ whose reads get it, -1 for all
   bit          fw_rcmd_hold = 0;       // firmware leaves the routed-command FIFO alone
   bit          fw_auto_resume = 0;     // firmware resumes an SQ after an SQE fetch error
   bit          fw_tags_clear_hold = 0; // the test, not the firmware model, sets tags clear
@@ -586,6 +587,21 @@ package hnv_tb_pkg;
     if (cycle > disable_last_rise) disable_last_rise = cycle;
     if (cycle > disable_stamp + DisableBound)
       tb_error($sformatf("%s issued %0d cycles after the disable", what, cycle - disable_stamp));
+  endfunction
+
+  // Every request start from the disable on, for the N_stop rules. A start
+  // right after the handshake of the request before it is marked.
+  typedef struct {
+    string           port;
+    longint unsigned stamp;
+    bit              after_take;
+  } disable_start_t;
+
+  disable_start_t disable_starts[$];
+
+  function automatic void note_disable_start(string port, bit after_take);
+    if (!disable_pending || cycle < disable_stamp) return;
+    disable_starts.push_back('{port: port, stamp: cycle, after_take: after_take});
   endfunction
 
   int unsigned be_open_commands = 0;  // commands the back-end model holds
