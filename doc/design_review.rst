@@ -61,8 +61,8 @@ First review
      - hang across queues
      - Pool chunks are freed when the data phase ends. Commands that need no
        pool pass commands that wait for it.
-     - ``top_cq_full`` with short transfers, and ``top_full_cq_lists`` with list
-       commands on other queues (*planned*)
+     - ``top_cq_full`` with short transfers, and ``top_full_cq_lists`` with
+       1 MiB list commands on a full CQ and list commands on other queues
    * - 6
      - SQ 3 is deleted while one of its SQEs is fetched but not parsed. The
        count is zero, deletion completes, and the CQE later lands in a freed
@@ -71,7 +71,8 @@ First review
      - Each SQ counts its commands from SQE read issue to CQE B.
        Deletion-done is a level test of that count after the fetch stop has
        settled.
-     - ``top_delete_sq_in_flight`` (*planned*)
+     - ``top_delete_sq_in_flight`` (SQEs at the back end, with their read
+       outstanding, and not yet fetched)
    * - 7
      - SQE read A (slots 0 to 7) fails while read B (8 to 15) succeeds. The
        head passes slots 0 to 7 and eight commands vanish.
@@ -80,7 +81,9 @@ First review
        fetch pointer stay at the failed slot, and the SQ halts until
        firmware resumes it or sets CSTS.CFS.
      - ``sq_fetch_random_1`` to ``_3``, which inject SQE read errors with later
-       reads of the same SQ outstanding and then resume
+       reads of the same SQ outstanding and then resume, and at the top level
+       ``top_sqe_fetch_error``, ``top_errors_directed`` and
+       ``top_errors_random_a`` and ``_b``
    * - 8
      - The CQ head doorbell is checked against the acknowledged tail. The host
        consumes a CQE whose B is still in flight, its head write is
@@ -97,8 +100,8 @@ First review
      - hang, wrong interrupt
      - One reinitialization pulse returns every listed piece of state to its
        reset value. CC.EN = 1 acts only after CSTS.RDY falls.
-     - ``top_disable_full_cq`` (*planned*). ``top_disable`` fails, see the
-       known issues
+     - ``top_disable_full_cq``, and ``top_disable_enable_during_drain``,
+       which fails (see the known issues)
    * - 10
      - Host write staging on one single-port RAM needs a fill and a drain per
        beat, so host W gets at most half the cycles.
@@ -127,7 +130,9 @@ First review
      - target definition weakened
      - Nothing issues after the disable, transfers in progress abort, and the
        bound runs from the CC.EN write.
-     - ``top_disable``, which fails (see the known issues)
+     - ``top_disable`` and ``top_disable_host``, ``_buffer``, ``_backend`` and
+       ``_msix``, which check ``N_stop`` and ``T_drain`` and fail on the
+       capacity check after the re-enable (see the known issues)
    * - 14
      - Reassembly banked by slot puts R beats into the bank being drained a
        quarter of the time, capping writes near 12.3 GB/s.
@@ -157,7 +162,7 @@ Second review
        queue of parsed commands, and the parser accepts nothing while the
        disable drains.
      - ``fw_queue_random_1`` and ``_2`` (flush by reinitialization) and
-       ``top_disable_routed_fifo`` (*planned*)
+       ``top_disable_routed_fifo``
    * - 16
      - An SGL with data blocks of 2,046 and 2,050 bytes passes every check and
        a dword data path misplaces bytes.
@@ -174,7 +179,7 @@ Second review
      - After a reset the block acts on CC.EN = 1 only once firmware has set
        the tags-clear bit, which it does after the back end and firmware
        have discarded every tag and message from before the reset.
-     - ``top_reset_stale_tag`` (*planned*)
+     - ``top_reset_stale_tag``
    * - 18
      - CQ 5 is never serviced. Its 1,000 pending completions hold every normal
        context and all other queues stop.
@@ -191,7 +196,7 @@ Second review
      - A resume takes effect only after every read of that SQ issued before
        the halt has returned and been dropped.
      - ``queue_state_random_1`` and ``_2`` (halt, then resume waiting for the
-       dropped reads)
+       dropped reads), and ``top_sqe_fetch_error`` at the top level
    * - 20
      - CQ 3 halts on a CQE write error. Its 19 pending completions are never
        written, the SQ count stays at 19, and the SQ cannot be deleted.
@@ -199,7 +204,8 @@ Second review
      - A halted CQ drains its pending list without writing CQEs. Each drained
        command frees its context and decrements its SQ count, and raises no
        interrupt.
-     - ``cpl_b_error`` and ``top_cqe_write_error_delete`` (*planned*)
+     - ``cpl_b_error``, and ``top_cqe_write_error_delete``, which fails (see
+       the known issues)
 
 Model check
 -----------

@@ -9,17 +9,27 @@ hang entries.
 Failing tests
 -------------
 
-None.
+- ``top_disable``, ``top_disable_host``, ``top_disable_buffer``,
+  ``top_disable_backend``, ``top_disable_msix`` and
+  ``top_cqe_write_error_delete``: with the back end holding every command,
+  only 1,000 commands reach it at once in round robin. The specification
+  keeps the 16 urgent contexts only in weighted round robin, so 1,016 are
+  expected. The drain itself meets ``N_stop`` and ``T_drain`` in all five
+  disable tests. This costs capacity and is not a hang.
+- ``top_disable_enable_during_drain``: an assertion in the dispatcher fires
+  when a command that had no transfer gets its command response while
+  ``abort_all`` is high, which the back-end rules allow. The drain does not
+  reach EvtDrainDone in that test.
 
 Targets not yet measured or met
 -------------------------------
 
 - The throughput and urgent-latency figures are measured over one window
   each on fixed seeds, not as the worst case over several seeds.
-- The disable bounds N_stop and T_drain are measured by ``top_disable`` on
-  one fixed seed, with list reads and data reads open but without port
-  backpressure. The path that sets T_drain (a descriptor list read as the
-  last response, behind six waiting results) is not forced by any test.
+- The disable bounds N_stop and T_drain are checked by ``top_disable`` and
+  its four port-backpressure variants on one fixed seed each. The path that
+  sets T_drain (a descriptor list read as the last response, behind six
+  waiting results) is not forced by any test.
 - The 200,000-command acceptance run of the first use case is not in
   ``make test``. The random tests run 600 to 800 commands each, and no run of
   200,000 commands has been made.
@@ -36,8 +46,6 @@ Targets not yet measured or met
 Features not yet built or not yet verified at the top level
 -----------------------------------------------------------
 
-- Queue deletion and the SQE fetch error resume are built in the units and
-  unit-tested, but no top-level test runs them.
 - The firmware descriptor fetch and firmware transfers for routed commands
   are built but no top-level test runs them.
 
@@ -47,7 +55,12 @@ Weaknesses found by reasoning or review
 - A doorbell error event is lost when the queue state's four-entry event queue
   is full, which can only happen while the firmware event queue is full. An
   assertion fires when it happens.
-- The parser never sets DNR in the status of an error it detects.
+- The parser never sets DNR in the status of an error it detects. The
+  reference model can predict DNR, but the check stays off until the
+  specification states which statuses carry it.
+- ``top_cqe_write_error_delete`` takes the CQ tail when firmware reads
+  EvtCqeWriteError, so a CQE write whose AW was taken between the failed B
+  and that read would not be caught.
 - The unit testbenches were written by the designers of their units. Only the
   top-level testbench was written without reading the RTL.
 - Mutant m28 is waived by argument, not by an ``eqy`` or ``mcy`` proof.

@@ -154,7 +154,8 @@ Every check below fails the test at once with a line that names the command.
   drives (concurrent assertions).
 * Reset: every ready and valid output is low while ``rst_ni`` is low.
 * Disable: no request valid rises more than 64 cycles after the B of the
-  CC.EN = 0 write. The disable test reports the cycles actually seen.
+  CC.EN = 0 write. The disable tests also check the cycles seen against
+  ``N_stop`` and print both.
 * Back end: every command request matches a fetched command with the same
   opcode, NSID, SLBA and NLB, with FUA and the LBA size of its namespace. A
   Flush is matched by the SQE dwords 10 and 11 that it carries.
@@ -175,12 +176,14 @@ Measurements
                               answering in the next cycle at full rate. Worst of eight reads
                               at idle after a warm-up read. Target at most 120.
    ``disable_stop_cycles``    Cycles from the B of the CC.EN = 0 write to the last request
-                              valid that rises at the host, buffer or back-end port.
+                              start at the host, buffer, back-end command or MSI-X port,
+                              with the number of host reads and writes that started after
+                              ``N_stop``.
    ``disable_drain_cycles``   Cycles from the last response owed (host R or B, buffer R or B,
-                              back-end command response, B of the firmware drain acknowledge)
-                              to the R of the first CSTS read that shows RDY = 0. CSTS is
-                              polled back to back, so the figure is high by up to one register
-                              read.
+                              back-end command response, MSI-X handshake, B of the firmware
+                              drain acknowledge) to the AR handshake of the last CSTS poll
+                              that returned RDY = 1. CSTS is polled back to back. Checked
+                              against ``T_drain``.
    =========================  ==================================================================
 
 Throughput figures are taken over a window in steady state.
@@ -245,8 +248,40 @@ Each test is a ``+TEST`` name of ``tb_top``. The runner gives every entry of
    reset_first_cycle     Register accesses and a back-end transfer request offered through
                          reset and in the first cycle after it
    reset_mid_traffic     Reset in the middle of random traffic, then bring-up and traffic
-   disable               Disable with 64 host reads open, the stop and drain bounds, then
-                         enable and run 1,200 commands to show that no context was lost
+   disable               Disable with 64 host reads open, host writes owing W beats, open
+                         transfers, CQE writes in flight, three routed commands queued and a
+                         full CQ with pending completions. Checks ``N_stop`` and ``T_drain``,
+                         EvtDisable, EvtDrainDone, an empty routed-command FIFO and the
+                         recovery state, then enables again and runs the capacity check
+   disable_host,         The same with host R and B slow and AR, AW and W ready at 30 %,
+   disable_buffer,       with a slow buffer, with command and transfer-response ready at
+   disable_backend,      10 % and slow command responses, or with MSI-X ready at 3 %
+   disable_msix
+   disable_routed_fifo   Twelve routed commands left in the FIFO at the disable. The FIFO
+                         must be empty after the drain and none of them may come back
+   disable_full_cq       A full CQ holding PRP list commands at the disable, then list
+                         commands on four queues with coalescing vectors
+   disable_enable_       New admin queues and CC.EN = 1 written while the drain waits for
+   during_drain          the firmware acknowledge. The block must finish the drain and
+                         then create the new admin queues from scratch
+   reset_stale_tag       ``rst_ni`` alone while the back end and firmware hold tags, a CSTS
+                         read presented as reset ends, a stale transfer request, and CC.EN
+                         = 1 before the tags-clear bit, which must not set RDY until
+                         firmware sets the bit
+   delete_sq_in_flight   Delete SQ through the firmware window with one read of SQEs at the
+                         back end, six reads outstanding and one read not yet issued, then
+                         re-create the SQ on the same CQ and delete both SQs and the CQ
+                         through admin commands
+   cqe_write_error_      SLVERR on one CQE write, the CQ halt, deletion of its SQ and CQ, and
+   delete                the capacity check
+   sqe_fetch_error       SLVERR, then DECERR, on the second of several outstanding SQE reads
+                         with slow SQE data, and a firmware resume written at once
+   full_cq_lists         A CQ of ten entries fills with 1 MiB PRP list reads while list
+                         commands of three other CQs complete
+   errors_directed       SLVERR and DECERR on data reads, data writes, PRP list reads and SGL
+                         segment reads, buffer errors on both directions, and SQE read errors
+   errors_random_a, _b   Random traffic in which a quarter of the commands meet an error and
+                         about one SQE in 50 fails to read, with firmware resuming
    xfer_order            SGL Reads whose second transfer lies in a bit bucket while the
                          first still reads the buffer, then the same with PRP
    latency               The QD1 read latency measurement
@@ -256,12 +291,42 @@ Each test is a ``+TEST`` name of ``tb_top``. The runner gives every entry of
    perf_seq_write        The 128 KiB sequential write rate
    ====================  ========================================================================
 
-Planned: queue deletion with SQEs at each stage (fetch outstanding, staged,
-parsed, at the back end, on a full CQ), SQE fetch error with several reads of
-one SQ outstanding and resume, CQE write error, firmware transfers and
-descriptor fetches for routed commands, a disable with a full CQ holding list
-commands, and the 200,000-command acceptance run. Coalescing thresholds and
-timers are only exercised at random in random_many.
+Planned: firmware transfers and descriptor fetches for routed commands, and
+the 200,000-command acceptance run. Coalescing thresholds and timers are only
+exercised at random in random_many and in disable_full_cq.
+
+Recovery checks
+---------------
+
+The recovery tests add these checks to the ones above.
+
+* Capacity after a recovery. With the back end holding every command for
+  40,000 cycles, 1,024 Reads on 16 SQs must bring 1,016 commands to the back
+  end at once (1,024 contexts less the eight kept for the admin queue, in
+  round robin). Then 48 Reads with a one-chunk PRP list must bring 32 to the
+  back end at once, one per pool chunk. Then a CQ of 64 entries that the host
+  does not consume must fill to 63 CQEs.
+* Queue deletion. Every SQE of the deleted SQ that was fetched has its CQE,
+  and the B of the last one comes before EvtSqDeleted. A command whose SQE
+  data arrived after the FwQueueCmd write must complete with Command Aborted
+  due to SQ Deletion, and a command that reached the back end must complete
+  with its own status. SQEs not fetched at the deletion are never fetched.
+* Disable bounds, counted from the B of the CC.EN = 0 write. A request that
+  starts on the buffer port, the back-end command channel or the MSI-X port
+  after cycle ``N_stop`` fails, and so does a host read that starts later
+  without following the handshake of the read before it. At most four host
+  reads and three host writes may start after ``N_stop``. A CSTS poll whose
+  AR handshake comes ``T_drain`` cycles or more after the last response owed
+  must read RDY = 0.
+* SQE fetch error. EvtSqeFetchError names the first slot of the failed read,
+  firmware resumes while later reads are still open, EvtSqResumed follows,
+  and every SQE reaches the back end exactly once.
+* CQE write error. EvtCqeWriteError names the CQ, and no CQE write and no
+  MSI-X on its vector follow in the next 8,000 cycles.
+* DNR. The reference model predicts DNR set on Invalid Field, Invalid
+  Namespace, LBA Out of Range, PRP Offset Invalid and the SGL statuses, and
+  clear on Data Transfer Error, Internal Error and Command Aborted due to SQ
+  Deletion. A firmware completion carries the DNR it was written with.
 
 Corner cases of the requirements
 --------------------------------

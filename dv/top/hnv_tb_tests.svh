@@ -845,73 +845,6 @@
     run_random(300, 3, 8, 0, 0);
   endtask
 
-  // CONTROLLER DISABLE
-  // Disable with 64 host reads open, measure the stop and drain bounds, then
-  // enable again and check that every context came back
-
-  task automatic test_disable();
-    longint unsigned rdy_low, last_rsp;
-    int unsigned waited;
-    knobs_fast();
-    host_rd_lat_min = 900;
-    host_rd_lat_max = 960;
-    bring_up();
-    random_queues(4, 64, 0, 0);
-    for (int i = 0; i < 24; i++) begin
-      host_place(build_rw(1 + i % 4, (i % 3 != 0) ? OpcWrite : OpcRead, Ns4k, 64 * i, 15,
-                          layout_random()));
-      if (i % 4 == 3) for (int q = 1; q <= 4; q++) host_ring(q);
-    end
-    waited = 0;
-    while (host_reads_open < 64 && waited < 20000) begin
-      @(posedge vif.clk);
-      waited++;
-    end
-    if (host_reads_open < 64)
-      tb_error($sformatf("only %0d host reads open before the disable", host_reads_open));
-
-    host_disable(rdy_low);
-    if (errors != 0) begin
-      $display("  abort_all %0d, back end holds %0d commands", be_abort_all, be_open_commands);
-      dump_models();
-    end
-    last_rsp = last_host_rsp;
-    if (last_buf_rsp > last_rsp) last_rsp = last_buf_rsp;
-    if (last_be_crsp > last_rsp) last_rsp = last_be_crsp;
-    if (fw_ack_cycle > last_rsp) last_rsp = fw_ack_cycle;
-    // The drain figure runs to the R handshake of the first CSTS poll that shows
-    // RDY = 0, so it also holds up to one poll period and the read latency.
-    $display("METRIC disable_stop_cycles %0d (N_stop 2)",
-             disable_last_rise > disable_stamp ? disable_last_rise - disable_stamp : 0);
-    if (rdy_low != 0)
-      $display("METRIC disable_drain_cycles %0d (T_drain 46, to the AR of the CSTS read)",
-               rdy_low - last_rsp);
-    if (fw_event_count(EvtDisable) != 1) tb_error("no EvtDisable");
-    repeat (100) @(posedge vif.clk);
-    if (fw_event_count(EvtDrainDone) != 1) tb_error("no EvtDrainDone");
-    if (be_open_commands != 0) tb_error("back end still holds commands after the drain");
-
-    // commands cut off by the disable leave the media as the back end has it
-    foreach (cmd_live[k]) if (cmd_live[k].is_write)
-      mem_copy(SpExpMedia, media_addr(cmd_live[k].nsid,
-                                      cmd_live[k].slba * lba_bytes(cmd_live[k].nsid)),
-               SpMedia, media_addr(cmd_live[k].nsid,
-                                   cmd_live[k].slba * lba_bytes(cmd_live[k].nsid)),
-               cmd_live[k].data_len);
-    queues_forget();
-    extents_reset();
-    active_cqs.delete();
-    lba_busy.delete();
-    disable_pending = 0;
-
-    // every context is back: 8 queues of 128 with up to 120 open each
-    host_rd_lat_min = 1;
-    host_rd_lat_max = 200;
-    host_enable();
-    random_queues(8, 128, 0, 0);
-    run_random(1200, 8, 120, 0, 0);
-  endtask
-
   // PERFORMANCE
   // Each figure is taken over a window in steady state. Commands are counted
   // when the host consumes their CQE.
@@ -1062,7 +995,6 @@
       "reset_only": test_reset_only();
       "reset_first_cycle": test_reset_first_cycle();
       "reset_mid_traffic": test_reset_mid_traffic();
-      "disable": test_disable();
       "xfer_order": test_xfer_order();
       "perf_reads": test_perf_reads();
       "perf_seq_read": test_perf_seq(OpcRead);
