@@ -41,6 +41,7 @@ LBA that nobody wrote.
    ``hnv_tb_host.svh``       Register master, doorbells, host driver and CQE consumer
    ``hnv_tb_fw.svh``         Firmware model
    ``hnv_tb_tests.svh``      Tests
+   ``hnv_tb_tests_*.svh``    Recovery, firmware and acceptance tests, one file each
    ``hnv_host_mem.sv``       Host memory and the checks that need the host address map
    ``hnv_buf_mem.sv``        Data buffer
    ``hnv_backend_model.sv``  Flash back end and media
@@ -250,9 +251,10 @@ Each test is a ``+TEST`` name of ``tb_top``. The runner gives every entry of
    reset_mid_traffic     Reset in the middle of random traffic, then bring-up and traffic
    disable               Disable with 64 host reads open, host writes owing W beats, open
                          transfers, CQE writes in flight, three routed commands queued and a
-                         full CQ with pending completions. Checks ``N_stop`` and ``T_drain``,
-                         EvtDisable, EvtDrainDone, an empty routed-command FIFO and the
-                         recovery state, then enables again and runs the capacity check
+                         full CQ with more SQEs posted behind it. Checks ``N_stop`` and
+                         ``T_drain``, EvtDisable, EvtDrainDone, an empty routed-command FIFO
+                         and the recovery state, then enables again and runs the capacity
+                         check
    disable_host,         The same with host R and B slow and AR, AW and W ready at 30 %,
    disable_buffer,       with a slow buffer, with command and transfer-response ready at
    disable_backend,      10 % and slow command responses, or with MSI-X ready at 3 %
@@ -261,7 +263,7 @@ Each test is a ``+TEST`` name of ``tb_top``. The runner gives every entry of
                          must be empty after the drain and none of them may come back
    disable_full_cq       A full CQ holding PRP list commands at the disable, then list
                          commands on four queues with coalescing vectors
-   disable_enable_       New admin queues and CC.EN = 1 written while the drain waits for
+   disable_enable\_      New admin queues and CC.EN = 1 written while the drain waits for
    during_drain          the firmware acknowledge. The block must finish the drain and
                          then create the new admin queues from scratch
    reset_stale_tag       ``rst_ni`` alone while the back end and firmware hold tags, a CSTS
@@ -272,7 +274,7 @@ Each test is a ``+TEST`` name of ``tb_top``. The runner gives every entry of
                          back end, six reads outstanding and one read not yet issued, then
                          re-create the SQ on the same CQ and delete both SQs and the CQ
                          through admin commands
-   cqe_write_error_      SLVERR on one CQE write, the CQ halt, deletion of its SQ and CQ, and
+   cqe_write_error\_     SLVERR on one CQE write, the CQ halt, deletion of its SQ and CQ, and
    delete                the capacity check
    sqe_fetch_error       SLVERR, then DECERR, on the second of several outstanding SQE reads
                          with slow SQE data, and a firmware resume written at once
