@@ -97,6 +97,8 @@ module hnv_host_mem
       end
     end
     sqs[q].next_fetch = (slot + count) % sqs[q].entries;
+    sqe_fetched[q] += count;
+    sqe_reads[q]++;
     tb_info($sformatf("SQE read of SQ %0d slots %0d+%0d, tail %0d", q, slot, count, sq_db_tail(q)));
   endfunction
 
@@ -125,7 +127,8 @@ module hnv_host_mem
       return;
     end
     cmd = data_page_owner[page];
-    if (!cmd.is_write || !cmd.exp_data || cmd.state != CmdFetched || !be_reached(cmd)) begin
+    if (!cmd.is_write || !cmd.exp_data || cmd.state != CmdFetched ||
+        !(be_reached(cmd) || cmd.fw_moves_data)) begin
       tb_error($sformatf("%s: unexpected data read at %h (state %s, back end %0d)", cmd.describe(),
                          ax.addr, cmd.state.name(), be_reached(cmd)));
       return;
@@ -203,7 +206,8 @@ module hnv_host_mem
         tb_error($sformatf("data write at %h outside every command", ax.addr));
       end else begin
         cmd = data_page_owner[page];
-        if (!cmd.is_read || !cmd.exp_data || cmd.state != CmdFetched || !be_reached(cmd))
+        if (!cmd.is_read || !cmd.exp_data || cmd.state != CmdFetched ||
+            !(be_reached(cmd) || cmd.fw_moves_data))
           tb_error($sformatf("%s: unexpected data write at %h (state %s, back end %0d)",
                              cmd.describe(), ax.addr, cmd.state.name(), be_reached(cmd)));
         burst.cmd = cmd;

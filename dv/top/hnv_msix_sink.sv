@@ -17,9 +17,27 @@ module hnv_msix_sink
   // stays as a grace credit until a later request has surely covered it.
   localparam int unsigned CreditSlack = 64;
 
+  // A request that covers no more than THR credits must come from the
+  // timer, which cannot have run TIME units since the previous handshake
+  // before (TIME - 1) x 48,000 cycles because its first unit may be short.
+  function automatic void check_coalescing(int unsigned vector, int unsigned possible);
+    longint unsigned floor;
+    if (vector == 0 || vec_cd_loose[vector] || vec_time_loose[vector] == 0) return;
+    if (possible > vec_thr_loose[vector]) return;
+    floor = longint'(vec_time_loose[vector] - 1) * CyclesPer100us;
+    if (cycle - msix_last[vector] < floor)
+      tb_error($sformatf({"MSI-X on vector %0d covers at most %0d CQEs with THR %0d, ",
+                          "%0d cycles after the previous one, timer %0d units"}, vector, possible,
+                         vec_thr_loose[vector], cycle - msix_last[vector],
+                         vec_time_loose[vector]));
+  endfunction
+
   function automatic void take(int unsigned vector);
-    int unsigned older;
+    int unsigned older, possible;
     longint unsigned stamp;
+    possible = vec_grace[vector].size();
+    foreach (vec_credit[vector][i]) if (vec_credit[vector][i] < cycle) possible++;
+    check_coalescing(vector, possible);
     older = 0;
     while (vec_credit[vector].size() > 0 && vec_credit[vector][0] < cycle) begin
       stamp = vec_credit[vector].pop_front();
@@ -34,12 +52,17 @@ module hnv_msix_sink
       void'(vec_grace[vector].pop_front());
     tb_info($sformatf("MSI-X vector %0d covers %0d CQEs", vector, older));
     msix_count[vector]++;
+    msix_covered[vector] += older;
     msix_last[vector] = cycle;
+    vec_thr_loose[vector] = vec_thr[vector];
+    vec_time_loose[vector] = vec_time[vector];
+    vec_cd_loose[vector] = vec_cd[vector];
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_o <= 1'b0;
+      vec_settings_reset();
     end else begin
       if (valid_i && ready_o) begin
         if (vector_i >= HnvDefaultCfg.num_vectors)

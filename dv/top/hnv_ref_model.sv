@@ -474,6 +474,58 @@ package hnv_ref_pkg;
       return cmd;
     endfunction
 
+    // Routed command whose data firmware moves. Its data lives in the model
+    // media at a private address of namespace 1, which only the firmware
+    // model and the checks use.
+    static function automatic tb_cmd build_routed_data(int unsigned sqid, bit [7:0] opcode,
+                                                longint unsigned data_len, bit to_host,
+                                                layout_t layout);
+      tb_cmd cmd;
+      longint unsigned dwords;
+      cmd = cmd_alloc(sqid);
+      cmd.opcode = opcode;
+      cmd.sqe.cdw0.opcode = opcode;
+      cmd.is_admin = (sqid == 0);
+      cmd.sqe.nsid = (sqid == 0) ? NsidBroadcast : 32'd1;
+      cmd.nsid = 1;
+      cmd.slba = 64'h0080_0000 + 64'(cmd.id) * 512;
+      cmd.data_len = data_len;
+      cmd.is_read = to_host;
+      cmd.is_write = !to_host;
+      dwords = data_len / 4 - 1;
+      cmd.sqe.cdw10 = {dwords[15:0], 16'h0002};  // NUMDL, log page 02h
+      cmd.sqe.cdw11 = {16'h0, dwords[31:16]};    // NUMDU
+      if (layout.sgl) build_sgl(cmd, layout);
+      else build_prp(cmd, layout, 1);
+      cmd.routed = predict_routed(sqid, cmd.sqe);
+      if (!cmd.routed) tb_error($sformatf("%s: built for firmware but not routed", cmd.describe()));
+      cmd.exp_backend = 0;
+      cmd.exp_data = 1;
+      cmd.exp_status = status_of(SctGeneric, ScSuccess);
+      cmd.exp_dw0 = 0;
+      if (!to_host)
+        foreach (cmd.segs[i])
+          if (!cmd.segs[i].bit_bucket)
+            mem_fill_random(SpHost, cmd.segs[i].addr, cmd.segs[i].len, mix32({cmd.id, 32'(i)}));
+      return cmd;
+    endfunction
+
+    // COALESCING PREDICTION
+    // Requests on a vector after credits arrive one at a time, each after the
+    // previous one has been counted, with no timer expiry in between
+
+    static function automatic int unsigned coalesce_requests(int unsigned vector,
+                                                      int unsigned credits);
+      if (vector == 0 || vec_cd[vector] || vec_time[vector] == 0) return credits;
+      return credits / (vec_thr[vector] + 1);
+    endfunction
+
+    // Credits still waiting for a request after the same sequence
+    static function automatic int unsigned coalesce_left(int unsigned vector, int unsigned credits);
+      if (vector == 0 || vec_cd[vector] || vec_time[vector] == 0) return 0;
+      return credits % (vec_thr[vector] + 1);
+    endfunction
+
     static function automatic tb_cmd build_create_cq(int unsigned qid, longint unsigned base,
                                               int unsigned entries, int unsigned vector, bit ien);
       hnv_sqe_t sqe;

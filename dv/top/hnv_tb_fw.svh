@@ -17,14 +17,20 @@
 
   fw_delete_t fw_deletes[$];
 
+  // Plans run in their own processes, so each register group takes a lock
+  semaphore fw_cpl_lock = new(1);
+  semaphore fw_xfer_lock = new(1);
+
   task automatic fw_complete(input int unsigned tag, input hnv_status_t status,
                              input bit [31:0] dw0);
     hnv_fw_cpl_reg_t cpl;
+    fw_cpl_lock.get();
     fw_write(FwCplDw0, dw0);
     cpl = '0;
     cpl.status = status;
     cpl.tag = tag[9:0];
     fw_write(FwCplCtrl, cpl);
+    fw_cpl_lock.put();
   endtask
 
   task automatic fw_queue_cmd(input hnv_qop_e op, input int unsigned qid,
@@ -78,6 +84,162 @@
     vec.time_100us = time_100us[7:0];
     vec.disable_coalescing = disable_coalescing;
     fw_write(FwVectorCtrl, vec);
+    vec_thr[vector] = threshold;
+    vec_time[vector] = time_100us;
+    vec_cd[vector] = disable_coalescing;
+    if (threshold > vec_thr_loose[vector]) vec_thr_loose[vector] = threshold;
+    if (time_100us < vec_time_loose[vector]) vec_time_loose[vector] = time_100us;
+    vec_cd_loose[vector] |= disable_coalescing;
+  endtask
+
+  // ROUTED COMMANDS WITH A PLAN
+
+  // Index of the first event of this code and tag at or after from, or -1
+  function automatic int fw_find_event(hnv_evt_code_e code, int unsigned tag, int unsigned from);
+    for (int i = from; i < fw_events.size(); i++)
+      if (fw_events[i].event_word.code == code && fw_events[i].event_word.arg[9:0] == tag[9:0])
+        return i;
+    return -1;
+  endfunction
+
+  // Waits for either of two event codes on the tag and returns its index
+  task automatic fw_wait_event(input hnv_evt_code_e code, input hnv_evt_code_e other,
+                               input int unsigned tag, input int unsigned from,
+                               output int index);
+    int first, second;
+    longint unsigned start;
+    start = cycle;
+    forever begin
+      first = fw_find_event(code, tag, from);
+      second = fw_find_event(other, tag, from);
+      if (first >= 0 && (second < 0 || first < second)) begin
+        index = first;
+        return;
+      end
+      if (second >= 0) begin
+        index = second;
+        return;
+      end
+      if (cycle - start > 200000 || !vif.rst_n) begin
+        tb_error($sformatf("tag %0d: no %s event within %0d cycles", tag, code.name(),
+                           cycle - start));
+        index = -1;
+        return;
+      end
+      @(posedge vif.clk);
+    end
+  endtask
+
+  task automatic fw_fetch(input int unsigned tag, input longint unsigned length,
+                          input bit to_device);
+    hnv_fw_tag_dir_reg_t ctrl;
+    fw_xfer_lock.get();
+    fw_write(FwFetchLength, 32'(length));
+    ctrl = '0;
+    ctrl.tag = tag[9:0];
+    ctrl.to_device = to_device;
+    fw_write(FwFetchCtrl, ctrl);
+    fw_xfer_lock.put();
+  endtask
+
+  // One transfer, answered before it returns. Data for the host is taken
+  // from the media at the command's model address, and data from the host is
+  // written there, so the usual CQE and media checks see it.
+  task automatic fw_xfer(input tb_fw_plan plan, input tb_fw_xfer xfer);
+    hnv_fw_tag_dir_reg_t ctrl;
+    longint unsigned media;
+    int unsigned region, from, status;
+    int index;
+    media = media_addr(plan.cmd.nsid, plan.cmd.slba * lba_bytes(plan.cmd.nsid) + xfer.offset);
+    region = fw_region_next++;
+    if (!plan.to_device) mem_copy(SpBuffer, xfer.buf_addr, SpMedia, media, xfer.length);
+    if (xfer.length != 0)
+      buf_regions[region] = '{lo: xfer.buf_addr, hi: xfer.buf_addr + xfer.length,
+                              to_device: plan.to_device, tag: plan.tag};
+    if (xfer.buf_error)
+      buf_errs.push_back('{lo: xfer.buf_addr & ~64'd3, hi: (xfer.buf_addr & ~64'd3) + 4,
+                           resp: AxiRespSlverr, on_read: 1, on_write: 1});
+    from = fw_events.size();
+    fw_xfer_lock.get();
+    fw_write(FwXferOffset, 32'(xfer.offset));
+    fw_write(FwXferLength, 32'(xfer.length));
+    fw_write(FwXferBuffer, 32'(xfer.buf_addr));
+    ctrl = '0;
+    ctrl.tag = plan.tag[9:0];
+    ctrl.to_device = plan.to_device;
+    fw_write(FwXferCtrl, ctrl);
+    fw_xfer_lock.put();
+    fw_wait_event(EvtXferDone, EvtXferDone, plan.tag, from, index);
+    if (index >= 0) begin
+      status = fw_events[index].event_word.arg[17:16];
+      if (status != xfer.exp_status)
+        tb_error($sformatf("%s: firmware transfer offset %0d length %0d answered status %0d, expected %0d",
+                           plan.cmd.describe(), xfer.offset, xfer.length, status,
+                           xfer.exp_status));
+      if (plan.to_device && status == XferOk)
+        mem_copy(SpMedia, media, SpBuffer, xfer.buf_addr, xfer.length);
+    end
+    buf_regions.delete(region);
+    if (xfer.length != 0) mem_free(SpBuffer, xfer.buf_addr, xfer.length);
+    if (xfer.buf_error)
+      foreach (buf_errs[i])
+        if (buf_errs[i].lo == (xfer.buf_addr & ~64'd3)) begin
+          buf_errs.delete(i);
+          break;
+        end
+  endtask
+
+  task automatic fw_run_plan(input tb_fw_plan plan);
+    int index;
+    int unsigned from;
+    bit fetched;
+    hnv_status_t second;
+
+    foreach (plan.early[i]) fw_xfer(plan, plan.early[i]);
+
+    fetched = 1;
+    if (plan.fetch_len != 0) begin
+      from = fw_events.size();
+      fw_fetch(plan.tag, plan.fetch_len, plan.to_device);
+      fw_wait_event(EvtFetchDone, EvtFetchError, plan.tag, from, index);
+      fetched = index >= 0 && fw_events[index].event_word.code == EvtFetchDone;
+      if (index >= 0 && plan.fetch_sc < 0 && !fetched)
+        tb_error($sformatf("%s: descriptor fetch failed with SC %02h", plan.cmd.describe(),
+                           fw_events[index].event_word.arg[23:16]));
+      if (index >= 0 && plan.fetch_sc >= 0 && fetched)
+        tb_error($sformatf("%s: descriptor fetch done, expected SC %02h", plan.cmd.describe(),
+                           plan.fetch_sc));
+      if (index >= 0 && plan.fetch_sc >= 0 && !fetched &&
+          fw_events[index].event_word.arg[23:16] != plan.fetch_sc[7:0])
+        tb_error($sformatf("%s: descriptor fetch error SC %02h, expected %02h",
+                           plan.cmd.describe(), fw_events[index].event_word.arg[23:16],
+                           plan.fetch_sc));
+    end
+    if (fetched && plan.fetch_len != 0) plan.cmd.fw_moves_data = 1;
+
+    foreach (plan.xfers[i]) fw_xfer(plan, plan.xfers[i]);
+
+    fw_complete(plan.tag, plan.status, plan.dw0);
+    if (plan.second_cpl) begin
+      repeat (100) @(posedge vif.clk);
+      second = status_of(SctGeneric, ScInternalError);
+      fw_complete(plan.tag, second, ~plan.dw0);
+    end
+    plan.done = 1;
+  endtask
+
+  task automatic fw_start_plan(input tb_fw_plan plan, input int unsigned tag,
+                               input int unsigned sqid, input hnv_sqe_t sqe);
+    plan.tag = tag;
+    plan.seen_sqid = sqid;
+    plan.seen_sqe = sqe;
+    if (sqid != plan.cmd.sqid)
+      tb_error($sformatf("%s: routed with SQID %0d", plan.cmd.describe(), sqid));
+    if (sqe != plan.cmd.sqe)
+      tb_error($sformatf("%s: routed SQE differs from the one placed", plan.cmd.describe()));
+    fork
+      fw_run_plan(plan);
+    join_none
   endtask
 
   task automatic fw_handle_rcmd(input int unsigned tag, input int unsigned sqid,
@@ -87,6 +249,10 @@
     qid = sqe.cdw10[15:0];
     cfg = '0;
     cfg.size = sqe.cdw10[27:16];
+    if (fw_plans.exists(cmd_key(sqid, sqe.cdw0.cid))) begin
+      fw_start_plan(fw_plans[cmd_key(sqid, sqe.cdw0.cid)], tag, sqid, sqe);
+      return;
+    end
     if (sqid != 0) begin
       fw_complete(tag, fw_policy_status(sqid, sqe), fw_policy_dw0(sqid, sqe));
       return;

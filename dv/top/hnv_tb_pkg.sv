@@ -298,6 +298,7 @@ package hnv_tb_pkg;
     longint unsigned cqe_cycle;
     hnv_cqe_t        cqe;
     bit              admin_cdw_valid;
+    bit              fw_moves_data;   // firmware transfers move its data
 
     function new();
       exp_status = '0;
@@ -487,6 +488,35 @@ package hnv_tb_pkg;
   int unsigned     msix_count[NumQueuesMax];
   longint unsigned msix_last[NumQueuesMax];
 
+  // Vector settings as firmware wrote them. A write is used from the next
+  // request decision, so until the next handshake the sink accepts the
+  // loosest of the old and new settings.
+  localparam int unsigned CyclesPer100us = 48000;
+
+  int unsigned     vec_thr[NumQueuesMax];
+  int unsigned     vec_time[NumQueuesMax];
+  bit              vec_cd[NumQueuesMax];
+  int unsigned     vec_thr_loose[NumQueuesMax];
+  int unsigned     vec_time_loose[NumQueuesMax];
+  bit              vec_cd_loose[NumQueuesMax];
+  int unsigned     msix_covered[NumQueuesMax];  // CQEs covered for certain, summed
+
+  function automatic void vec_settings_reset();
+    for (int v = 0; v < NumQueuesMax; v++) begin
+      vec_thr[v] = 0;
+      vec_time[v] = 0;
+      vec_cd[v] = 0;
+      vec_thr_loose[v] = 0;
+      vec_time_loose[v] = 0;
+      vec_cd_loose[v] = 0;
+    end
+  endfunction
+
+  // SQE FETCH COUNTS
+
+  int unsigned     sqe_fetched[NumQueuesMax];   // SQEs, counted at the AR handshake
+  int unsigned     sqe_reads[NumQueuesMax];     // SQE reads
+
   // HOST ERROR INJECTION
 
   typedef struct {
@@ -551,6 +581,47 @@ package hnv_tb_pkg;
 
   fw_event_t fw_events[$];
 
+  // FIRMWARE PLANS
+  // What the firmware model does with one routed command, by cmd_key
+
+  class tb_fw_xfer;
+    longint unsigned offset;
+    longint unsigned length;
+    longint unsigned buf_addr;
+    int unsigned     exp_status;   // in its EvtXferDone
+    bit              buf_error;    // the buffer answers SLVERR on its first dword
+  endclass
+
+  class tb_fw_plan;
+    tb_cmd           cmd;
+    hnv_status_t     status;       // written to FwCplCtrl
+    bit [31:0]       dw0;
+    longint unsigned fetch_len;    // 0 for no descriptor fetch
+    bit              to_device;
+    int              fetch_sc;     // -1 for EvtFetchDone, else the SC of EvtFetchError
+    tb_fw_xfer       early[$];     // sent before the fetch
+    tb_fw_xfer       xfers[$];     // sent after it
+    bit              second_cpl;   // complete twice
+    bit              done;
+    hnv_sqe_t        seen_sqe;
+    int unsigned     seen_sqid;
+    int unsigned     tag;
+
+    function new();
+      status = '0;
+      dw0 = '0;
+      fetch_len = 0;
+      to_device = 0;
+      fetch_sc = -1;
+      second_cpl = 0;
+      done = 0;
+    endfunction
+  endclass
+
+  tb_fw_plan       fw_plans[int unsigned];
+  longint unsigned fw_buf_next = 64'h9000_0000;  // above the back end's buffer range
+  int unsigned     fw_region_next = 32'h4000_0000;
+
   function automatic int unsigned fw_event_count(hnv_evt_code_e code);
     int unsigned n;
     n = 0;
@@ -606,11 +677,16 @@ package hnv_tb_pkg;
       vec_grace[q].delete();
       msix_count[q] = 0;
       msix_last[q] = 0;
+      msix_covered[q] = 0;
+      sqe_fetched[q] = 0;
+      sqe_reads[q] = 0;
     end
+    vec_settings_reset();
     host_errs.delete();
     buf_errs.delete();
     buf_regions.delete();
     fw_events.delete();
+    fw_plans.delete();
     disable_pending = 0;
     pages_reset();
   endfunction
