@@ -18,6 +18,8 @@ module hnv_backend_model
     longint unsigned buf_addr;
     longint unsigned error_addr;
     bit              has_error;
+    bit              breach;
+    longint unsigned offered;
   endclass
 
   class be_cmd;
@@ -105,9 +107,38 @@ module hnv_backend_model
     return addr;
   endfunction
 
+  // A transfer request that breaks one rule. It moves no data and leaves the
+  // command where it was.
+  function automatic be_xfer make_breach(be_cmd entry);
+    be_xfer xfer;
+    longint unsigned remaining;
+    remaining = entry.data_len - entry.next_offset;
+    xfer = new();
+    xfer.breach = 1;
+    xfer.has_error = 0;
+    xfer.number = xfer_number++;
+    xfer.offset = entry.next_offset;
+    xfer.length = (remaining > 512) ? 512 : remaining;
+    xfer.buf_addr = buf_alloc(xfer.length + 8);
+    case (be_breach_kind)
+      0: xfer.length = 0;
+      1: xfer.length = 6;
+      2: xfer.buf_addr += 2;
+      3: xfer.offset += 512;
+      4: xfer.length = remaining + 512;
+      default: xfer.offset += 2;
+    endcase
+    tb_info($sformatf("back end tag %0d breach %0d: offset %0d length %0d buffer %h", entry.tag,
+                      be_breach_kind, xfer.offset, xfer.length, xfer.buf_addr));
+    be_breach_tag = int'(entry.tag);
+    be_breach_kind = -1;
+    return xfer;
+  endfunction
+
   function automatic be_xfer make_xfer(be_cmd entry);
     be_xfer xfer;
     longint unsigned remaining, length;
+    if (be_breach_kind >= 0) return make_breach(entry);
     remaining = entry.data_len - entry.next_offset;
     length = (be_xfer_max == 0) ? remaining : 4 * urange(be_xfer_min / 4, be_xfer_max / 4);
     if (length == 0) length = 4;
@@ -119,6 +150,7 @@ module hnv_backend_model
     xfer.length = length;
     xfer.buf_addr = buf_alloc(length);
     entry.next_offset += length;
+    xfer.offered = cycle;
     tb_info($sformatf("back end tag %0d (%s) transfer offset %0d length %0d buffer %h", entry.tag,
                       entry.cmd.describe(), xfer.offset, length, xfer.buf_addr));
     if (!entry.is_write)
@@ -155,6 +187,15 @@ module hnv_backend_model
     xfer = entry.open.pop_front();
     tb_info($sformatf("back end tag %0d transfer response %0d, taken for offset %0d", xrsp.tag,
                       xrsp.status, xfer.offset));
+    if (xfer_log_on && !xfer.breach && !entry.stray)
+      xfer_log.push_back('{cmd: entry.cmd, offset: xfer.offset, length: xfer.length,
+                           offered: xfer.offered, answered: cycle});
+    if (xfer.breach) begin
+      if (xrsp.status != XferAborted)
+        tb_error($sformatf("tag %0d: transfer that broke a rule answered with status %0d", xrsp.tag,
+                           xrsp.status));
+      return;
+    end
     if (entry.stray) begin
       if (xrsp.status != XferAborted)
         tb_error($sformatf("stray transfer request answered with status %0d", xrsp.status));

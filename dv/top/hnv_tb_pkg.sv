@@ -67,6 +67,8 @@ package hnv_tb_pkg;
   bit          be_buf_unaligned = 0;   // dword-aligned rather than line-aligned buffer addresses
   bit          be_reorder = 1;
   int          be_stray_tag = -1;      // transfer request for no command, offered through reset
+  int          be_breach_kind = -1;    // the next transfer request breaks this rule, then good ones follow
+  int          be_breach_tag = -1;     // tag that the breach named
 
   int unsigned msix_ready_pct = 100;
   int unsigned lite_ready_pct = 100;   // B and R ready on the register port
@@ -553,6 +555,20 @@ package hnv_tb_pkg;
   } buf_region_t;
 
   buf_region_t buf_regions[int unsigned];  // by transfer number
+
+  // TRANSFER TIMING
+  // Kept by the back-end model while xfer_log_on is set
+
+  typedef struct {
+    tb_cmd           cmd;
+    longint unsigned offset;
+    longint unsigned length;
+    longint unsigned offered;   // cycle in which the request valid rose
+    longint unsigned answered;  // cycle of its transfer response handshake
+  } xfer_time_t;
+
+  bit         xfer_log_on = 0;
+  xfer_time_t xfer_log[$];
 
   // A read fetches whole beats, so it need only touch a transfer. Returns the
   // transfer number, or -1.
