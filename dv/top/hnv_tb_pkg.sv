@@ -67,6 +67,8 @@ package hnv_tb_pkg;
   bit          be_buf_unaligned = 0;   // dword-aligned rather than line-aligned buffer addresses
   bit          be_reorder = 1;
   int          be_stray_tag = -1;      // transfer request for no command, offered through reset
+  int          be_breach_kind = -1;    // the next transfer request breaks this rule, then good ones follow
+  int          be_breach_tag = -1;     // tag that the breach named
 
   int unsigned msix_ready_pct = 100;
   int unsigned lite_ready_pct = 100;   // B and R ready on the register port
@@ -309,6 +311,7 @@ package hnv_tb_pkg;
     bit              abort_ok;        // may complete as aborted by an SQ deletion
     longint unsigned sqe_data_cycle;  // last R beat of its SQE read
     longint unsigned cqe_b_cycle;     // B of its CQE write
+    bit              fw_moves_data;   // firmware transfers move its data
 
     function new();
       exp_status = '0;
@@ -498,6 +501,35 @@ package hnv_tb_pkg;
   int unsigned     msix_count[NumQueuesMax];
   longint unsigned msix_last[NumQueuesMax];
 
+  // Vector settings as firmware wrote them. A write is used from the next
+  // request decision, so until the next handshake the sink accepts the
+  // loosest of the old and new settings.
+  localparam int unsigned CyclesPer100us = 48000;
+
+  int unsigned     vec_thr[NumQueuesMax];
+  int unsigned     vec_time[NumQueuesMax];
+  bit              vec_cd[NumQueuesMax];
+  int unsigned     vec_thr_loose[NumQueuesMax];
+  int unsigned     vec_time_loose[NumQueuesMax];
+  bit              vec_cd_loose[NumQueuesMax];
+  int unsigned     msix_covered[NumQueuesMax];  // CQEs covered for certain, summed
+
+  function automatic void vec_settings_reset();
+    for (int v = 0; v < NumQueuesMax; v++) begin
+      vec_thr[v] = 0;
+      vec_time[v] = 0;
+      vec_cd[v] = 0;
+      vec_thr_loose[v] = 0;
+      vec_time_loose[v] = 0;
+      vec_cd_loose[v] = 0;
+    end
+  endfunction
+
+  // SQE FETCH COUNTS
+
+  int unsigned     sqe_fetched[NumQueuesMax];   // SQEs, counted at the AR handshake
+  int unsigned     sqe_reads[NumQueuesMax];     // SQE reads
+
   // HOST ERROR INJECTION
 
   typedef struct {
@@ -535,6 +567,20 @@ package hnv_tb_pkg;
 
   buf_region_t buf_regions[int unsigned];  // by transfer number
 
+  // TRANSFER TIMING
+  // Kept by the back-end model while xfer_log_on is set
+
+  typedef struct {
+    tb_cmd           cmd;
+    longint unsigned offset;
+    longint unsigned length;
+    longint unsigned offered;   // cycle in which the request valid rose
+    longint unsigned answered;  // cycle of its transfer response handshake
+  } xfer_time_t;
+
+  bit         xfer_log_on = 0;
+  xfer_time_t xfer_log[$];
+
   // A read fetches whole beats, so it need only touch a transfer. Returns the
   // transfer number, or -1.
   function automatic int buf_region_touch(longint unsigned lo, longint unsigned hi);
@@ -564,6 +610,46 @@ package hnv_tb_pkg;
 
   longint unsigned fw_delete_stamp[NumQueuesMax];  // B of the latest Delete SQ or CQ write
   longint unsigned fw_resume_stamp[NumQueuesMax];  // B of the latest Resume SQ write
+  // FIRMWARE PLANS
+  // What the firmware model does with one routed command, by cmd_key
+
+  class tb_fw_xfer;
+    longint unsigned offset;
+    longint unsigned length;
+    longint unsigned buf_addr;
+    int unsigned     exp_status;   // in its EvtXferDone
+    bit              buf_error;    // the buffer answers SLVERR on its first dword
+  endclass
+
+  class tb_fw_plan;
+    tb_cmd           cmd;
+    hnv_status_t     status;       // written to FwCplCtrl
+    bit [31:0]       dw0;
+    longint unsigned fetch_len;    // 0 for no descriptor fetch
+    bit              to_device;
+    int              fetch_sc;     // -1 for EvtFetchDone, else the SC of EvtFetchError
+    tb_fw_xfer       early[$];     // sent before the fetch
+    tb_fw_xfer       xfers[$];     // sent after it
+    bit              second_cpl;   // complete twice
+    bit              done;
+    hnv_sqe_t        seen_sqe;
+    int unsigned     seen_sqid;
+    int unsigned     tag;
+
+    function new();
+      status = '0;
+      dw0 = '0;
+      fetch_len = 0;
+      to_device = 0;
+      fetch_sc = -1;
+      second_cpl = 0;
+      done = 0;
+    endfunction
+  endclass
+
+  tb_fw_plan       fw_plans[int unsigned];
+  longint unsigned fw_buf_next = 64'h9000_0000;  // above the back end's buffer range
+  int unsigned     fw_region_next = 32'h4000_0000;
 
   function automatic int unsigned fw_event_count(hnv_evt_code_e code);
     int unsigned n;
@@ -640,11 +726,16 @@ package hnv_tb_pkg;
       vec_grace[q].delete();
       msix_count[q] = 0;
       msix_last[q] = 0;
+      msix_covered[q] = 0;
+      sqe_fetched[q] = 0;
+      sqe_reads[q] = 0;
     end
+    vec_settings_reset();
     host_errs.delete();
     buf_errs.delete();
     buf_regions.delete();
     fw_events.delete();
+    fw_plans.delete();
     disable_pending = 0;
     pages_reset();
   endfunction
