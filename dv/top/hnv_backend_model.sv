@@ -267,6 +267,7 @@ module hnv_backend_model
       if (req_i.xrsp_valid && rsp_o.xrsp_ready) xfer_response(req_i.xrsp);
       if (rsp_o.crsp_valid && req_i.crsp_ready) begin
         last_be_crsp = cycle;
+        be_crsp_note(crsp_pending.cmd);
         command_done(crsp_pending);
         crsp_pending = null;
       end

@@ -252,6 +252,8 @@ module hnv_host_mem
     tb_info($sformatf("CQE in CQ %0d slot %0d: %s slot %0d SQHD %0d status %0h", burst.cq,
                       burst.slot, cmd.describe(), cmd.slot, cqe.sqhd, cqe.status));
     hnv_ref_model::check_cqe(cmd, cqe, burst.aw_cycle);
+    check_cqe_after_crsp(cmd, burst.aw_cycle);
+    cover_cqe(cmd, cqe);
     cmd.cqe = cqe;
     cmd.cqe_cycle = cycle;
     cmd.state = CmdCqeWritten;

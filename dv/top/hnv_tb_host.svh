@@ -129,6 +129,7 @@
     bit [1:0] resp;
     lite_access(1, 32'(RegDoorbellBase) + 8 * q, value, unused, resp, stamp);
     if (resp != AxiRespOkay && vif.rst_n) tb_error($sformatf("SQ %0d doorbell response %0d", q, resp));
+    if (legal && stamp != 0 && value < sqs[q].db_tail) cover_hit(CovSqTailWrap);
     if (legal && stamp != 0) begin
       sqs[q].db_seq_prev = sqs[q].db_seq;
       sqs[q].db_seq += ring_dist(sqs[q].db_tail, value, sqs[q].entries);
@@ -145,6 +146,7 @@
     longint unsigned stamp;
     lite_access(1, 32'(RegDoorbellBase) + 8 * q + 4, value, unused, resp, stamp);
     if (resp != AxiRespOkay && vif.rst_n) tb_error($sformatf("CQ %0d doorbell response %0d", q, resp));
+    if (legal && stamp != 0 && value < cqs[q].db_head) cover_hit(CovCqHeadWrap);
     if (legal && stamp != 0) begin
       cqs[q].db_head_prev = cqs[q].db_head;
       cqs[q].db_head = value;

@@ -587,10 +587,37 @@ package hnv_tb_pkg;
   int unsigned     host_writes_open = 0; // data writes at the host, AW to B
   longint unsigned host_data_bytes = 0;  // data bytes at the host, R beats and W strobes
 
+  // BACK-END COMMAND RESPONSES
+  // Handshake cycles by back-end key. A CQE of a command that reached the
+  // back end must start after one of them, the oldest, since twins with
+  // equal keys are told apart only by count.
+
+  longint unsigned be_crsp_done[longint unsigned][$];
+
+  function automatic void be_crsp_note(tb_cmd cmd);
+    be_crsp_done[cmd.be_hash].push_back(cycle);
+  endfunction
+
+  function automatic void check_cqe_after_crsp(tb_cmd cmd, longint unsigned aw_cycle);
+    longint unsigned stamp;
+    if (!cmd.exp_backend) return;
+    if (!be_crsp_done.exists(cmd.be_hash) || be_crsp_done[cmd.be_hash].size() == 0) begin
+      tb_error($sformatf("%s: CQE AW at %0d before the back-end command response",
+                         cmd.describe(), aw_cycle));
+      return;
+    end
+    stamp = be_crsp_done[cmd.be_hash].pop_front();
+    if (be_crsp_done[cmd.be_hash].size() == 0) be_crsp_done.delete(cmd.be_hash);
+    if (stamp >= aw_cycle)
+      tb_error($sformatf("%s: CQE AW at %0d, back-end command response at %0d", cmd.describe(),
+                         aw_cycle, stamp));
+  endfunction
+
   // RESET OF THE MODEL STATE
 
   function automatic void model_reset();
     mem.delete();
+    be_crsp_done.delete();
     cmd_live.delete();
     data_page_owner.delete();
     list_page_owner.delete();
@@ -618,6 +645,7 @@ package hnv_tb_pkg;
   // Drop every queue and command after a disable or a reset, keeping memory
   function automatic void queues_forget();
     cmd_live.delete();
+    be_crsp_done.delete();
     data_page_owner.delete();
     list_page_owner.delete();
     be_expect.delete();
@@ -632,6 +660,76 @@ package hnv_tb_pkg;
       vec_grace[q].delete();
     end
     pages_reset();
+  endfunction
+
+  // COVER POINTS
+  // Counted here by the models and turned into cover properties by
+  // hnv_tb_cover, one per point.
+
+  typedef enum int unsigned {
+    CovPrpChainPageEnd,
+    CovPrp1OffsetTwoPages,
+    CovSglBucketRead,
+    CovSqTailWrap,
+    CovCqHeadWrap,
+    CovCqFull,
+    CovCqFull1024,
+    CovCqPhaseWrap,
+    CovStSuccess,
+    CovStInvalidOpcode,
+    CovStInvalidField,
+    CovStDataTransfer,
+    CovStInternal,
+    CovStAbortSqDeletion,
+    CovStInvalidNamespace,
+    CovStSglSegment,
+    CovStSglCount,
+    CovStSglLength,
+    CovStSglType,
+    CovStPrpOffset,
+    CovStSglGranularity,
+    CovStLbaRange,
+    CovStMedia,
+    CovPoints
+  } cover_e;
+
+  int unsigned cover_count[CovPoints];
+
+  function automatic void cover_hit(cover_e point);
+    cover_count[point]++;
+  endfunction
+
+  function automatic void cover_cqe(tb_cmd cmd, hnv_cqe_t cqe);
+    bit ok, bucket;
+    ok = cqe.status.sct == SctGeneric && cqe.status.sc == ScSuccess;
+    if (cqe.status.sct == SctMedia) cover_hit(CovStMedia);
+    else if (cqe.status.sct == SctGeneric)
+      case (cqe.status.sc)
+        ScSuccess: cover_hit(CovStSuccess);
+        ScInvalidOpcode: cover_hit(CovStInvalidOpcode);
+        ScInvalidField: cover_hit(CovStInvalidField);
+        ScDataTransferError: cover_hit(CovStDataTransfer);
+        ScInternalError: cover_hit(CovStInternal);
+        ScAbortSqDeletion: cover_hit(CovStAbortSqDeletion);
+        ScInvalidNamespace: cover_hit(CovStInvalidNamespace);
+        ScInvalidSglSegment: cover_hit(CovStSglSegment);
+        ScInvalidSglCount: cover_hit(CovStSglCount);
+        ScDataSglLength: cover_hit(CovStSglLength);
+        ScSglTypeInvalid: cover_hit(CovStSglType);
+        ScPrpOffsetInvalid: cover_hit(CovStPrpOffset);
+        ScSglGranularity: cover_hit(CovStSglGranularity);
+        ScLbaOutOfRange: cover_hit(CovStLbaRange);
+        default: ;
+      endcase
+    if (!ok || !cmd.exp_data) return;
+
+    // Every PRP chain sits in the last slot of a list page
+    if (!cmd.uses_sgl && cmd.list_pages.size() > 1) cover_hit(CovPrpChainPageEnd);
+    if (!cmd.uses_sgl && cmd.sqe.dptr.prp1[11:0] != 0 && cmd.data_pages.size() == 2)
+      cover_hit(CovPrp1OffsetTwoPages);
+    bucket = 0;
+    foreach (cmd.segs[i]) bucket |= cmd.segs[i].bit_bucket;
+    if (cmd.uses_sgl && cmd.is_read && bucket) cover_hit(CovSglBucketRead);
   endfunction
 
 endpackage
