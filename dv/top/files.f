@@ -9,5 +9,6 @@ dv/top/hnv_buf_mem.sv
 dv/top/hnv_backend_model.sv
 dv/top/hnv_msix_sink.sv
 dv/top/hnv_tb_checks.sv
+dv/top/hnv_tb_cover.sv
 dv/top/hnv_tb_env.sv
 dv/top/tb_top.sv

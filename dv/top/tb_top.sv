@@ -90,6 +90,13 @@ module tb_top;
       .be_rsp_i     (be_rsp)
   );
 
+  hnv_tb_cover u_cover (
+      .clk_i     (clk),
+      .rst_ni    (u_if.rst_n),
+      .host_req_i(host_req),
+      .host_rsp_i(host_rsp)
+  );
+
   // WATCHDOG
 
   initial begin
