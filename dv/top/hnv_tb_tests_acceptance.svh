@@ -1,10 +1,311 @@
   // ACCEPTANCE TESTS
 
+  localparam int unsigned AcceptQueuesMax = 24;
+
+  int unsigned accept_queues;
+  int unsigned accept_admin;   // admin commands issued after bring-up
+  bit          accept_running;
+
+  // Corner layouts that the random sizes reach only rarely
+  function automatic tb_cmd accept_corner_cmd(int unsigned q);
+    layout_t layout;
+    int unsigned pick, nsid, nlb, slots;
+    bit [7:0] opcode;
+
+    layout = layout_default();
+    opcode = chance(50) ? OpcRead : OpcWrite;
+    pick = urange(0, 2);
+    case (pick)
+      // PRP list placed so that its last slot in the page chains
+      0: begin
+        nsid = Ns4k;
+        slots = urange(1, 3);
+        nlb = urange(slots + 1, slots + 4);
+        layout.list_off = 4096 - 8 * slots;
+        layout.chain_off = chance(50) ? 0 : 4096 - 8 * urange(2, 4);
+      end
+      // PRP1 at an offset, data over exactly two pages
+      1: begin
+        nsid = Ns512;
+        nlb = urange(0, 7);
+        layout.prp1_off = 4096 - 4 * urange(1, 128 * (nlb + 1) - 1);
+      end
+      // SGL Read with bit buckets
+      default: begin
+        nsid = Ns512;
+        opcode = OpcRead;
+        nlb = urange(1, 31);
+        layout.sgl = 1;
+        layout.sgl_buckets = 1;
+        layout.sgl_blocks = urange(2, 8);
+        layout.sgl_chain = chance(40);
+      end
+    endcase
+    return accept_track(build_rw(q, opcode, nsid, accept_slba(nsid, nlb, opcode == OpcWrite), nlb,
+                                 layout));
+  endfunction
+
+  function automatic longint unsigned accept_slba(int unsigned nsid, int unsigned nlb,
+                                                  bit is_write);
+    longint unsigned slba;
+    int unsigned tries;
+    tries = 0;
+    do begin
+      slba = urange(0, 1 << 16) * 8;
+      tries++;
+    end while (!lba_free(nsid, slba, slba + nlb + 1, is_write) && tries < 50);
+    return slba;
+  endfunction
+
+  // Sizes are mostly a few KiB, so that the host port moves many commands
+  // per simulated second. One command in a thousand is up to 1 MiB.
+  function automatic int unsigned accept_nlb(int unsigned nsid);
+    int unsigned pick;
+    pick = urange(0, 999);
+    if (nsid == Ns4k) begin
+      if (pick < 750) return 0;
+      if (pick < 950) return urange(1, 3);
+      if (pick < 999) return urange(4, 15);
+      return urange(16, 255);
+    end
+    if (pick < 750) return urange(0, 7);
+    if (pick < 950) return urange(8, 31);
+    if (pick < 999) return urange(32, 127);
+    return urange(128, 2047);
+  endfunction
+
+  // The error kinds of the random tests, one per command
+  function automatic tb_cmd accept_random_cmd(int unsigned q);
+    layout_t layout;
+    int unsigned nsid, nlb;
+    longint unsigned slba;
+    bit [7:0] opcode;
+    hnv_sqe_t sqe;
+
+    if (chance(8)) return build_flush(q, chance(50) ? Ns4k : Ns512);
+    opcode = chance(54) ? OpcRead : OpcWrite;
+    nsid = chance(50) ? Ns4k : Ns512;
+    layout = layout_random();
+    layout.sgl = chance(15);
+    layout.sgl_chain = layout.sgl && chance(30);
+    layout.sgl_buckets = layout.sgl && chance(30);
+    nlb = accept_nlb(nsid);
+    slba = accept_slba(nsid, nlb, opcode == OpcWrite);
+
+    if (chance(8)) begin
+      case (urange(0, 12))
+        0: nsid = chance(50) ? 0 : NsInactive;
+        1: begin
+          nsid = NsSmall;
+          slba = (nlb == 0) ? 1024 : 1024 - urange(0, nlb);
+        end
+        2: nlb = (nsid == Ns4k) ? 256 : 2048;
+        3: layout.inject = InjPrp1Byte;
+        4: begin
+          layout.inject = InjPrp2Offset;
+          layout.sgl = 0;
+        end
+        5: begin
+          layout.inject = InjListPtr;
+          layout.sgl = 0;
+        end
+        6: begin
+          layout.inject = chance(50) ? InjListOffset : InjChainPtr;
+          layout.sgl = 0;
+        end
+        7: layout.inject = InjHostData;
+        8: layout.inject = InjHostDecerr;
+        9: layout.inject = InjDescRead;
+        10: layout.inject = InjBuffer;
+        11: layout.inject = InjBackend;
+        default: begin
+          sqe = '0;
+          sqe.cdw0.opcode = 8'h08;
+          sqe.nsid = nsid;
+          return build_raw(q, sqe);
+        end
+      endcase
+    end
+    if (layout.sgl && layout.inject == InjPrp1Byte) layout.inject = InjNone;
+    return accept_track(build_rw(q, opcode, nsid, slba, nlb, layout));
+  endfunction
+
+  function automatic tb_cmd accept_track(tb_cmd cmd);
+    if (cmd.exp_backend)
+      lba_busy.push_back('{nsid: cmd.nsid, lo: cmd.slba, hi: cmd.slba + cmd.nlb + 1,
+                           is_write: cmd.is_write, cmd: cmd});
+    return cmd;
+  endfunction
+
+  // SGL faults in the SQE descriptor of a one-block command. The descriptor
+  // prefetch rejects them, so no data moves and the back end never sees them.
+  function automatic tb_cmd accept_sgl_fault(int unsigned q);
+    layout_t layout;
+    tb_cmd cmd;
+    hnv_sgl_desc_t desc;
+    longint unsigned page;
+    bit [7:0] opcode;
+    int unsigned pick;
+
+    layout = layout_default();
+    layout.sgl = 1;
+    layout.sgl_blocks = 1;
+    pick = urange(0, 3);
+    opcode = (pick == 0 || chance(50)) ? OpcWrite : OpcRead;
+    cmd = build_rw(q, opcode, Ns512, urange(0, 1 << 16) * 8, urange(0, 7), layout);
+    if (cmd.segs.size() != 1 || !cmd.exp_data) return accept_track(cmd);
+
+    desc = hnv_sgl_desc_t'(cmd.sqe.dptr);
+    case (pick)
+      0: begin
+        desc.sgl_type = SglBitBucket;
+        cmd.exp_status = status_of(SctGeneric, ScSglTypeInvalid);
+      end
+      1: begin
+        desc.length = desc.length - 4;
+        cmd.exp_status = status_of(SctGeneric, ScDataSglLength);
+      end
+      2: begin
+        desc.length = desc.length + 2;
+        cmd.exp_status = status_of(SctGeneric, ScSglGranularity);
+      end
+      default: begin
+        // The segment holds the good data block, so its length of 24 is the only fault
+        page = page_alloc();
+        own_list_page(cmd, page);
+        host_wr_desc(page + 256, desc);
+        desc.sgl_type = SglLastSegment;
+        desc.address = page + 256;
+        desc.length = 24;
+        cmd.exp_status = status_of(SctGeneric, ScInvalidSglSegment);
+      end
+    endcase
+    cmd.sqe.dptr = hnv_dptr_t'(desc);
+    cmd.exp_backend = 0;
+    cmd.exp_data = 0;
+    return cmd;
+  endfunction
+
+  function automatic tb_cmd accept_cmd(int unsigned q);
+    int unsigned pick;
+    pick = urange(0, 99);
+    if (pick < 10) return accept_corner_cmd(q);
+    if (pick < 12) return accept_sgl_fault(q);
+    return accept_random_cmd(q);
+  endfunction
+
+  // The host stops taking CQEs now and then, so that CQs fill and stay full
+  task automatic accept_cq_full_phases(input int unsigned my_epoch);
+    while (accept_running && epoch == my_epoch) begin
+      repeat (urange(20000, 100000)) @(posedge vif.clk);
+      if (!accept_running || epoch != my_epoch) break;
+      host_cq_hold = 1;
+      repeat (urange(1000, 8000)) @(posedge vif.clk);
+      host_cq_hold = 0;
+    end
+    host_cq_hold = 0;
+  endtask
+
+  // Host, buffer and back-end settings of one round, host latency up to 2 us
+  function automatic void accept_knobs();
+    knobs_stress();
+    if (chance(50)) begin
+      host_rd_lat_max = 960;
+      host_b_lat_max = 960;
+    end
+    host_reorder = 1;
+    host_db_batch = urange(1, 8);
+    host_consume_delay = chance(20) ? urange(1, 400) : 0;
+  endfunction
+
+  task automatic accept_round(input int unsigned count, input int unsigned depth);
+    int unsigned issued, q, tries;
+    tb_cmd cmd;
+    issued = 0;
+    while (issued < count) begin
+      q = urange(1, accept_queues);
+      tries = 0;
+      while ((sqs[q].outstanding >= depth || sq_free(q) == 0) && tries < accept_queues) begin
+        q = (q % accept_queues) + 1;
+        tries++;
+      end
+      if (tries == accept_queues) begin
+        for (int unsigned i = 1; i <= accept_queues; i++) host_ring(i);
+        @(posedge vif.clk);
+        continue;
+      end
+      cmd = accept_cmd(q);
+      host_place(cmd);
+      issued++;
+      if (unrung[q].size() >= host_db_batch || chance(30)) host_ring(q);
+      if (chance(1)) repeat (urange(1, 200)) @(posedge vif.clk);
+    end
+    for (int unsigned i = 1; i <= accept_queues; i++) host_ring(i);
+  endtask
+
+  // +COUNT commands in rounds, with new queue pairs created through firmware
+  // between rounds while the earlier queues still have commands open
+  task automatic test_acceptance();
+    int unsigned count, job, issued, round, done_before, depth, size;
+    bit wrr;
+    if (!$value$plusargs("COUNT=%d", count)) count = 2000;
+    if (!$value$plusargs("JOB=%d", job)) job = 0;
+
+    accept_knobs();
+    wrr = chance(50);
+    fw_hpw = urange(0, 7);
+    fw_mpw = urange(0, 3);
+    fw_lpw = urange(0, 1);
+    fw_sq_burst = urange(0, 3);
+    bring_up(wrr);
+    accept_queues = urange(4, 12);
+    for (int unsigned v = 1; v <= accept_queues; v++)
+      if (chance(40)) fw_program_vector(v, urange(0, 7), 1, 0);
+    random_queues(accept_queues, urange(16, 256), 1, wrr);
+    done_before = cmds_done;
+    accept_admin = 0;
+
+    accept_running = 1;
+    fork
+      accept_cq_full_phases(epoch);
+    join_none
+
+    issued = 0;
+    round = 0;
+    while (issued < count) begin
+      round++;
+      accept_knobs();
+      depth = urange(8, 64);
+      size = urange(400, 1500);
+      if (size > count - issued) size = count - issued;
+      accept_round(size, depth);
+      issued += size;
+      if (issued < count && accept_queues < AcceptQueuesMax && chance(60)) begin
+        int unsigned entries, cqid;
+        accept_queues++;
+        entries = urange(16, 256);
+        cqid = chance(30) ? urange(1, 2) : 0;
+        host_create_pair(accept_queues, entries, accept_queues % HnvDefaultCfg.num_vectors,
+                         wrr ? urange(0, 3) : 0, urange(entries / 2 + 1, entries), cqid,
+                         !chance(10));
+        accept_admin += (cqid == 0) ? 2 : 1;
+      end
+    end
+    accept_running = 0;
+    host_cq_hold = 0;
+    host_wait_idle();
+
+    // Admin commands of the rounds count in cmds_done but not in the mix
+    $display("ACCEPT job %0d: %0d of %0d commands completed in %0d rounds on %0d queues", job,
+             cmds_done - done_before - accept_admin, count, round, accept_queues);
+  endtask
+
   // DISPATCH
 
   task automatic run_test_acceptance(input string name, output bit found);
     found = 1;
     case (name)
+      "acceptance": test_acceptance();
       default: found = 0;
     endcase
   endtask
