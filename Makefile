@@ -17,7 +17,8 @@ SLANG := slang --quiet -Werror
 require = for file in $(1); do \
 	  test -f "$$file" || { echo "$@: $$file is missing" >&2; exit 1; }; done
 
-.PHONY: all format lint lint-common lint-top elab test test-one mutants model formal synth pnr clean
+.PHONY: all format lint lint-common lint-top elab test test-one coverage acceptance mutants model formal \
+	synth pnr clean
 
 all: lint test elab
 
@@ -69,6 +70,25 @@ test:
 test-one:
 	@test -n "$(T)" || { echo "usage: make test-one T='<test name> ...'" >&2; exit 1; }
 	python3 scripts/run_tests.py --jobs $(JOBS) --only $(T)
+
+# COVERAGE
+# The tests of make test, built with line, branch and cover-point coverage.
+# The instrumented build runs slower, hence the longer time-out.
+coverage:
+	@$(call require,dv/coverage_exclusions.txt)
+	@command -v verilator_coverage >/dev/null || \
+	  { echo "coverage: verilator_coverage is not installed" >&2; exit 1; }
+	python3 scripts/run_tests.py --jobs $(JOBS) --coverage --timeout 1800
+
+# ACCEPTANCE
+# 200,000 random commands of the acceptance mix in ACCEPT_PARTS jobs of fixed
+# seed, JOBS at a time. It runs outside CI.
+ACCEPT_COMMANDS ?= 200000
+ACCEPT_PARTS ?= 16
+
+acceptance:
+	python3 scripts/run_tests.py --jobs $(JOBS) --acceptance $(ACCEPT_COMMANDS) \
+	  --parts $(ACCEPT_PARTS) --timeout 14400
 
 # MUTATION
 mutants:

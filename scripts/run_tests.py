@@ -15,13 +15,19 @@ KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
 FAILURE = re.compile(r"%Error|%Fatal|FAIL|Assertion failed")
 VERILATOR = ["verilator", "--binary", "--timing", "--assert",
              "--x-initial", "unique", "--x-assign", "unique", WAIVERS]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
+COVERAGE_TARGET = 90.0
+coverage = False
 
 
-def set_root(root):
-    global ROOT, BUILD, KNOWN_ISSUES
+def set_root(root, with_coverage):
+    global ROOT, BUILD, KNOWN_ISSUES, COVERAGE_EXCLUSIONS, coverage
     ROOT = root.resolve()
-    BUILD = ROOT / "build" / "test"
+    coverage = with_coverage
+    BUILD = ROOT / "build" / ("coverage" if coverage else "test")
     KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
+    COVERAGE_EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
 
 
 class Test:
@@ -81,7 +87,8 @@ def build(key, jobs):
     directory, top = key
     build_dir = BUILD / directory.relative_to(ROOT / "dv") / top
     build_dir.mkdir(parents=True, exist_ok=True)
-    command = VERILATOR + ["-f", str((directory / "files.f").relative_to(ROOT)),
+    command = VERILATOR + (COVERAGE_FLAGS if coverage else []) + [
+               "-f", str((directory / "files.f").relative_to(ROOT)),
                            "--top-module", top, "-Mdir", str(build_dir), "-j", str(jobs)]
     with open(build_dir / "build.log", "w") as log:
         result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
@@ -97,6 +104,8 @@ def run(test, timeout):
     log_path = test.build_dir / f"{test.name}.log"
     command = [str(test.build_dir / f"V{test.top}"), "+verilator+rand+reset+2",
                f"+verilator+seed+{seed_of(test.name)}"] + test.plusargs
+    if coverage:
+        command.append(f"+verilator+coverage+file+{test.build_dir / test.name}.dat")
     try:
         with open(log_path, "w") as log:
             result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
@@ -117,16 +126,173 @@ def run(test, timeout):
         test.passed = True
 
 
+# COVERAGE
+# verilator_coverage merges the data of every test and writes it as lcov
+# records: DA for lines and BRDA for branch arms. Only files under rtl/ count.
+
+def read_exclusions(errors):
+    exclusions = {}
+    if not COVERAGE_EXCLUSIONS.is_file():
+        errors.append(f"{COVERAGE_EXCLUSIONS.relative_to(ROOT)} is missing")
+        return exclusions
+    for line in read_lines(COVERAGE_EXCLUSIONS):
+        where, _, reason = line.partition(" ")
+        match = re.fullmatch(r"(rtl/\S+):(\d+)(?:-(\d+))?", where)
+        if not match or not reason.strip():
+            errors.append(f"coverage exclusion needs rtl/<file>:<line>[-<line>] and a reason: {line}")
+            continue
+        first = int(match.group(2))
+        last = int(match.group(3) or first)
+        for number in range(first, last + 1):
+            exclusions[(match.group(1), number)] = reason.strip()
+    return exclusions
+
+
+def read_info(path):
+    lines, branches = {}, {}
+    source = None
+    for line in path.read_text().splitlines():
+        if line.startswith("SF:"):
+            source = Path(line[3:])
+            if source.is_absolute() and source.is_relative_to(ROOT):
+                source = source.relative_to(ROOT)
+            source = str(source)
+        elif line.startswith("DA:") and source.startswith("rtl/"):
+            number, count = line[3:].split(",")[:2]
+            key = (source, int(number))
+            lines[key] = lines.get(key, 0) + int(count)
+        elif line.startswith("BRDA:") and source.startswith("rtl/"):
+            number, block, arm, count = line[5:].split(",")
+            key = (source, int(number), block, arm)
+            branches[key] = branches.get(key, 0) + (0 if count == "-" else int(count))
+    return lines, branches
+
+
+def read_cover_points(path):
+    points = []
+    for line in path.read_text(errors="replace").splitlines():
+        match = re.fullmatch(r"C '(.*)' (\d+)", line)
+        if not match:
+            continue
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+        if fields.get("t") == "user" and fields.get("h", "").startswith("tb_top.u_cover."):
+            points.append((fields["o"], int(match.group(2))))
+    return points
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def coverage_report(tests, errors):
+    data = []
+    for test in tests:
+        path = test.build_dir / f"{test.name}.dat"
+        if path.is_file():
+            data.append(str(path))
+        else:
+            errors.append(f"{test.name} wrote no coverage data")
+    if not data:
+        errors.append("no coverage data")
+        return
+    merged = BUILD / "merged.dat"
+    info = BUILD / "merged.info"
+    for command in (["verilator_coverage", "--write", str(merged)] + data,
+                    ["verilator_coverage", "--write-info", str(info), str(merged)],
+                    ["verilator_coverage", "--annotate", str(BUILD / "annotate"), str(merged)]):
+        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+        if result.returncode != 0:
+            errors.append(f"{command[1]} failed: {result.stderr.strip()[:200]}")
+            return
+
+    exclusions = read_exclusions(errors)
+    lines, branches = read_info(info)
+    for key, reason in sorted(exclusions.items()):
+        if key not in lines:
+            errors.append(f"coverage exclusion {key[0]}:{key[1]} names no coverage point")
+        elif lines[key] > 0:
+            errors.append(f"coverage exclusion {key[0]}:{key[1]} is hit {lines[key]} times")
+    lines = {key: count for key, count in lines.items() if key not in exclusions}
+    branches = {key: count for key, count in branches.items() if key[:2] not in exclusions}
+
+    print(f"{'file':40} {'lines':>15} {'branches':>15}")
+    for source in sorted({key[0] for key in lines}):
+        line_hit = sum(1 for key, count in lines.items() if key[0] == source and count)
+        line_all = sum(1 for key in lines if key[0] == source)
+        branch_hit = sum(1 for key, count in branches.items() if key[0] == source and count)
+        branch_all = sum(1 for key in branches if key[0] == source)
+        print(f"{source:40} {line_hit:6}/{line_all:<6} {percent(line_hit, line_all):5.1f}% "
+              f"{branch_hit:6}/{branch_all:<6} {percent(branch_hit, branch_all):5.1f}%")
+    line_hit = sum(1 for count in lines.values() if count)
+    branch_hit = sum(1 for count in branches.values() if count)
+    line_cov = percent(line_hit, len(lines))
+    branch_cov = percent(branch_hit, len(branches))
+    print(f"COVERAGE lines {line_hit}/{len(lines)} {line_cov:.1f}%, "
+          f"branches {branch_hit}/{len(branches)} {branch_cov:.1f}%, "
+          f"{len(exclusions)} lines excluded")
+    if line_cov < COVERAGE_TARGET:
+        errors.append(f"line coverage {line_cov:.1f}% is below {COVERAGE_TARGET:.0f}%")
+    if branch_cov < COVERAGE_TARGET:
+        errors.append(f"branch coverage {branch_cov:.1f}% is below {COVERAGE_TARGET:.0f}%")
+
+    points = read_cover_points(merged)
+    if not points:
+        errors.append("no cover points in the coverage data")
+    for name, count in sorted(points):
+        print(f"COVER  {name:32} {count}")
+        if count == 0:
+            errors.append(f"cover point {name} not hit")
+
+
+# ACCEPTANCE
+# The random mix of the acceptance test, split into jobs of fixed seeds
+
+def acceptance(commands, parts, jobs, timeout, errors):
+    directory = ROOT / "dv" / "top"
+    per_part = -(-commands // parts)
+    tests = [Test(directory, "tb_top", f"acceptance_{part}",
+                  ["+TEST=acceptance", f"+COUNT={per_part}", f"+JOB={part}",
+                   "+MAX_CYCLES=200000000"]) for part in range(parts)]
+    if not build((directory, "tb_top"), jobs):
+        errors.append(f"build failed ({(tests[0].build_dir / 'build.log').relative_to(ROOT)})")
+        return tests, 0
+    with ThreadPoolExecutor(jobs) as pool:
+        list(pool.map(lambda test: run(test, timeout), tests))
+    total = 0
+    for test in tests:
+        text = (test.build_dir / f"{test.name}.log").read_text(errors="replace")
+        match = re.search(r"ACCEPT job \d+: (\d+) of (\d+) commands completed", text)
+        completed = int(match.group(1)) if match else 0
+        total += completed
+        print(f"ACCEPT {test.name}: {completed} commands completed"
+              + ("" if test.passed else f", failed: {test.reason}"))
+    print(f"ACCEPT total {total} commands completed, {commands} required")
+    if total < commands:
+        errors.append(f"acceptance completed {total} commands, fewer than {commands}")
+    return tests, total
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", nargs="*", default=[])
     parser.add_argument("--root", type=Path, default=ROOT)
+    parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--acceptance", type=int, metavar="COMMANDS", default=0)
+    parser.add_argument("--parts", type=int, default=16)
     arguments = parser.parse_args()
-    set_root(arguments.root)
+    set_root(arguments.root, arguments.coverage)
 
     errors = []
+    if arguments.acceptance:
+        tests, _ = acceptance(arguments.acceptance, arguments.parts, arguments.jobs,
+                              arguments.timeout, errors)
+        failed = [test for test in tests if not test.passed]
+        for error in errors:
+            print(f"FAIL   {error}")
+        print(f"{len(tests) - len(failed)} passed, {len(failed) + len(errors)} failed")
+        return 1 if failed or errors else 0
     tests = discover(errors)
     if arguments.only:
         names = {test.name for test in tests}
@@ -169,6 +335,8 @@ def main():
         else:
             failed += 1
             print(f"FAIL   {test.name}: {test.reason}")
+    if coverage:
+        coverage_report(tests, errors)
     for error in errors:
         failed += 1
         print(f"FAIL   {error}")
