@@ -63,15 +63,15 @@
     int unsigned pick;
     pick = urange(0, 999);
     if (nsid == Ns4k) begin
-      if (pick < 750) return 0;
-      if (pick < 950) return urange(1, 3);
+      if (pick < 800) return 0;
+      if (pick < 960) return urange(1, 3);
       if (pick < 999) return urange(4, 15);
       return urange(16, 255);
     end
     if (pick < 750) return urange(0, 7);
-    if (pick < 950) return urange(8, 31);
-    if (pick < 999) return urange(32, 127);
-    return urange(128, 2047);
+    if (pick < 950) return urange(8, 15);
+    if (pick < 999) return urange(16, 63);
+    return urange(64, 2047);
   endfunction
 
   // The error kinds of the random tests, one per command
@@ -280,6 +280,8 @@
       if (size > count - issued) size = count - issued;
       accept_round(size, depth);
       issued += size;
+      $display("ACCEPT job %0d progress: %0d commands completed, cycle %0d", job,
+               cmds_done - done_before - accept_admin, cycle);
       if (issued < count && accept_queues < AcceptQueuesMax && chance(60)) begin
         int unsigned entries, cqid;
         accept_queues++;
