@@ -24,6 +24,7 @@ rtl/hnv_dma_c2h.sv
 rtl/hnv_dma_h2c.sv
 rtl/hnv_host_port.sv
 rtl/hnv_rr_pick.sv
+rtl/hnv_cpl_list.sv
 rtl/hnv_cpl_engine.sv
 rtl/hnv_irq_coalesce.sv
 rtl/hnv_top.sv

@@ -48,7 +48,6 @@ module hnv_cpl_engine
   localparam int unsigned NumTags = Cfg.num_ctx;
   localparam int unsigned CqIdxW = NumQ > 1 ? $clog2(NumQ) : 1;
   localparam int unsigned TagAddrW = $clog2(NumTags);
-  localparam int unsigned CountW = $clog2(NumTags + 1);
   localparam int unsigned CqeWritesOut = 64;  // CQE-B FIFO entries
   localparam int unsigned IssueDepth = 6;  // CQEs waiting for the AW/W register
   localparam int unsigned NumStages = 4;  // S1 to S4 between R0 and the issue FIFO
@@ -95,10 +94,7 @@ module hnv_cpl_engine
   endfunction
 
   // PER-CQ STATE
-  logic [CountW-1:0] list_count_q[NumQ];
-  logic [TagW-1:0] list_head_q[NumQ];
-  logic [TagW-1:0] list_tail_q[NumQ];
-  logic [NumQ-1:0] list_busy_q;
+  logic [NumQ-1:0] list_ready;
   logic [QPtrW-1:0] cq_tail_q[NumQ];
   logic [NumQ-1:0] cq_phase_q;
   logic [NumQ-1:0] cq_halted_q;
@@ -106,9 +102,6 @@ module hnv_cpl_engine
   logic [NumQ-1:0] cq_ready;
   logic [QPtrW-1:0] next_slot[NumQ];
   logic [NumQ-1:0] cq_remove;
-  logic [NumQ-1:0] cq_add;
-  logic [NumQ-1:0] cq_load;
-  logic [CountW-1:0] list_left[NumQ];
 
   // ADD PATH
   logic running_q;
@@ -116,9 +109,6 @@ module hnv_cpl_engine
   logic [CqIdxW-1:0] add_cq_q;
   logic [TagW-1:0] add_tag_q;
   entry_t add_entry_q;
-  logic add_meets_remove;
-  logic [CountW-1:0] add_count;
-  logic add_link;
 
   // REMOVE PATH
   logic pick_valid;
@@ -126,14 +116,10 @@ module hnv_cpl_engine
   logic r0_fire;
   logic [CqIdxW-1:0] r0_cq;
   logic [TagW-1:0] r0_tag;
-  logic r0_more;
   logic [InFlightW-1:0] stages_used;
   logic [InFlightW-1:0] issue_used;
   logic [InFlightW-1:0] ack_used;
   logic room;
-  logic [1:0] link_valid_q;
-  logic [CqIdxW-1:0] link_cq_q[2];
-  logic [TagW-1:0] link_rdata;
   entry_t entry_rdata;
 
   // CQE STAGES
@@ -198,9 +184,8 @@ module hnv_cpl_engine
   always_comb begin
     for (int unsigned q = 0; q < NumQ; q++) begin
       next_slot[q] = cq_tail_q[q] == cq_size_i[q] ? '0 : cq_tail_q[q] + 1'b1;
-      cq_drop[q] = cq_halted_q[q] || !cq_valid_i[q];
-      cq_ready[q]  = list_count_q[q] != '0 && !list_busy_q[q] &&
-          (cq_drop[q] || next_slot[q] != cq_head_i[q]);
+      cq_drop[q]   = cq_halted_q[q] || !cq_valid_i[q];
+      cq_ready[q]  = list_ready[q] && (cq_drop[q] || next_slot[q] != cq_head_i[q]);
     end
   end
 
@@ -229,12 +214,8 @@ module hnv_cpl_engine
   assign r0_cq = pick_cq;
   assign r0_fire = pick_valid && cq_ready[r0_cq] && room && running_q && !ctrl_i.stop &&
       !ctrl_i.reinit;
-  assign r0_tag = list_head_q[r0_cq];
-  assign r0_more = list_count_q[r0_cq] > CountW'(1);
 
   // ADD
-  // The add sees the count after this cycle's removal, so an add that meets
-  // the removal of the last entry becomes the new head.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       running_q   <= 1'b0;
@@ -260,25 +241,25 @@ module hnv_cpl_engine
   end
 
   assign cpl_ready_o = running_q;
-  assign add_meets_remove = r0_fire && r0_cq == add_cq_q;
-  assign add_count = list_count_q[add_cq_q] - CountW'(add_meets_remove);
-  assign add_link = add_valid_q && add_count != '0;
 
-  // LIST RAMS
-  hnv_ram_1r1w #(
-      .Depth(NumTags),
-      .Width(TagW)
-  ) u_link_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (add_link),
-      .waddr_i(list_tail_q[add_cq_q][TagAddrW-1:0]),
-      .wdata_i(add_tag_q),
-      .re_i   (r0_fire && r0_more),
-      .raddr_i(r0_tag[TagAddrW-1:0]),
-      .rdata_o(link_rdata)
+  // PENDING LISTS
+  hnv_cpl_list #(
+      .NumQ   (NumQ),
+      .NumTags(NumTags)
+  ) u_list (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .reinit_i   (ctrl_i.reinit),
+      .add_valid_i(add_valid_q),
+      .add_cq_i   (add_cq_q),
+      .add_tag_i  (add_tag_q),
+      .ready_o    (list_ready),
+      .remove_i   (r0_fire),
+      .remove_cq_i(r0_cq),
+      .head_tag_o (r0_tag)
   );
 
+  // ENTRY RAM
   hnv_ram_1r1w #(
       .Depth(NumTags),
       .Width($bits(entry_t))
@@ -293,67 +274,28 @@ module hnv_cpl_engine
       .rdata_o(entry_rdata)
   );
 
-  // R1 AND R2
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      link_valid_q <= '0;
-      link_cq_q[0] <= '0;
-      link_cq_q[1] <= '0;
-    end else begin
-      link_valid_q <= ctrl_i.reinit ? '0 : {link_valid_q[0], r0_fire && r0_more};
-      link_cq_q[0] <= r0_cq;
-      link_cq_q[1] <= link_cq_q[0];
-    end
-  end
-
-  // LISTS AND CQ POINTERS
+  // CQ TAIL AND PHASE
   always_comb begin
     for (int unsigned q = 0; q < NumQ; q++) begin
       cq_remove[q] = r0_fire && 32'(r0_cq) == q;
-      cq_add[q]    = add_valid_q && 32'(add_cq_q) == q;
-      cq_load[q]   = link_valid_q[1] && 32'(link_cq_q[1]) == q;
-      list_left[q] = list_count_q[q] - CountW'(cq_remove[q]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned q = 0; q < NumQ; q++) begin
-        list_count_q[q] <= '0;
-        list_head_q[q]  <= '0;
-        list_tail_q[q]  <= '0;
-        cq_tail_q[q]    <= '0;
+        cq_tail_q[q] <= '0;
       end
-      list_busy_q <= '0;
       cq_phase_q  <= '1;
       cq_halted_q <= '0;
     end else if (ctrl_i.reinit) begin
       for (int unsigned q = 0; q < NumQ; q++) begin
-        list_count_q[q] <= '0;
-        list_head_q[q]  <= '0;
-        list_tail_q[q]  <= '0;
-        cq_tail_q[q]    <= '0;
+        cq_tail_q[q] <= '0;
       end
-      list_busy_q <= '0;
       cq_phase_q  <= '1;
       cq_halted_q <= '0;
     end else begin
       for (int unsigned q = 0; q < NumQ; q++) begin
-        list_count_q[q] <= list_left[q] + CountW'(cq_add[q]);
-        if (cq_add[q] && list_left[q] == '0) begin
-          list_head_q[q] <= add_tag_q;
-        end else if (cq_load[q]) begin
-          list_head_q[q] <= link_rdata;
-        end
-        if (cq_add[q]) begin
-          list_tail_q[q] <= add_tag_q;
-        end
-        if (cq_remove[q] && list_count_q[q] > CountW'(1)) begin
-          list_busy_q[q] <= 1'b1;
-        end else if (cq_load[q]) begin
-          list_busy_q[q] <= 1'b0;
-        end
-
         // A CQ that is not valid holds the pointers a create starts from.
         if (!cq_valid_i[q]) begin
           cq_tail_q[q]   <= '0;
@@ -591,31 +533,6 @@ module hnv_cpl_engine
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [NumTags-1:0] listed_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      listed_q <= '0;
-    end else if (ctrl_i.reinit) begin
-      listed_q <= '0;
-    end else begin
-      if (r0_fire) begin
-        listed_q[r0_tag[TagAddrW-1:0]] <= 1'b0;
-      end
-      if (add_valid_q) begin
-        listed_q[add_tag_q[TagAddrW-1:0]] <= 1'b1;
-      end
-    end
-  end
-
-  a_add_unlisted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) add_valid_q |->
-      !listed_q[add_tag_q[TagAddrW-1:0]]);
-
-  a_remove_listed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r0_fire |->
-      listed_q[r0_tag[TagAddrW-1:0]]);
-
   a_tag_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid_i |-> 32'(cpl_i.tag) < NumTags);
 
@@ -628,10 +545,6 @@ module hnv_cpl_engine
       cpl_valid_i && !cpl_ready_o |=> cpl_valid_i && $stable(
       cpl_i
   ));
-
-  a_head_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(add_valid_q && add_count == '0 && link_valid_q[1] && link_cq_q[1] == add_cq_q));
 
   a_pick_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pick_valid |-> 32'(pick_cq) < NumQ);
@@ -673,11 +586,7 @@ module hnv_cpl_engine
       evt_o
   ));
 
-  for (genvar q = 0; q < NumQ; q++) begin : g_list_checks
-    a_busy_nonempty :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        list_busy_q[q] |-> list_count_q[q] != '0);
-
+  for (genvar q = 0; q < NumQ; q++) begin : g_cq_checks
     a_one_slot_empty :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         r0_fire && 32'(r0_cq) == q && !cq_drop[q] |-> next_slot[q] != cq_head_i[q]);

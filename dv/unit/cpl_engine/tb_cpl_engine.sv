@@ -419,12 +419,12 @@ module tb_cpl_engine
     if (rst_n && !ctrl.reinit) begin
       // coincidences the directed tests must reach
       if (dut.r0_fire && dut.add_valid_q && dut.add_cq_q == dut.r0_cq &&
-          dut.list_count_q[dut.r0_cq] == 1)
+          dut.u_list.count_q[dut.r0_cq] == 1)
         count_add_meets_last++;
       if (dut.r0_fire && cq_head[dut.r0_cq] != cq_head_last[dut.r0_cq]) count_head_meets_remove++;
       if (last_remove_q && dut.add_valid_q && int'(dut.add_cq_q) == last_remove_cq_q)
         count_add_after_last++;
-      last_remove_q = dut.r0_fire && dut.list_count_q[dut.r0_cq] == 1;
+      last_remove_q = dut.r0_fire && dut.u_list.count_q[dut.r0_cq] == 1;
       last_remove_cq_q = int'(dut.r0_cq);
       if (dut.pick_valid && !dut.r0_fire && !ctrl.stop) count_dropped_pick++;
       if (dut.pick_valid && !dut.cq_ready[dut.r0_cq]) count_stale_pick++;
@@ -512,7 +512,7 @@ module tb_cpl_engine
         bit
         full = (exp_tail[1] + 1) % entries(
             1
-        ) == int'(cq_head[1]) && dut.list_count_q[1] != 0;
+        ) == int'(cq_head[1]) && dut.u_list.count_q[1] != 0;
         if (full) begin
           count_full_cycles++;
           if (aw_valid && aw_ready && cq_of_address(aw.addr) != 1) count_others_while_full++;
