@@ -234,6 +234,14 @@ module hnv_formal_ctx_update
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(tracked && next_valid) || written_state.open_xfers == next_open);
 
+  a_finish_closed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(u_dut.s3_valid && u_dut.s3_finish && tracked && next_valid) || next_open == '0);
+
+  a_parsed_closed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !ref_valid || stored_state.phase != CtxParsed || ref_open == '0);
+
   a_fresh_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(fresh_count) <= NumCtx);
 

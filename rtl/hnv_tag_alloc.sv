@@ -77,6 +77,33 @@ module hnv_tag_alloc
       tag_valid_o && !tag_ready_i && !reinit_i |=> tag_valid_o && $stable(
       tag_o
   ));
+
+  // Tags handed out and not yet returned
+  localparam int unsigned TagIdxW = $clog2(NumTags);
+  logic [NumTags-1:0] out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_q <= '0;
+    end else if (reinit_i) begin
+      out_q <= '0;
+    end else begin
+      if (free_valid_i) begin
+        out_q[free_tag_i[TagIdxW-1:0]] <= 1'b0;
+      end
+      if (tag_valid_o && tag_ready_i) begin
+        out_q[tag_o[TagIdxW-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  a_hand_out_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tag_valid_o && tag_ready_i |-> 32'(tag_o) < NumTags && !out_q[tag_o[TagIdxW-1:0]]);
+
+  a_free_out :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_valid_i |-> 32'(free_tag_i) < NumTags && out_q[free_tag_i[TagIdxW-1:0]]);
 `endif
 
 endmodule

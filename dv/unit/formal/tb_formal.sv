@@ -92,6 +92,58 @@ module tb_formal;
       .cpl_ready_i      (cpl_ready)
   );
 
+  // PENDING LISTS
+  localparam int unsigned ListQ = 2;
+
+  logic                   list_reinit;
+  logic                   list_add_valid;
+  logic                   list_add_cq;
+  logic        [TagW-1:0] list_add_tag;
+  logic                   list_remove;
+  logic                   list_remove_cq;
+  int unsigned            list_removals;
+
+  hnv_formal_cpl_list #(
+      .NumQ   (ListQ),
+      .NumTags(NumCtx)
+  ) u_cpl_list (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .reinit_i   (list_reinit),
+      .add_valid_i(list_add_valid),
+      .add_cq_i   (list_add_cq),
+      .add_tag_i  (list_add_tag),
+      .remove_i   (list_remove),
+      .remove_cq_i(list_remove_cq)
+  );
+
+  // TAG ALLOCATOR
+  logic                   alloc_reinit;
+  logic                   alloc_ready;
+  logic                   alloc_free_valid;
+  logic        [TagW-1:0] alloc_free_tag;
+  int unsigned            alloc_hand_outs;
+
+  hnv_formal_tag_alloc #(
+      .NumTags(NumCtx)
+  ) u_tag_alloc (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .reinit_i    (alloc_reinit),
+      .tag_ready_i (alloc_ready),
+      .free_valid_i(alloc_free_valid),
+      .free_tag_i  (alloc_free_tag)
+  );
+
+  always @(posedge clk) begin
+    if (rst_n && list_remove) begin
+      list_removals <= list_removals + 1;
+    end
+    if (rst_n && u_tag_alloc.hand_out) begin
+      alloc_hand_outs <= alloc_hand_outs + 1;
+    end
+  end
+
   // STIMULUS
   // Inputs change on the falling edge. An offered event stays until the
   // rising edge that takes it, as the harness assumes.
@@ -144,9 +196,21 @@ module tb_formal;
       init_valid = 1'b1;
       init_tag   = TagW'($urandom_range(32'(u_ctx_update.fresh_count) - 1));
     end
-    init_route    = hnv_route_e'($urandom_range(2));
-    init_status   = $urandom_range(7) == 0 ? hnv_status_t'($urandom) : '0;
-    init_data_len = XferLenW'($urandom_range(65536));
+    init_route       = hnv_route_e'($urandom_range(2));
+    init_status      = $urandom_range(7) == 0 ? hnv_status_t'($urandom) : '0;
+    init_data_len    = XferLenW'($urandom_range(65536));
+
+    list_reinit      = $urandom_range(499) == 0;
+    list_add_cq      = 1'($urandom);
+    list_add_tag     = TagW'($urandom_range(NumCtx - 1));
+    list_add_valid   = $urandom_range(1) != 0 && !u_cpl_list.listed[list_add_tag[1:0]];
+    list_remove_cq   = 1'($urandom);
+    list_remove      = $urandom_range(3) != 0 && u_cpl_list.ready[list_remove_cq];
+
+    alloc_reinit     = $urandom_range(499) == 0;
+    alloc_ready      = $urandom_range(1) != 0;
+    alloc_free_tag   = TagW'($urandom_range(NumCtx - 1));
+    alloc_free_valid = $urandom_range(1) != 0 && u_tag_alloc.held[alloc_free_tag[1:0]];
 
     for (int unsigned src = 0; src < NumCtxSrc; src++) begin
       if (!ev_valid[src] || ev_taken[src]) begin
@@ -163,16 +227,22 @@ module tb_formal;
   initial begin
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 100000;
     if (!$value$plusargs("resets=%d", resets)) resets = 2;
-    opens     = 0;
-    rst_n     = 1'b0;
-    arb_req   = '0;
-    ev_valid  = '0;
-    ev        = '0;
-    track_tag = TagW'($urandom_range(NumCtx - 1));
+    opens           = 0;
+    list_removals   = 0;
+    alloc_hand_outs = 0;
+    rst_n           = 1'b0;
+    arb_req         = '0;
+    ev_valid        = '0;
+    ev              = '0;
+    track_tag       = TagW'($urandom_range(NumCtx - 1));
     drive();
 
     for (int round = 0; round <= resets; round++) begin
-      rst_n = 1'b0;
+      rst_n            = 1'b0;
+      list_add_valid   = 1'b0;
+      list_remove      = 1'b0;
+      alloc_free_valid = 1'b0;
+      init_valid       = 1'b0;
       repeat (3) @(negedge clk);
       rst_n = 1'b1;
       for (int cycle = 0; cycle < cycles / (resets + 1); cycle++) begin
@@ -185,7 +255,12 @@ module tb_formal;
       $display("FAIL: no transfer was opened on the context harness");
       $finish;
     end
+    if (list_removals == 0 || alloc_hand_outs == 0) begin
+      $display("FAIL: the list or allocator harness saw no traffic");
+      $finish;
+    end
     $display("opened transfers: %0d", opens);
+    $display("list removals: %0d, tags handed out: %0d", list_removals, alloc_hand_outs);
     $display("TEST PASSED");
     $finish;
   end
