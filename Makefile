@@ -6,7 +6,7 @@ JOBS ?= $(shell nproc)
 TOP := hnv_top
 DESIGN_F := rtl/hnv.f
 COMMON_F := rtl/hnv_common.f
-COMMON_TOPS := hnv_fifo hnv_fifo_ram hnv_ram_sp hnv_ram_1r1w hnv_rr_arb hnv_reg_slice
+COMMON_TOPS := hnv_fifo hnv_fifo_ram hnv_ram_sp hnv_ram_1r1w hnv_rr_arb hnv_reg_slice hnv_slot_pool
 WAIVERS := rtl/lint_waivers.vlt
 
 VERILATOR_LINT := verilator --lint-only -Wall --quiet $(WAIVERS)

@@ -19,6 +19,7 @@ rtl/hnv_dispatch.sv
 rtl/hnv_lane_shift.sv
 rtl/hnv_dma_split.sv
 rtl/hnv_dma_xfer.sv
+rtl/hnv_dma_front.sv
 rtl/hnv_reasm_ram.sv
 rtl/hnv_dma_c2h.sv
 rtl/hnv_dma_h2c.sv

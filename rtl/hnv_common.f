@@ -5,3 +5,4 @@ rtl/common/hnv_fifo.sv
 rtl/common/hnv_fifo_ram.sv
 rtl/common/hnv_rr_arb.sv
 rtl/common/hnv_reg_slice.sv
+rtl/common/hnv_slot_pool.sv

@@ -96,85 +96,42 @@ module hnv_dma_c2h
   end
 
   // SPLIT AND TRANSFER TRACKING
-  logic                             open_ready;
-  logic             [   TrackW-1:0] open_slot;
-  logic                             open_valid;
-  logic                             inc_valid;
-  logic             [   TrackW-1:0] inc_slot;
-  logic                             close_valid;
-  logic             [   TrackW-1:0] close_slot;
-  logic                             abort_valid;
-  logic             [   TrackW-1:0] abort_slot;
   logic                             req_valid;
   logic             [HostAddrW-1:0] req_host_addr;
   logic             [ BufAddrW-1:0] req_buf_addr;
   logic             [  ReqLenW-1:0] req_length;
   logic             [   TrackW-1:0] req_xfer;
   logic                             req_ready;
-  logic                             split_idle;
-  logic                             xfer_idle;
   logic             [   NumDec-1:0] dec_valid;
   logic             [   TrackW-1:0] dec_slot      [NumDec];
   hnv_xfer_status_e                 dec_status    [NumDec];
 
-  hnv_dma_split #(
-      .TrackW(TrackW)
-  ) u_split (
+  hnv_dma_front #(
+      .Cfg   (Cfg),
+      .NumDec(NumDec)
+  ) u_front (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .ctrl_i         (ctrl_i),
       .seg_valid_i    (seg_valid_i),
       .seg_i          (seg_i),
       .seg_ready_o    (seg_ready_o),
-      .open_ready_i   (open_ready),
-      .open_slot_i    (open_slot),
-      .open_valid_o   (open_valid),
-      .inc_valid_o    (inc_valid),
-      .inc_slot_o     (inc_slot),
-      .close_valid_o  (close_valid),
-      .close_slot_o   (close_slot),
-      .abort_valid_o  (abort_valid),
-      .abort_slot_o   (abort_slot),
       .req_valid_o    (req_valid),
       .req_host_addr_o(req_host_addr),
       .req_buf_addr_o (req_buf_addr),
       .req_length_o   (req_length),
       .req_slot_o     (req_xfer),
       .req_ready_i    (req_ready),
-      .idle_o         (split_idle)
-  );
-
-  hnv_dma_xfer #(
-      .Slots (Cfg.xfer_slots),
-      .NumDec(NumDec)
-  ) u_xfer (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .flush_i        (ctrl_i.reinit),
-      .open_valid_i   (open_valid),
-      .open_tag_i     (seg_i.tag),
-      .open_firmware_i(seg_i.firmware),
-      .open_ready_o   (open_ready),
-      .open_slot_o    (open_slot),
-      .inc_valid_i    (inc_valid),
-      .inc_slot_i     (inc_slot),
-      .close_valid_i  (close_valid),
-      .close_slot_i   (close_slot),
-      .abort_valid_i  (abort_valid),
-      .abort_slot_i   (abort_slot),
       .dec_valid_i    (dec_valid),
       .dec_slot_i     (dec_slot),
       .dec_status_i   (dec_status),
       .rsp_valid_o    (rsp_valid_o),
       .rsp_o          (rsp_o),
       .rsp_ready_i    (rsp_ready_i),
-      .idle_o         (xfer_idle)
+      .idle_o         (idle_o)
   );
 
-  assign idle_o = split_idle && xfer_idle;
-
   // STAGING SLOTS
-  logic [StageSlots-1:0] stage_busy_q;
   logic                  stage_free;
   logic [    StageW-1:0] stage_pick;
   logic                  stage_take;
@@ -182,34 +139,26 @@ module hnv_dma_c2h
   logic [    StageW-1:0] stage_drop_slot;
   logic                  stage_read_release;
   logic [    StageW-1:0] stage_read_slot;
+  logic [    StageW-1:0] stage_release_slot [2];
+  logic [StageSlots-1:0] unused_stage_busy;
 
-  always_comb begin
-    stage_free = 1'b0;
-    stage_pick = '0;
-    for (int slot = StageSlots - 1; slot >= 0; slot--) begin
-      if (!stage_busy_q[slot]) begin
-        stage_free = 1'b1;
-        stage_pick = StageW'(slot);
-      end
-    end
-  end
+  assign stage_release_slot[0] = stage_drop_slot;
+  assign stage_release_slot[1] = stage_read_slot;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_busy_q <= '0;
-    end else if (ctrl_i.reinit) begin
-      stage_busy_q <= '0;
-    end else begin
-      for (int slot = 0; slot < StageSlots; slot++) begin
-        if (stage_take && stage_pick == StageW'(slot)) begin
-          stage_busy_q[slot] <= 1'b1;
-        end else if ((stage_drop_release && stage_drop_slot == StageW'(slot))
-            || (stage_read_release && stage_read_slot == StageW'(slot))) begin
-          stage_busy_q[slot] <= 1'b0;
-        end
-      end
-    end
-  end
+  hnv_slot_pool #(
+      .Slots     (StageSlots),
+      .NumRelease(2)
+  ) u_stage_pool (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (ctrl_i.reinit),
+      .free_o         (stage_free),
+      .pick_o         (stage_pick),
+      .take_i         (stage_take),
+      .release_valid_i({stage_read_release, stage_drop_release}),
+      .release_slot_i (stage_release_slot),
+      .busy_o         (unused_stage_busy)
+  );
 
   // BUFFER READ ISSUE
   logic     [     LaneW-1:0] req_buf_lane;
@@ -419,30 +368,37 @@ module hnv_dma_c2h
   );
 
   // WRITE IDS
-  logic [WriteIds-1:0] id_busy_q;
-  logic [  TrackW-1:0] id_xfer_q [WriteIds];
+  logic                aw_take;
+  logic [WriteIds-1:0] id_busy;
+  logic [  TrackW-1:0] id_xfer_q     [WriteIds];
   logic                id_free;
   logic [WriteIdW-1:0] id_pick;
   logic                b_valid_q;
   logic [WriteIdW-1:0] b_id_q;
   logic                b_error_q;
+  logic [WriteIdW-1:0] b_release_slot[       1];
 
-  always_comb begin
-    id_free = 1'b0;
-    id_pick = '0;
-    for (int id = WriteIds - 1; id >= 0; id--) begin
-      if (!id_busy_q[id]) begin
-        id_free = 1'b1;
-        id_pick = WriteIdW'(id);
-      end
-    end
-  end
+  assign b_release_slot[0] = b_id_q;
+
+  hnv_slot_pool #(
+      .Slots     (WriteIds),
+      .NumRelease(1)
+  ) u_id_pool (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (ctrl_i.reinit),
+      .free_o         (id_free),
+      .pick_o         (id_pick),
+      .take_i         (aw_take),
+      .release_valid_i(b_valid_q),
+      .release_slot_i (b_release_slot),
+      .busy_o         (id_busy)
+  );
 
   // HOST WRITE ISSUE
   // A request with a buffer read error, or one still staged at a stop, is
   // dropped here and never reaches the host.
   logic aw_free;
-  logic aw_take;
   logic staged_drop;
   logic write_job_in_ready;
   write_job_t write_job_in;
@@ -496,22 +452,6 @@ module hnv_dma_c2h
       aw_o.burst <= AxiBurstIncr;
       aw_o.cache <= '0;
       aw_o.prot  <= '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      id_busy_q <= '0;
-    end else if (ctrl_i.reinit) begin
-      id_busy_q <= '0;
-    end else begin
-      for (int id = 0; id < WriteIds; id++) begin
-        if (aw_take && id_pick == WriteIdW'(id)) begin
-          id_busy_q[id] <= 1'b1;
-        end else if (b_valid_q && b_id_q == WriteIdW'(id)) begin
-          id_busy_q[id] <= 1'b0;
-        end
-      end
     end
   end
 
@@ -690,7 +630,7 @@ module hnv_dma_c2h
 
   a_b_known_id :
   assert property (@(posedge clk_i) disable iff (!rst_ni || ctrl_i.reinit)
-      b_valid_i |-> b_i.id < HostIdW'(WriteIds) && id_busy_q[WriteIdW'(b_i.id)]);
+      b_valid_i |-> b_i.id < HostIdW'(WriteIds) && id_busy[WriteIdW'(b_i.id)]);
 
   a_block_bounds :
   assert property (@(posedge clk_i) disable iff (!rst_ni || ctrl_i.reinit)

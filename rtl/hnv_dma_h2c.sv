@@ -93,87 +93,44 @@ module hnv_dma_h2c
   end
 
   // SPLIT AND TRANSFER TRACKING
-  logic                             open_ready;
-  logic             [   TrackW-1:0] open_slot;
-  logic                             open_valid;
-  logic                             inc_valid;
-  logic             [   TrackW-1:0] inc_slot;
-  logic                             close_valid;
-  logic             [   TrackW-1:0] close_slot;
-  logic                             abort_valid;
-  logic             [   TrackW-1:0] abort_slot;
   logic                             req_valid;
   logic             [HostAddrW-1:0] req_host_addr;
   logic             [ BufAddrW-1:0] req_buf_addr;
   logic             [  ReqLenW-1:0] req_length;
   logic             [   TrackW-1:0] req_xfer;
   logic                             req_ready;
-  logic                             split_idle;
-  logic                             xfer_idle;
   logic             [   NumDec-1:0] dec_valid;
   logic             [   TrackW-1:0] dec_slot      [NumDec];
   hnv_xfer_status_e                 dec_status    [NumDec];
 
-  hnv_dma_split #(
-      .TrackW(TrackW)
-  ) u_split (
+  hnv_dma_front #(
+      .Cfg   (Cfg),
+      .NumDec(NumDec)
+  ) u_front (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .ctrl_i         (ctrl_i),
       .seg_valid_i    (seg_valid_i),
       .seg_i          (seg_i),
       .seg_ready_o    (seg_ready_o),
-      .open_ready_i   (open_ready),
-      .open_slot_i    (open_slot),
-      .open_valid_o   (open_valid),
-      .inc_valid_o    (inc_valid),
-      .inc_slot_o     (inc_slot),
-      .close_valid_o  (close_valid),
-      .close_slot_o   (close_slot),
-      .abort_valid_o  (abort_valid),
-      .abort_slot_o   (abort_slot),
       .req_valid_o    (req_valid),
       .req_host_addr_o(req_host_addr),
       .req_buf_addr_o (req_buf_addr),
       .req_length_o   (req_length),
       .req_slot_o     (req_xfer),
       .req_ready_i    (req_ready),
-      .idle_o         (split_idle)
-  );
-
-  hnv_dma_xfer #(
-      .Slots (Cfg.xfer_slots),
-      .NumDec(NumDec)
-  ) u_xfer (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .flush_i        (ctrl_i.reinit),
-      .open_valid_i   (open_valid),
-      .open_tag_i     (seg_i.tag),
-      .open_firmware_i(seg_i.firmware),
-      .open_ready_o   (open_ready),
-      .open_slot_o    (open_slot),
-      .inc_valid_i    (inc_valid),
-      .inc_slot_i     (inc_slot),
-      .close_valid_i  (close_valid),
-      .close_slot_i   (close_slot),
-      .abort_valid_i  (abort_valid),
-      .abort_slot_i   (abort_slot),
       .dec_valid_i    (dec_valid),
       .dec_slot_i     (dec_slot),
       .dec_status_i   (dec_status),
       .rsp_valid_o    (rsp_valid_o),
       .rsp_o          (rsp_o),
       .rsp_ready_i    (rsp_ready_i),
-      .idle_o         (xfer_idle)
+      .idle_o         (idle_o)
   );
-
-  assign idle_o = split_idle && xfer_idle;
 
   // REASSEMBLY SLOTS
   // A slot is a host read ID. It is taken at the AR and returned once the
   // drain has read its last row, or when its data is dropped.
-  logic [Slots-1:0] slot_busy_q;
   logic             slot_free;
   logic [SlotW-1:0] slot_pick;
   logic             slot_take;
@@ -181,34 +138,26 @@ module hnv_dma_h2c
   logic [SlotW-1:0] drop_slot;
   logic             read_release;
   logic [SlotW-1:0] read_slot;
+  logic [SlotW-1:0] release_slot     [2];
+  logic [Slots-1:0] unused_slot_busy;
 
-  always_comb begin
-    slot_free = 1'b0;
-    slot_pick = '0;
-    for (int slot = Slots - 1; slot >= 0; slot--) begin
-      if (!slot_busy_q[slot]) begin
-        slot_free = 1'b1;
-        slot_pick = SlotW'(slot);
-      end
-    end
-  end
+  assign release_slot[0] = drop_slot;
+  assign release_slot[1] = read_slot;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_busy_q <= '0;
-    end else if (ctrl_i.reinit) begin
-      slot_busy_q <= '0;
-    end else begin
-      for (int slot = 0; slot < Slots; slot++) begin
-        if (slot_take && slot_pick == SlotW'(slot)) begin
-          slot_busy_q[slot] <= 1'b1;
-        end else if ((drop_release && drop_slot == SlotW'(slot))
-            || (read_release && read_slot == SlotW'(slot))) begin
-          slot_busy_q[slot] <= 1'b0;
-        end
-      end
-    end
-  end
+  hnv_slot_pool #(
+      .Slots     (Slots),
+      .NumRelease(2)
+  ) u_slot_pool (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (ctrl_i.reinit),
+      .free_o         (slot_free),
+      .pick_o         (slot_pick),
+      .take_i         (slot_take),
+      .release_valid_i({read_release, drop_release}),
+      .release_slot_i (release_slot),
+      .busy_o         (unused_slot_busy)
+  );
 
   // HOST READ ISSUE
   logic  [    BlockW-1:0] req_host_block;

@@ -3,6 +3,7 @@ rtl/hnv_pkg.sv
 rtl/hnv_lane_shift.sv
 rtl/hnv_dma_split.sv
 rtl/hnv_dma_xfer.sv
+rtl/hnv_dma_front.sv
 rtl/hnv_reasm_ram.sv
 rtl/hnv_dma_h2c.sv
 dv/unit/dma_h2c/tb_dma_h2c.sv
