@@ -1,3 +1,4 @@
+rtl/common/hnv_ram_pkg.sv
 rtl/common/hnv_ram_tile.sv
 rtl/common/hnv_ram_sp.sv
 rtl/common/hnv_ram_1r1w.sv

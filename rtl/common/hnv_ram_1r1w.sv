@@ -1,5 +1,7 @@
 // One-read one-write RAM with a two-cycle registered read, tiled onto fakeregfile macros.
-module hnv_ram_1r1w #(
+module hnv_ram_1r1w
+  import hnv_ram_pkg::*;
+#(
     parameter int unsigned Depth          = 64,
     parameter int unsigned Width          = 64,
     parameter bit          AllowCollision = 1'b0
@@ -15,46 +17,8 @@ module hnv_ram_1r1w #(
 );
 
   // MACRO SELECTION
-  localparam int unsigned FlopBitsMax = 4096;
-  localparam int unsigned MacroOverhead = 5000;
-  localparam int unsigned NumShapes = 3;
-
-  typedef struct packed {
-    int unsigned depth;
-    int unsigned width;
-    int unsigned area;   // Liberty area in 0.01 um2
-  } shape_t;
-
-  function automatic shape_t shape(int unsigned index);
-    case (index)
-      0: return '{depth: 128, width: 64, area: 27519};
-      1: return '{depth: 64, width: 64, area: 22932};
-      default: return '{depth: 32, width: 46, area: 8241};
-    endcase
-  endfunction
-
-  // Smallest total area, then fewest macros. Each macro is charged 50 um2 on
-  // top of its own area for the halo and pin access around it.
-  function automatic int unsigned best_shape(int unsigned depth, int unsigned width);
-    int unsigned best_area = '1;
-    int unsigned best_count = '1;
-    int unsigned best = 0;
-    for (int unsigned index = 0; index < NumShapes; index++) begin
-      shape_t candidate = shape(index);
-      int unsigned count = ((depth + candidate.depth - 1) / candidate.depth) *
-          ((width + candidate.width - 1) / candidate.width);
-      int unsigned area = count * (candidate.area + MacroOverhead);
-      if (area < best_area || (area == best_area && count < best_count)) begin
-        best_area = area;
-        best_count = count;
-        best = index;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam bit UseMacro = Depth * Width > FlopBitsMax;
-  localparam shape_t Shape = shape(best_shape(Depth, Width));
+  localparam bit UseMacro = hnv_ram_use_macro(Depth, Width);
+  localparam hnv_ram_shape_t Shape = hnv_ram_best_shape(RamOneReadOneWrite, Depth, Width);
   localparam int unsigned TileDepth = UseMacro ? Shape.depth : Depth;
   localparam int unsigned TileWidth = UseMacro ? Shape.width : Width;
   localparam int unsigned Rows = (Depth + TileDepth - 1) / TileDepth;

@@ -1,5 +1,7 @@
 // Single-port RAM with a two-cycle registered read, tiled onto fakeram7 macros.
-module hnv_ram_sp #(
+module hnv_ram_sp
+  import hnv_ram_pkg::*;
+#(
     parameter int unsigned Depth = 256,
     parameter int unsigned Width = 32
 ) (
@@ -13,52 +15,8 @@ module hnv_ram_sp #(
 );
 
   // MACRO SELECTION
-  localparam int unsigned FlopBitsMax = 4096;
-  localparam int unsigned MacroOverhead = 5000;
-  localparam int unsigned NumShapes = 9;
-
-  typedef struct packed {
-    int unsigned depth;
-    int unsigned width;
-    int unsigned area;   // Liberty area in 0.01 um2
-  } shape_t;
-
-  function automatic shape_t shape(int unsigned index);
-    case (index)
-      0: return '{depth: 256, width: 256, area: 275188};
-      1: return '{depth: 64, width: 256, area: 151741};
-      2: return '{depth: 2048, width: 39, area: 335386};
-      3: return '{depth: 256, width: 32, area: 34398};
-      4: return '{depth: 256, width: 34, area: 36548};
-      5: return '{depth: 128, width: 64, area: 34398};
-      6: return '{depth: 64, width: 21, area: 5644};
-      7: return '{depth: 64, width: 25, area: 6718};
-      default: return '{depth: 64, width: 28, area: 7525};
-    endcase
-  endfunction
-
-  // Smallest total area, then fewest macros. Each macro is charged 50 um2 on
-  // top of its own area for the halo and pin access around it.
-  function automatic int unsigned best_shape(int unsigned depth, int unsigned width);
-    int unsigned best_area = '1;
-    int unsigned best_count = '1;
-    int unsigned best = 0;
-    for (int unsigned index = 0; index < NumShapes; index++) begin
-      shape_t candidate = shape(index);
-      int unsigned count = ((depth + candidate.depth - 1) / candidate.depth) *
-          ((width + candidate.width - 1) / candidate.width);
-      int unsigned area = count * (candidate.area + MacroOverhead);
-      if (area < best_area || (area == best_area && count < best_count)) begin
-        best_area = area;
-        best_count = count;
-        best = index;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam bit UseMacro = Depth * Width > FlopBitsMax;
-  localparam shape_t Shape = shape(best_shape(Depth, Width));
+  localparam bit UseMacro = hnv_ram_use_macro(Depth, Width);
+  localparam hnv_ram_shape_t Shape = hnv_ram_best_shape(RamSinglePort, Depth, Width);
   localparam int unsigned TileDepth = UseMacro ? Shape.depth : Depth;
   localparam int unsigned TileWidth = UseMacro ? Shape.width : Width;
   localparam int unsigned Rows = (Depth + TileDepth - 1) / TileDepth;
