@@ -136,10 +136,13 @@ Units
    ``hnv_irq_coalesce``  Per-vector threshold and timer, MSI-X requests.
    ====================  ==========================================================
 
-Both DMA units share ``hnv_dma_split`` (segments to data requests),
-``hnv_dma_xfer`` (per-transfer counts and responses) and ``hnv_lane_shift``.
-Common blocks in ``rtl/common`` hold the FIFOs, the RAM wrappers, a
-round-robin arbiter and a register slice. RAMs are reached only through a
+Both DMA units take their segments through ``hnv_dma_front``, which holds
+``hnv_dma_split`` (segments to data requests) and ``hnv_dma_xfer``
+(per-transfer counts and responses), and both use ``hnv_lane_shift``.
+Common blocks in ``rtl/common`` hold the FIFOs, the RAM wrappers with their
+shape package ``hnv_ram_pkg``, a round-robin arbiter, a register slice and
+``hnv_slot_pool``, which hands out the lowest free slot of a small set (DMA
+staging slots, read IDs and write IDs). RAMs are reached only through a
 wrapper.
 
 Command flow
@@ -229,7 +232,8 @@ RAMs
 ASAP7 has single-port fakeram7 macros without a write mask and 1R1W
 fakeregfile macros. A wrapper keeps an array of up to 4,096 bits in flops and
 maps anything larger onto the macro shape with the smallest area, counting a
-50 um2 halo per macro. Simulation and ``make elab`` use a behavioral array of
+50 um2 halo per macro. Both wrappers take the shape from one function in
+``hnv_ram_pkg``, which holds the two macro tables. Simulation and ``make elab`` use a behavioral array of
 the same shape. RAM contents are not reset, and no unit reads a word that it
 has not written since reset.
 
