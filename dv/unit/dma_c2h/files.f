@@ -5,4 +5,5 @@ rtl/hnv_dma_split.sv
 rtl/hnv_dma_xfer.sv
 rtl/hnv_dma_front.sv
 rtl/hnv_dma_c2h.sv
++incdir+dv/unit/common
 dv/unit/dma_c2h/tb_dma_c2h.sv
