@@ -1,4 +1,5 @@
 -f rtl/hnv_common.f
++incdir+dv/unit/common
 dv/unit/common/tb_fifo_harness.sv
 dv/unit/common/tb_fifo.sv
 dv/unit/common/tb_ram_harness.sv

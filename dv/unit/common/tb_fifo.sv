@@ -1,19 +1,13 @@
 // Flop and RAM FIFOs of several depths under random traffic and resets.
 module tb_fifo;
 
+  `include "tb_clock_reset.svh"
+
   localparam int NumHarness = 9;
 
-  logic clk;
-  logic rst_n;
   logic run;
   int   pushes[NumHarness];
   int   pops  [NumHarness];
-
-  // CLOCK
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
 
   // INSTANCES
   tb_fifo_harness #(
@@ -127,32 +121,12 @@ module tb_fifo;
   );
 
   // SEQUENCE
-  int cycles;
-  int resets;
-
   initial begin
-    rst_n = 1'b0;
-    run   = 1'b0;
-    if (!$value$plusargs("cycles=%d", cycles)) begin
-      cycles = 20000;
-    end
-    if (!$value$plusargs("resets=%d", resets)) begin
-      resets = 3;
-    end
-
-    repeat (3) @(negedge clk);
-    #2 rst_n = 1'b1;
+    run = 1'b0;
+    start_reset();
     run = 1'b1;
 
-    // Resets land in mid-traffic at random cycles.
-    for (int index = 0; index <= resets; index++) begin
-      repeat (cycles / (resets + 1)) @(negedge clk);
-      if (index < resets) begin
-        #2 rst_n = 1'b0;
-        repeat ($urandom_range(3, 1)) @(negedge clk);
-        #2 rst_n = 1'b1;
-      end
-    end
+    run_with_resets();
 
     run = 1'b0;
     repeat (600) @(negedge clk);

@@ -1,17 +1,11 @@
 // RAM wrappers in flops and tiled onto macros, with resets between accesses.
 module tb_ram;
 
+  `include "tb_clock_reset.svh"
+
   localparam int NumHarness = 8;
 
-  logic clk;
-  logic rst_n;
-  int   reads [NumHarness];
-
-  // CLOCK
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  int reads[NumHarness];
 
   // SINGLE PORT
   tb_ram_harness #(
@@ -101,29 +95,10 @@ module tb_ram;
   );
 
   // SEQUENCE
-  int cycles;
-  int resets;
-
   initial begin
-    rst_n = 1'b0;
-    if (!$value$plusargs("cycles=%d", cycles)) begin
-      cycles = 20000;
-    end
-    if (!$value$plusargs("resets=%d", resets)) begin
-      resets = 3;
-    end
+    start_reset();
 
-    repeat (3) @(negedge clk);
-    #2 rst_n = 1'b1;
-
-    for (int index = 0; index <= resets; index++) begin
-      repeat (cycles / (resets + 1)) @(negedge clk);
-      if (index < resets) begin
-        #2 rst_n = 1'b0;
-        repeat ($urandom_range(3, 1)) @(negedge clk);
-        #2 rst_n = 1'b1;
-      end
-    end
+    run_with_resets();
 
     for (int index = 0; index < NumHarness; index++) begin
       $display("harness %0d: %0d reads checked", index, reads[index]);

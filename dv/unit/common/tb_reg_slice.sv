@@ -1,25 +1,19 @@
 // Register slice under random valid and ready, with resets in mid-traffic.
 module tb_reg_slice;
 
+  `include "tb_clock_reset.svh"
+
   typedef struct packed {
     logic [3:0]  tag;
     logic [68:0] payload;
   } beat_t;
 
-  logic  clk;
-  logic  rst_n;
   logic  in_valid;
   logic  in_ready;
   beat_t in_data;
   logic  out_valid;
   logic  out_ready;
   beat_t out_data;
-
-  // CLOCK
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
 
   // DEVICE UNDER TEST
   hnv_reg_slice #(
@@ -112,29 +106,10 @@ module tb_reg_slice;
   end
 
   // SEQUENCE
-  int cycles;
-  int resets;
-
   initial begin
-    rst_n = 1'b0;
-    if (!$value$plusargs("cycles=%d", cycles)) begin
-      cycles = 20000;
-    end
-    if (!$value$plusargs("resets=%d", resets)) begin
-      resets = 3;
-    end
+    start_reset();
 
-    repeat (3) @(negedge clk);
-    #2 rst_n = 1'b1;
-
-    for (int index = 0; index <= resets; index++) begin
-      repeat (cycles / (resets + 1)) @(negedge clk);
-      if (index < resets) begin
-        #2 rst_n = 1'b0;
-        repeat ($urandom_range(3, 1)) @(negedge clk);
-        #2 rst_n = 1'b1;
-      end
-    end
+    run_with_resets();
 
     $display("%0d transfers, %0d streamed", transfers, streamed);
     if (transfers < cycles / 10 || streamed < cycles / 50) begin

@@ -1,17 +1,11 @@
 // Round-robin arbiters from one to eight requesters.
 module tb_rr_arb;
 
+  `include "tb_clock_reset.svh"
+
   localparam int NumHarness = 5;
 
-  logic clk;
-  logic rst_n;
-  int   grants[NumHarness];
-
-  // CLOCK
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  int grants[NumHarness];
 
   // INSTANCES
   tb_rr_arb_harness #(
@@ -55,29 +49,10 @@ module tb_rr_arb;
   );
 
   // SEQUENCE
-  int cycles;
-  int resets;
-
   initial begin
-    rst_n = 1'b0;
-    if (!$value$plusargs("cycles=%d", cycles)) begin
-      cycles = 20000;
-    end
-    if (!$value$plusargs("resets=%d", resets)) begin
-      resets = 3;
-    end
+    start_reset();
 
-    repeat (3) @(negedge clk);
-    #2 rst_n = 1'b1;
-
-    for (int index = 0; index <= resets; index++) begin
-      repeat (cycles / (resets + 1)) @(negedge clk);
-      if (index < resets) begin
-        #2 rst_n = 1'b0;
-        repeat ($urandom_range(3, 1)) @(negedge clk);
-        #2 rst_n = 1'b1;
-      end
-    end
+    run_with_resets();
 
     for (int index = 0; index < NumHarness; index++) begin
       $display("harness %0d: %0d grants taken", index, grants[index]);
