@@ -162,12 +162,6 @@ module tb_dma_c2h;
   endtask
 
   // CYCLE LOOP
-  bit ar_fire;
-  bit r_fire;
-  bit aw_fire;
-  bit w_fire;
-  bit b_fire;
-
   always @(posedge clk) begin
     cycle++;
     seg_fire = seg_valid && seg_ready;
