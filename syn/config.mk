@@ -25,14 +25,25 @@ export SYNTH_ARGS = -noabc
 export SYNTH_MEMORY_MAX_BITS = 4096
 export ADDER_MAP_FILE :=
 
+# The whole block keeps its units as modules, for the per-unit figures
+ifeq ($(SYN_TOP),hnv_top)
+export SYNTH_CANONICALIZE_TCL = $(HNV_ROOT)/syn/keep_units.tcl
+endif
+
 # Corners
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(HNV_BC_MACRO_LIBS)
+
+# OpenSTA refuses a second library of the same name, so BC reads renamed
+# copies of the macro Liberty under the work directory. A failed copy leaves
+# a missing file in the list, which stops the flow at read_liberty.
+HNV_BC_MACRO_LIBS = $(shell python3 $(HNV_ROOT)/syn/corner_libs.py \
+  $(WORK_HOME)/lib BC $(ADDITIONAL_LIBS) || echo $(WORK_HOME)/lib/copy_failed.lib)
 
 # Every macro shape the RAM wrappers can pick. The fakeram Liberty files
-# carry one corner only, so both corners read them.
+# carry one corner only, so both corners read the same tables.
 HNV_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x32 \
   fakeram7_256x34 fakeram7_128x64 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
   fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
