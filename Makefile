@@ -17,7 +17,7 @@ SLANG := slang --quiet -Werror
 require = for file in $(1); do \
 	  test -f "$$file" || { echo "$@: $$file is missing" >&2; exit 1; }; done
 
-.PHONY: all format lint lint-common lint-top elab test test-one mutants model formal synth pnr clean
+.PHONY: all format lint lint-common lint-top elab test test-one mutants model formal synth pnr gate clean
 
 all: lint test elab
 
@@ -145,6 +145,15 @@ pnr:
 	@$(call require,$(SYN_F) syn/config.mk syn/constraints.sdc)
 	$(FLOW) finish
 	python3 scripts/check_pnr.py build/syn/logs/asap7/hnv/$(SYN_VARIANT)
+
+# GATE-LEVEL SIMULATION
+# Icarus runs dv/gate/tb_gate_<unit>.sv on the netlist that make synth wrote
+# for the same SYN_TOP and SYN_PARAMS.
+GATE_NETLIST ?= build/syn/results/asap7/hnv/$(SYN_VARIANT)/1_2_yosys.v
+
+gate:
+	@test -n "$${FLOW_HOME:-}" || { echo "gate: FLOW_HOME is not set" >&2; exit 1; }
+	python3 scripts/gate_sim.py $(SYN_TOP) $(GATE_NETLIST)
 
 clean:
 	rm -rf build

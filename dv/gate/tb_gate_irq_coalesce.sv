@@ -1,0 +1,179 @@
+// Gate-level test of the interrupt coalescer netlist at full size.
+`timescale 1ns / 1ps
+
+module tb_gate_irq_coalesce;
+
+  localparam integer HalfPeriod = 1;
+  localparam integer RequestWait = 16;  // credit to request, with slack
+  localparam integer QuietCycles = 60;
+  localparam [2:0] CtrlEnabled = 3'b100;  // enabled, stop, reinit
+
+  reg        clk;
+  reg        rst_n;
+  reg  [2:0] ctrl;
+  reg        credit_valid;
+  reg  [7:0] credit_vector;
+  reg        vec_valid;
+  reg [24:0] vec;  // vector, threshold, time, disable coalescing
+  wire       msix_valid;
+  wire [7:0] msix_vector;
+  reg        msix_ready;
+  wire       idle;
+
+  integer    errors;
+  integer    cycle;
+  reg        out_of_reset;
+
+  hnv_irq_coalesce dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .ctrl_i         (ctrl),
+      .credit_valid_i (credit_valid),
+      .credit_vector_i(credit_vector),
+      .vec_valid_i    (vec_valid),
+      .vec_i          (vec),
+      .msix_valid_o   (msix_valid),
+      .msix_vector_o  (msix_vector),
+      .msix_ready_i   (msix_ready),
+      .idle_o         (idle)
+  );
+
+  // CLOCK AND KNOWN OUTPUTS
+  initial clk = 1'b0;
+  always #HalfPeriod clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (out_of_reset && ^{msix_valid, msix_vector, idle} === 1'bx) begin
+      $display("ERROR cycle %0d: unknown output valid %b vector %b idle %b", cycle, msix_valid,
+               msix_vector, idle);
+      errors = errors + 1;
+    end
+  end
+
+  // STIMULUS TASKS
+  task automatic step;
+    @(negedge clk);
+  endtask
+
+  task automatic configure(input [7:0] vector, input [7:0] threshold, input [7:0] time_units,
+                           input no_coalescing);
+    begin
+      vec_valid = 1'b1;
+      vec       = {vector, threshold, time_units, no_coalescing};
+      step;
+      vec_valid = 1'b0;
+      repeat (8) step;
+    end
+  endtask
+
+  task automatic credit(input [7:0] vector);
+    begin
+      credit_valid  = 1'b1;
+      credit_vector = vector;
+      step;
+      credit_valid = 1'b0;
+    end
+  endtask
+
+  task automatic expect_quiet(input integer cycles);
+    integer i;
+    begin
+      for (i = 0; i < cycles; i = i + 1) begin
+        if (msix_valid !== 1'b0) begin
+          $display("ERROR cycle %0d: request for vector %0d not expected", cycle, msix_vector);
+          errors = errors + 1;
+        end
+        step;
+      end
+    end
+  endtask
+
+  // Waits for the request, keeps it waiting for a few cycles and then takes it.
+  task automatic expect_request(input [7:0] vector);
+    integer waited;
+    integer i;
+    begin
+      waited = 0;
+      while (msix_valid !== 1'b1 && waited < RequestWait) begin
+        step;
+        waited = waited + 1;
+      end
+      if (msix_valid !== 1'b1) begin
+        $display("ERROR cycle %0d: no request for vector %0d", cycle, vector);
+        errors = errors + 1;
+      end else begin
+        for (i = 0; i < 4; i = i + 1) begin
+          if (msix_valid !== 1'b1 || msix_vector !== vector) begin
+            $display("ERROR cycle %0d: request valid %b vector %0d, expected vector %0d held",
+                     cycle, msix_valid, msix_vector, vector);
+            errors = errors + 1;
+          end
+          step;
+        end
+        msix_ready = 1'b1;
+        step;
+        msix_ready = 1'b0;
+      end
+    end
+  endtask
+
+  // SEQUENCE
+  initial begin
+    errors        = 0;
+    cycle         = 0;
+    out_of_reset  = 1'b0;
+    rst_n         = 1'b0;
+    ctrl          = 3'b000;
+    credit_valid  = 1'b0;
+    credit_vector = 8'd0;
+    vec_valid     = 1'b0;
+    vec           = 25'd0;
+    msix_ready    = 1'b0;
+
+    // Every flop starts at X, and the outputs must be known once reset is applied.
+    repeat (4) step;
+    out_of_reset = 1'b1;
+    rst_n        = 1'b1;
+    step;
+    ctrl = CtrlEnabled;
+    if (idle !== 1'b1) begin
+      $display("ERROR: idle_o is %b after reset", idle);
+      errors = errors + 1;
+    end
+    expect_quiet(QuietCycles);
+
+    // THRESHOLD
+    configure(8'd7, 8'd2, 8'd200, 1'b0);
+    credit(8'd7);
+    credit(8'd7);
+    expect_quiet(QuietCycles);
+    credit(8'd7);
+    expect_request(8'd7);
+    expect_quiet(QuietCycles);
+
+    // ADMIN VECTOR
+    credit(8'd0);
+    expect_request(8'd0);
+
+    // COALESCING DISABLED
+    configure(8'd9, 8'd255, 8'd200, 1'b1);
+    credit(8'd9);
+    expect_request(8'd9);
+
+    // ZERO TIME
+    configure(8'd128, 8'd255, 8'd0, 1'b0);
+    credit(8'd128);
+    expect_request(8'd128);
+    expect_quiet(QuietCycles);
+
+    if (idle !== 1'b1) begin
+      $display("ERROR: idle_o is %b at the end", idle);
+      errors = errors + 1;
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule
