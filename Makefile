@@ -138,6 +138,12 @@ synth:
 	  { echo "synth: FLOW_HOME does not point to the OpenROAD flow" >&2; exit 1; }
 	@$(call require,$(SYN_F) syn/config.mk syn/constraints.sdc)
 	$(FLOW) synth
+	$(FLOW) run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=1_timing
+	@log=build/syn/logs/asap7/hnv/$(SYN_VARIANT)/1_timing.log; \
+	grep -q '^synth_timing: done' $$log || { echo "synth: timing did not finish, see $$log" >&2; exit 1; }; \
+	! grep -q 'STA-1140' $$log || { echo "synth: a Liberty file was refused, see $$log" >&2; exit 1; }; \
+	grep '^synth_timing: .* slack' $$log; \
+	! grep -q '^synth_timing: .* setup slack -' $$log || { echo "synth: negative setup slack" >&2; exit 1; }
 
 pnr:
 	@test -n "$${FLOW_HOME:-}" -a -f "$${FLOW_HOME:-}/Makefile" || \

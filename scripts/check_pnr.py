@@ -21,6 +21,17 @@ def main():
         metrics.update(json.loads(path.read_text()))
 
     failed = False
+    logs = sorted(log_dir.glob("*.log"))
+    refused = [path.name for path in logs if "STA-1140" in path.read_text(errors="replace")]
+    if not logs:
+        print(f"FAIL   Liberty read at every corner: no logs in {log_dir}")
+        failed = True
+    elif refused:
+        print(f"FAIL   Liberty read at every corner: STA-1140 in {', '.join(refused)}")
+        failed = True
+    else:
+        print(f"PASS   Liberty read at every corner: no STA-1140 in {len(logs)} logs")
+
     for name, passes, meaning in CHECKS:
         if name not in metrics:
             print(f"FAIL   {meaning}: {name} not found in {log_dir}")
