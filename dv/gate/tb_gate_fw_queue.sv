@@ -1,0 +1,167 @@
+// Gate-level test of the routed-command FIFO netlist and its RAM macros.
+`timescale 1ns / 1ps
+
+module tb_gate_fw_queue;
+
+  localparam integer HalfPeriod = 1;
+  localparam integer RcmdBits = 530;  // tag, SQID and SQE
+  localparam integer CplBits = 57;  // tag, status, DW0
+  localparam integer EvBits = 104;
+  localparam integer Entries = 32;
+  localparam integer ReadyWait = 8;
+  localparam [3:0] CtxEvFwCpl = 4'd7;
+  localparam [2:0] CtrlEnabled = 3'b100;  // enabled, stop, reinit
+
+  reg                 clk;
+  reg                 rst_n;
+  reg  [         2:0] ctrl;
+  reg                 rcmd_valid;
+  reg  [RcmdBits-1:0] rcmd;
+  wire                rcmd_ready;
+  wire                head_valid;
+  wire [RcmdBits-1:0] head;
+  wire [         5:0] count;
+  reg                 pop;
+  reg                 cpl_valid;
+  reg  [ CplBits-1:0] cpl;
+  wire                cpl_ready;
+  wire                ev_valid;
+  wire [  EvBits-1:0] ev;
+  reg                 ev_ready;
+  wire                idle;
+
+  integer             errors;
+  integer             cycle;
+  integer             i;
+  reg                 out_of_reset;
+
+  hnv_fw_queue dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .ctrl_i           (ctrl),
+      .rcmd_valid_i     (rcmd_valid),
+      .rcmd_i           (rcmd),
+      .rcmd_ready_o     (rcmd_ready),
+      .rcmd_head_valid_o(head_valid),
+      .rcmd_head_o      (head),
+      .rcmd_count_o     (count),
+      .rcmd_pop_i       (pop),
+      .fw_cpl_valid_i   (cpl_valid),
+      .fw_cpl_i         (cpl),
+      .fw_cpl_ready_o   (cpl_ready),
+      .ev_valid_o       (ev_valid),
+      .ev_o             (ev),
+      .ev_ready_i       (ev_ready),
+      .idle_o           (idle)
+  );
+
+  // CLOCK AND KNOWN OUTPUTS
+  initial clk = 1'b0;
+  always #HalfPeriod clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (out_of_reset && ^{rcmd_ready, head_valid, count, cpl_ready, ev_valid, idle} === 1'bx) begin
+      $display("ERROR cycle %0d: unknown control output", cycle);
+      errors = errors + 1;
+    end
+  end
+
+  // Every word differs from its neighbours in every macro column.
+  function automatic [RcmdBits-1:0] word(input integer index);
+    integer bit_index;
+    begin
+      for (bit_index = 0; bit_index < RcmdBits; bit_index = bit_index + 1) begin
+        word[bit_index] = ((index * 37 + bit_index * 11) % 7) < 3;
+      end
+    end
+  endfunction
+
+  task automatic step;
+    @(negedge clk);
+  endtask
+
+  task automatic check(input condition, input [8*48-1:0] what);
+    if (!condition) begin
+      $display("ERROR cycle %0d: %0s", cycle, what);
+      errors = errors + 1;
+    end
+  endtask
+
+  // SEQUENCE
+  initial begin
+    errors       = 0;
+    cycle        = 0;
+    out_of_reset = 1'b0;
+    rst_n        = 1'b0;
+    ctrl         = 3'b000;
+    rcmd_valid   = 1'b0;
+    rcmd         = {RcmdBits{1'b0}};
+    pop          = 1'b0;
+    cpl_valid    = 1'b0;
+    cpl          = {CplBits{1'b0}};
+    ev_ready     = 1'b0;
+
+    // Every flop and macro row starts at X, and the outputs must be known once reset is applied.
+    repeat (4) step;
+    out_of_reset = 1'b1;
+    rst_n        = 1'b1;
+    step;
+    ctrl = CtrlEnabled;
+    repeat (4) step;
+    check(head_valid === 1'b0 && count === 6'd0 && idle === 1'b1, "not empty after reset");
+
+    // FILL
+    for (i = 0; i < Entries; i = i + 1) begin
+      check(rcmd_ready === 1'b1, "full before 32 entries");
+      rcmd_valid = 1'b1;
+      rcmd       = word(i);
+      step;
+    end
+    rcmd_valid = 1'b1;
+    rcmd       = word(Entries);
+    repeat (ReadyWait) begin
+      check(rcmd_ready === 1'b0, "ready with 32 entries");
+      step;
+    end
+    rcmd_valid = 1'b0;
+    check(count === 6'd32, "count is not 32");
+
+    // DRAIN IN ORDER
+    for (i = 0; i < Entries; i = i + 1) begin
+      repeat (ReadyWait) if (head_valid !== 1'b1) step;
+      check(head_valid === 1'b1, "head not valid");
+      check(head === word(i), "head word differs");
+      pop = 1'b1;
+      step;
+      pop = 1'b0;
+      step;
+    end
+    repeat (ReadyWait) step;
+    check(head_valid === 1'b0 && count === 6'd0, "not empty after the drain");
+
+    // FIRMWARE COMPLETION
+    cpl_valid = 1'b1;
+    cpl       = {10'd517, 15'h1234, 32'hCAFE_F00D};
+    step;
+    cpl_valid = 1'b0;
+    repeat (ReadyWait) if (ev_valid !== 1'b1) step;
+    check(ev_valid === 1'b1, "no completion event");
+    check(ev[103:94] === 10'd517 && ev[93:90] === CtxEvFwCpl, "event tag or op differs");
+    check(ev[46:32] === 15'h1234 && ev[31:0] === 32'hCAFE_F00D, "event status or DW0 differs");
+    repeat (3) begin
+      step;
+      check(ev_valid === 1'b1 && ev[103:94] === 10'd517, "event not held");
+    end
+    ev_ready = 1'b1;
+    step;
+    ev_ready = 1'b0;
+    repeat (4) step;
+    check(ev_valid === 1'b0 && idle === 1'b1, "not idle at the end");
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule
