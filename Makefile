@@ -18,7 +18,7 @@ require = for file in $(1); do \
 	  test -f "$$file" || { echo "$@: $$file is missing" >&2; exit 1; }; done
 
 .PHONY: all format lint lint-common lint-top elab test test-one coverage acceptance mutants model formal \
-	synth pnr clean
+	synth pnr gate clean
 
 all: lint test elab
 
@@ -158,6 +158,12 @@ synth:
 	  { echo "synth: FLOW_HOME does not point to the OpenROAD flow" >&2; exit 1; }
 	@$(call require,$(SYN_F) syn/config.mk syn/constraints.sdc)
 	$(FLOW) synth
+	$(FLOW) run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=1_timing
+	@log=build/syn/logs/asap7/hnv/$(SYN_VARIANT)/1_timing.log; \
+	grep -q '^synth_timing: done' $$log || { echo "synth: timing did not finish, see $$log" >&2; exit 1; }; \
+	! grep -q 'STA-1140' $$log || { echo "synth: a Liberty file was refused, see $$log" >&2; exit 1; }; \
+	grep '^synth_timing: .* slack' $$log; \
+	! grep -q '^synth_timing: .* setup slack -' $$log || { echo "synth: negative setup slack" >&2; exit 1; }
 
 pnr:
 	@test -n "$${FLOW_HOME:-}" -a -f "$${FLOW_HOME:-}/Makefile" || \
@@ -165,6 +171,15 @@ pnr:
 	@$(call require,$(SYN_F) syn/config.mk syn/constraints.sdc)
 	$(FLOW) finish
 	python3 scripts/check_pnr.py build/syn/logs/asap7/hnv/$(SYN_VARIANT)
+
+# GATE-LEVEL SIMULATION
+# Icarus runs dv/gate/tb_gate_<unit>.sv on the netlist that make synth wrote
+# for the same SYN_TOP and SYN_PARAMS.
+GATE_NETLIST ?= build/syn/results/asap7/hnv/$(SYN_VARIANT)/1_2_yosys.v
+
+gate:
+	@test -n "$${FLOW_HOME:-}" || { echo "gate: FLOW_HOME is not set" >&2; exit 1; }
+	python3 scripts/gate_sim.py $(SYN_TOP) $(GATE_NETLIST)
 
 clean:
 	rm -rf build
