@@ -67,15 +67,25 @@ package hnv_tb_pkg;
   bit          be_buf_unaligned = 0;   // dword-aligned rather than line-aligned buffer addresses
   bit          be_reorder = 1;
   int          be_stray_tag = -1;      // transfer request for no command, offered through reset
+  int          be_breach_kind = -1;    // the next transfer request breaks this rule, then good ones follow
+  int          be_breach_tag = -1;     // tag that the breach named
 
   int unsigned msix_ready_pct = 100;
   int unsigned lite_ready_pct = 100;   // B and R ready on the register port
 
   int unsigned host_consume_delay = 0; // cycles between a CQE landing and its consumption
   bit          host_cq_hold = 0;       // host stops consuming CQEs
+  bit          host_cq_hold_one[NumQueuesMax];  // host stops consuming CQEs of one CQ
+  int unsigned host_sqe_rd_lat_extra = 0;  // added to the latency of SQE reads
+  int          host_sqe_slow_sq = -1;  // the only SQ whose reads get it, -1 for all
+  bit          fw_rcmd_hold = 0;       // firmware leaves the routed-command FIFO alone
+  bit          fw_auto_resume = 0;     // firmware resumes an SQ after an SQE fetch error
+  bit          fw_tags_clear_hold = 0; // the test, not the firmware model, sets tags clear
+  int unsigned fw_drain_ack_delay = 0; // cycles from a quiet back end to the drain acknowledge
   int unsigned host_db_batch = 1;      // SQEs written per SQ tail doorbell
 
   int unsigned watchdog_cycles = 400000;
+  bit          check_dnr = 0;          // CQE DNR against the prediction
 
   // SPARSE MEMORIES
   // One associative array of 32-byte lines holds every memory of the bench.
@@ -298,6 +308,10 @@ package hnv_tb_pkg;
     longint unsigned cqe_cycle;
     hnv_cqe_t        cqe;
     bit              admin_cdw_valid;
+    bit              abort_ok;        // may complete as aborted by an SQ deletion
+    longint unsigned sqe_data_cycle;  // last R beat of its SQE read
+    longint unsigned cqe_b_cycle;     // B of its CQE write
+    bit              fw_moves_data;   // firmware transfers move its data
 
     function new();
       exp_status = '0;
@@ -487,6 +501,35 @@ package hnv_tb_pkg;
   int unsigned     msix_count[NumQueuesMax];
   longint unsigned msix_last[NumQueuesMax];
 
+  // Vector settings as firmware wrote them. A write is used from the next
+  // request decision, so until the next handshake the sink accepts the
+  // loosest of the old and new settings.
+  localparam int unsigned CyclesPer100us = 48000;
+
+  int unsigned     vec_thr[NumQueuesMax];
+  int unsigned     vec_time[NumQueuesMax];
+  bit              vec_cd[NumQueuesMax];
+  int unsigned     vec_thr_loose[NumQueuesMax];
+  int unsigned     vec_time_loose[NumQueuesMax];
+  bit              vec_cd_loose[NumQueuesMax];
+  int unsigned     msix_covered[NumQueuesMax];  // CQEs covered for certain, summed
+
+  function automatic void vec_settings_reset();
+    for (int v = 0; v < NumQueuesMax; v++) begin
+      vec_thr[v] = 0;
+      vec_time[v] = 0;
+      vec_cd[v] = 0;
+      vec_thr_loose[v] = 0;
+      vec_time_loose[v] = 0;
+      vec_cd_loose[v] = 0;
+    end
+  endfunction
+
+  // SQE FETCH COUNTS
+
+  int unsigned     sqe_fetched[NumQueuesMax];   // SQEs, counted at the AR handshake
+  int unsigned     sqe_reads[NumQueuesMax];     // SQE reads
+
   // HOST ERROR INJECTION
 
   typedef struct {
@@ -524,6 +567,20 @@ package hnv_tb_pkg;
 
   buf_region_t buf_regions[int unsigned];  // by transfer number
 
+  // TRANSFER TIMING
+  // Kept by the back-end model while xfer_log_on is set
+
+  typedef struct {
+    tb_cmd           cmd;
+    longint unsigned offset;
+    longint unsigned length;
+    longint unsigned offered;   // cycle in which the request valid rose
+    longint unsigned answered;  // cycle of its transfer response handshake
+  } xfer_time_t;
+
+  bit         xfer_log_on = 0;
+  xfer_time_t xfer_log[$];
+
   // A read fetches whole beats, so it need only touch a transfer. Returns the
   // transfer number, or -1.
   function automatic int buf_region_touch(longint unsigned lo, longint unsigned hi);
@@ -551,6 +608,49 @@ package hnv_tb_pkg;
 
   fw_event_t fw_events[$];
 
+  longint unsigned fw_delete_stamp[NumQueuesMax];  // B of the latest Delete SQ or CQ write
+  longint unsigned fw_resume_stamp[NumQueuesMax];  // B of the latest Resume SQ write
+  // FIRMWARE PLANS
+  // What the firmware model does with one routed command, by cmd_key
+
+  class tb_fw_xfer;
+    longint unsigned offset;
+    longint unsigned length;
+    longint unsigned buf_addr;
+    int unsigned     exp_status;   // in its EvtXferDone
+    bit              buf_error;    // the buffer answers SLVERR on its first dword
+  endclass
+
+  class tb_fw_plan;
+    tb_cmd           cmd;
+    hnv_status_t     status;       // written to FwCplCtrl
+    bit [31:0]       dw0;
+    longint unsigned fetch_len;    // 0 for no descriptor fetch
+    bit              to_device;
+    int              fetch_sc;     // -1 for EvtFetchDone, else the SC of EvtFetchError
+    tb_fw_xfer       early[$];     // sent before the fetch
+    tb_fw_xfer       xfers[$];     // sent after it
+    bit              second_cpl;   // complete twice
+    bit              done;
+    hnv_sqe_t        seen_sqe;
+    int unsigned     seen_sqid;
+    int unsigned     tag;
+
+    function new();
+      status = '0;
+      dw0 = '0;
+      fetch_len = 0;
+      to_device = 0;
+      fetch_sc = -1;
+      second_cpl = 0;
+      done = 0;
+    endfunction
+  endclass
+
+  tb_fw_plan       fw_plans[int unsigned];
+  longint unsigned fw_buf_next = 64'h9000_0000;  // above the back end's buffer range
+  int unsigned     fw_region_next = 32'h4000_0000;
+
   function automatic int unsigned fw_event_count(hnv_evt_code_e code);
     int unsigned n;
     n = 0;
@@ -575,6 +675,21 @@ package hnv_tb_pkg;
       tb_error($sformatf("%s issued %0d cycles after the disable", what, cycle - disable_stamp));
   endfunction
 
+  // Every request start from the disable on, for the N_stop rules. A start
+  // right after the handshake of the request before it is marked.
+  typedef struct {
+    string           port;
+    longint unsigned stamp;
+    bit              after_take;
+  } disable_start_t;
+
+  disable_start_t disable_starts[$];
+
+  function automatic void note_disable_start(string port, bit after_take);
+    if (!disable_pending || cycle < disable_stamp) return;
+    disable_starts.push_back('{port: port, stamp: cycle, after_take: after_take});
+  endfunction
+
   int unsigned be_open_commands = 0;  // commands the back-end model holds
   bit          dump_request = 0;       // models print their state while it is set
   bit          be_abort_all = 0;       // abort_all as the back end last saw it
@@ -586,11 +701,43 @@ package hnv_tb_pkg;
   int unsigned     host_reads_open = 0;  // data reads at the host
   int unsigned     host_writes_open = 0; // data writes at the host, AW to B
   longint unsigned host_data_bytes = 0;  // data bytes at the host, R beats and W strobes
+  int unsigned     host_w_owed = 0;      // writes whose AW was taken and W is not all in
+  int unsigned     host_cqe_b_owed = 0;  // CQE writes whose B has not arrived
+  int unsigned     sqe_reads_open = 0;   // SQE reads at the host
+  int unsigned     be_open_xfers = 0;    // transfers the back-end model holds open
+  int unsigned     fw_resume_reads_open; // SQE reads open when the latest resume was written
+
+  // BACK-END COMMAND RESPONSES
+  // Handshake cycles by back-end key. A CQE of a command that reached the
+  // back end must start after one of them, the oldest, since twins with
+  // equal keys are told apart only by count.
+
+  longint unsigned be_crsp_done[longint unsigned][$];
+
+  function automatic void be_crsp_note(tb_cmd cmd);
+    be_crsp_done[cmd.be_hash].push_back(cycle);
+  endfunction
+
+  function automatic void check_cqe_after_crsp(tb_cmd cmd, longint unsigned aw_cycle);
+    longint unsigned stamp;
+    if (!cmd.exp_backend) return;
+    if (!be_crsp_done.exists(cmd.be_hash) || be_crsp_done[cmd.be_hash].size() == 0) begin
+      tb_error($sformatf("%s: CQE AW at %0d before the back-end command response",
+                         cmd.describe(), aw_cycle));
+      return;
+    end
+    stamp = be_crsp_done[cmd.be_hash].pop_front();
+    if (be_crsp_done[cmd.be_hash].size() == 0) be_crsp_done.delete(cmd.be_hash);
+    if (stamp >= aw_cycle)
+      tb_error($sformatf("%s: CQE AW at %0d, back-end command response at %0d", cmd.describe(),
+                         aw_cycle, stamp));
+  endfunction
 
   // RESET OF THE MODEL STATE
 
   function automatic void model_reset();
     mem.delete();
+    be_crsp_done.delete();
     cmd_live.delete();
     data_page_owner.delete();
     list_page_owner.delete();
@@ -606,11 +753,16 @@ package hnv_tb_pkg;
       vec_grace[q].delete();
       msix_count[q] = 0;
       msix_last[q] = 0;
+      msix_covered[q] = 0;
+      sqe_fetched[q] = 0;
+      sqe_reads[q] = 0;
     end
+    vec_settings_reset();
     host_errs.delete();
     buf_errs.delete();
     buf_regions.delete();
     fw_events.delete();
+    fw_plans.delete();
     disable_pending = 0;
     pages_reset();
   endfunction
@@ -618,6 +770,7 @@ package hnv_tb_pkg;
   // Drop every queue and command after a disable or a reset, keeping memory
   function automatic void queues_forget();
     cmd_live.delete();
+    be_crsp_done.delete();
     data_page_owner.delete();
     list_page_owner.delete();
     be_expect.delete();
@@ -632,6 +785,76 @@ package hnv_tb_pkg;
       vec_grace[q].delete();
     end
     pages_reset();
+  endfunction
+
+  // COVER POINTS
+  // Counted here by the models and turned into cover properties by
+  // hnv_tb_cover, one per point.
+
+  typedef enum int unsigned {
+    CovPrpChainPageEnd,
+    CovPrp1OffsetTwoPages,
+    CovSglBucketRead,
+    CovSqTailWrap,
+    CovCqHeadWrap,
+    CovCqFull,
+    CovCqFull1024,
+    CovCqPhaseWrap,
+    CovStSuccess,
+    CovStInvalidOpcode,
+    CovStInvalidField,
+    CovStDataTransfer,
+    CovStInternal,
+    CovStAbortSqDeletion,
+    CovStInvalidNamespace,
+    CovStSglSegment,
+    CovStSglCount,
+    CovStSglLength,
+    CovStSglType,
+    CovStPrpOffset,
+    CovStSglGranularity,
+    CovStLbaRange,
+    CovStMedia,
+    CovPoints
+  } cover_e;
+
+  int unsigned cover_count[CovPoints];
+
+  function automatic void cover_hit(cover_e point);
+    cover_count[point]++;
+  endfunction
+
+  function automatic void cover_cqe(tb_cmd cmd, hnv_cqe_t cqe);
+    bit ok, bucket;
+    ok = cqe.status.sct == SctGeneric && cqe.status.sc == ScSuccess;
+    if (cqe.status.sct == SctMedia) cover_hit(CovStMedia);
+    else if (cqe.status.sct == SctGeneric)
+      case (cqe.status.sc)
+        ScSuccess: cover_hit(CovStSuccess);
+        ScInvalidOpcode: cover_hit(CovStInvalidOpcode);
+        ScInvalidField: cover_hit(CovStInvalidField);
+        ScDataTransferError: cover_hit(CovStDataTransfer);
+        ScInternalError: cover_hit(CovStInternal);
+        ScAbortSqDeletion: cover_hit(CovStAbortSqDeletion);
+        ScInvalidNamespace: cover_hit(CovStInvalidNamespace);
+        ScInvalidSglSegment: cover_hit(CovStSglSegment);
+        ScInvalidSglCount: cover_hit(CovStSglCount);
+        ScDataSglLength: cover_hit(CovStSglLength);
+        ScSglTypeInvalid: cover_hit(CovStSglType);
+        ScPrpOffsetInvalid: cover_hit(CovStPrpOffset);
+        ScSglGranularity: cover_hit(CovStSglGranularity);
+        ScLbaOutOfRange: cover_hit(CovStLbaRange);
+        default: ;
+      endcase
+    if (!ok || !cmd.exp_data) return;
+
+    // Every PRP chain sits in the last slot of a list page
+    if (!cmd.uses_sgl && cmd.list_pages.size() > 1) cover_hit(CovPrpChainPageEnd);
+    if (!cmd.uses_sgl && cmd.sqe.dptr.prp1[11:0] != 0 && cmd.data_pages.size() == 2)
+      cover_hit(CovPrp1OffsetTwoPages);
+    bucket = 0;
+    foreach (cmd.segs[i]) bucket |= cmd.segs[i].bit_bucket;
+    if (cmd.uses_sgl && cmd.is_read && bucket) cover_hit(CovSglBucketRead);
   endfunction
 
 endpackage
