@@ -10,12 +10,13 @@ Failing tests
 -------------
 
 - ``top_disable``, ``top_disable_host``, ``top_disable_buffer``,
-  ``top_disable_backend``, ``top_disable_msix`` and
-  ``top_cqe_write_error_delete``: with the back end holding every command,
-  only 1,000 commands reach it at once in round robin. The specification
-  keeps the 16 urgent contexts only in weighted round robin, so 1,016 are
-  expected. The drain itself meets ``N_stop`` and ``T_drain`` in all five
-  disable tests. This costs capacity and is not a hang.
+  ``top_disable_backend`` and ``top_disable_msix``: with the back end holding
+  every command, only 1,000 commands reached it at once in round robin,
+  against the 1,016 that the specification expects. The arbiter now lends
+  the urgent reserve to I/O SQs in round robin, and
+  ``top_cqe_write_error_delete`` passes with it, but these five tests have
+  not been run again. The drain itself meets ``N_stop`` and ``T_drain`` in
+  all five disable tests. This costs capacity and is not a hang.
 - ``top_disable_enable_during_drain``: an assertion in the dispatcher fires
   when a command that had no transfer gets its command response while
   ``abort_all`` is high, which the back-end rules allow. The drain does not
