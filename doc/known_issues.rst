@@ -9,14 +9,14 @@ hang entries.
 Failing tests
 -------------
 
-- ``top_disable``, ``top_disable_host``, ``top_disable_buffer``,
-  ``top_disable_backend`` and ``top_disable_msix``: with the back end holding
-  every command, only 1,000 commands reached it at once in round robin,
-  against the 1,016 that the specification expects. The arbiter now lends
-  the urgent reserve to I/O SQs in round robin, and
-  ``top_cqe_write_error_delete`` passes with it, but these five tests have
-  not been run again. The drain itself meets ``N_stop`` and ``T_drain`` in
-  all five disable tests. This costs capacity and is not a hang.
+- ``top_disable_host``, ``top_disable_buffer`` and ``top_disable_backend``:
+  with the back end holding every command, only 1,000 commands reached it at
+  once in round robin, against the 1,016 that the specification expects.
+  The arbiter now lends the urgent reserve to I/O SQs in round robin, and
+  ``top_cqe_write_error_delete``, ``top_disable`` and ``top_disable_msix``
+  pass with it, but these three tests have not been run again. The drain
+  itself meets ``N_stop`` and ``T_drain`` in all five disable tests. This
+  costs capacity and is not a hang.
 - ``top_disable_enable_during_drain``: an assertion in the dispatcher fires
   when a command that had no transfer gets its command response while
   ``abort_all`` is high, which the back-end rules allow. The drain does not
