@@ -97,8 +97,8 @@ First review
      - hang, wrong interrupt
      - One reinitialization pulse returns every listed piece of state to its
        reset value. CC.EN = 1 acts only after CSTS.RDY falls.
-     - ``top_disable_full_cq`` (*planned*). ``top_disable`` fails, see the
-       known issues
+     - ``top_disable`` (enables again after the drain and fills every
+       context) and ``top_disable_full_cq`` (*planned*)
    * - 10
      - Host write staging on one single-port RAM needs a fill and a drain per
        beat, so host W gets at most half the cycles.
@@ -127,7 +127,9 @@ First review
      - target definition weakened
      - Nothing issues after the disable, transfers in progress abort, and the
        bound runs from the CC.EN write.
-     - ``top_disable``, which fails (see the known issues)
+     - ``top_disable`` (stop and drain figures against N_stop and T_drain)
+       and the drain-window assertions on the host and buffer responses in
+       ``hnv_top``
    * - 14
      - Reassembly banked by slot puts R beats into the bank being drained a
        quarter of the time, capping writes near 12.3 GB/s.

@@ -216,10 +216,11 @@ read-write registers are stored and read back, and firmware writes them as 0.
                                       (8), reads 0. Tags clear (9), set by writing 1 and cleared
                                       only by rst_ni. A write always loads CFS and SHST, and
                                       firmware writes their current values with bit 8 or 9.
-   0x0F4       FwStatus       RO      Recovery state (2:0): 0 disabled, 1 creating the admin CQ, 2
-                                      creating the admin SQ, 3 enabled, 4 draining, 5
+   0x0F4       FwStatus       RO,     Recovery state (2:0): 0 disabled, 1 creating the admin CQ, 2
+                              W1C     creating the admin SQ, 3 enabled, 4 draining, 5
                                       reinitializing. Drain acknowledge seen (3). All units idle
-                                      (4).
+                                      (4). Doorbell event lost (5), write 1 to clear. Other bits
+                                      are read-only.
    ==========  =============  ======  ============================================================
 
 Firmware events
@@ -229,6 +230,11 @@ The event queue holds 32 events. Sources wait for room, except the doorbell
 checks, whose queue holds four events and drops later ones while it is full.
 Firmware must read events without waiting on I/O progress, because a full
 queue stalls the units that raise them.
+
+A dropped EvtDoorbellValue or EvtDoorbellReg sets FwStatus bit 5, which
+stays set until firmware writes 1 to it. A drop in the cycle of that write
+leaves the bit set. A controller disable does not clear it. A set bit tells
+firmware that at least one doorbell error was not reported.
 
 .. table::
 
@@ -293,38 +299,47 @@ least the command's data, and may describe more. Among descriptor errors, a
 failed host read during the fetch (Data Transfer Error) comes first, then the
 first failing entry in list order, then a segment error, then a short SGL.
 
-All statuses the block sets itself have SCT 0 (generic), and DNR, M and CRD 0.
+All statuses the block sets itself have SCT 0 (generic), M 0 and CRD 0. DNR
+is 1 in the statuses of errors that a retry of the same command would meet
+again, as the DNR column shows, and 0 in the others.
 
 .. table::
 
-   ===  ==================================  ===============================================
-   SC   Status                              Returned when
-   ===  ==================================  ===============================================
-   00h  Successful Completion               No error is recorded and the back end or
-                                            firmware reports success.
-   02h  Invalid Field in Command            PSDT is 11b. A transfer is above 1 MiB. A
-                                            firmware fetch needs more than 256 PRP list
-                                            entries.
-   04h  Data Transfer Error                 A host data read or write answered SLVERR or
-                                            DECERR. A transfer was aborted. A descriptor
-                                            read failed.
-   06h  Internal Error                      The data buffer answered SLVERR or DECERR.
-   08h  Command Aborted due to SQ Deletion  The SQE reached the parser after its SQ began
-                                            deletion.
-   0Bh  Invalid Namespace or Format         NSID is 0, above 32 or inactive.
-   0Dh  Invalid SGL Segment Descriptor      A segment descriptor has a bad address or
-                                            length, is missing at the end of a Segment, or
-                                            appears among data descriptors.
-   0Eh  Invalid Number of SGL Descriptors   More than 256 data descriptors or 256 segments.
-   0Fh  Data SGL Length Invalid             The data descriptors describe less than the
-                                            command's data.
-   11h  SGL Descriptor Type Invalid         Unknown type or subtype, or a Bit Bucket on a
-                                            Write.
-   13h  PRP Offset Invalid                  A PRP check above fails.
-   1Eh  SGL Data Block Granularity Invalid  A Data Block address, or a Data Block or Bit
-                                            Bucket length, is not a dword multiple.
-   80h  LBA Out of Range                    SLBA + NLB + 1 > NSZE.
-   ===  ==================================  ===============================================
+   ===  ==================================  ===  ==========================================
+   SC   Status                              DNR  Returned when
+   ===  ==================================  ===  ==========================================
+   00h  Successful Completion               0    No error is recorded and the back end or
+                                                 firmware reports success.
+   02h  Invalid Field in Command            1    PSDT is 11b. A transfer is above 1 MiB. A
+                                                 firmware fetch needs more than 256 PRP
+                                                 list entries.
+   04h  Data Transfer Error                 0    A host data read or write answered SLVERR
+                                                 or DECERR. A transfer was aborted. A
+                                                 descriptor read failed.
+   06h  Internal Error                      0    The data buffer answered SLVERR or DECERR.
+   08h  Command Aborted due to SQ Deletion  0    The SQE reached the parser after its SQ
+                                                 began deletion.
+   0Bh  Invalid Namespace or Format         1    NSID is 0, above 32 or inactive.
+   0Dh  Invalid SGL Segment Descriptor      1    A segment descriptor has a bad address or
+                                                 length, is missing at the end of a
+                                                 Segment, or appears among data
+                                                 descriptors.
+   0Eh  Invalid Number of SGL Descriptors   1    More than 256 data descriptors or 256
+                                                 segments.
+   0Fh  Data SGL Length Invalid             1    The data descriptors describe less than
+                                                 the command's data.
+   11h  SGL Descriptor Type Invalid         1    Unknown type or subtype, or a Bit Bucket
+                                                 on a Write.
+   13h  PRP Offset Invalid                  1    A PRP check above fails.
+   1Eh  SGL Data Block Granularity Invalid  1    A Data Block address, or a Data Block or
+                                                 Bit Bucket length, is not a dword
+                                                 multiple.
+   80h  LBA Out of Range                    1    SLBA + NLB + 1 > NSZE.
+   ===  ==================================  ===  ==========================================
+
+A back-end command response carries no DNR, so its status reaches the CQE
+with DNR 0. EvtFetchError carries the SC alone, and firmware chooses DNR when
+it completes the command.
 
 The first error recorded for a command is the one its CQE carries. A back-end
 command response or a firmware completion is copied into the CQE, with its SCT
@@ -680,26 +695,24 @@ response. Shorter paths (an SQE read, a CQE write B, a data read or write of
 a firmware transfer, a buffer response, the drain acknowledge) end inside
 it.
 
-.. table::
-
-   ==========================================================  ======
-   Step                                                        Cycles
-   ==========================================================  ======
-   R register slice of the host port                           1
-   Stop count of the last beat, three fill stages, finished    6
-   FIFO and result register of the descriptor prefetch
-   Chain entry at a list page or segment end, turned into an   4
-   end marker and passed to the fill stage again
-   Up to six results ahead of it, 4 cycles each in the result  24
+   ==============================================================  ======
+   Step                                                            Cycles
+   ==============================================================  ======
+   R register slice of the host port                               1
+   Stop count of the last beat, three fill stages, finished FIFO   6
+   and result register of the descriptor prefetch
+   Chain entry at a list page or segment end, turned into an end   4
+   marker and passed to the fill stage again
+   Up to six results ahead of it, 4 cycles each in the result      24
    register (round-robin wait of up to 2 cycles at the context
    update, then the dispatcher or firmware hand-over)
-   Its own context event: round-robin wait, three update       7
-   stages, completion FIFO and completion engine intake
-   Idle summary register of the recovery unit                  1
-   Reinitialization cycle, then RDY = 0                        2
-   CSTS sampled one cycle after its AR handshake               1
-   Total                                                       46
-   ==========================================================  ======
+   Its own context event: round-robin wait, three update stages,   7
+   completion FIFO and completion engine intake
+   Idle summary register of the recovery unit                      1
+   Reinitialization cycle, then RDY = 0                            2
+   CSTS sampled one cycle after its AR handshake                   1
+   Total                                                           46
+   ==============================================================  ======
 
 The eight-cycle settling wait of the recovery unit after the stop ends long
 before the drain acknowledge can arrive, because firmware must first read

@@ -44,10 +44,17 @@ Features not yet built or not yet verified at the top level
 Weaknesses found by reasoning or review
 ---------------------------------------
 
-- A doorbell error event is lost when the queue state's four-entry event queue
-  is full, which can only happen while the firmware event queue is full. An
-  assertion fires when it happens.
-- The parser never sets DNR in the status of an error it detects.
+- A doorbell error event is still dropped when the queue state's four-entry
+  event queue is full, which can only happen while the firmware event queue
+  is full. FwStatus bit 5 records that a drop happened, but not which
+  doorbell was refused.
+- Two response stalls of one cycle each can still occur during a disable
+  drain, and the drain-window assertions in ``hnv_top`` fire on them. The
+  host-to-device reassembly landing buffer can fill when host R beats arrive
+  back to back while a buffer write that was already granted reads the same
+  RAM bank, and the device-to-host lane shift takes no buffer R beat in the
+  cycle in which it ends a job whose output is one beat longer than its
+  input. No test has hit either case.
 - The unit testbenches were written by the designers of their units. Only the
   top-level testbench was written without reading the RTL.
 - Mutant m28 is waived by argument, not by an ``eqy`` or ``mcy`` proof.

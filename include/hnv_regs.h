@@ -123,6 +123,9 @@
 #define HNV_FW_CTRL_DRAIN_ACK     (1u << 8)
 #define HNV_FW_CTRL_TAGS_CLEAR    (1u << 9)
 
+/* FwStatus, write 1 to clear */
+#define HNV_FW_STATUS_EVT_LOST    (1u << 5)
+
 /* FwIrqStatus */
 #define HNV_FW_IRQ_EVENT          (1u << 0)
 #define HNV_FW_IRQ_RCMD           (1u << 1)

@@ -249,17 +249,17 @@ module hnv_cmd_parser
       s3_ctx.fields.data_len = s3_q.data_len;
       s3_ctx.route = RouteError;
       if (s3_q.deleting) begin
-        s3_ctx.status = hnv_status(SctGeneric, ScAbortSqDeletion);
+        s3_ctx.status = hnv_error_status(ScAbortSqDeletion);
       end else if (!s3_q.ns_ok) begin
-        s3_ctx.status = hnv_status(SctGeneric, ScInvalidNamespace);
+        s3_ctx.status = hnv_error_status(ScInvalidNamespace);
       end else if (s3_q.psdt_bad) begin
-        s3_ctx.status = hnv_status(SctGeneric, ScInvalidField);
+        s3_ctx.status = hnv_error_status(ScInvalidField);
       end else if (s3_q.is_rw && s3_q.mdts_bad) begin
-        s3_ctx.status = hnv_status(SctGeneric, ScInvalidField);
+        s3_ctx.status = hnv_error_status(ScInvalidField);
       end else if (s3_q.is_rw && lba_out_of_range) begin
-        s3_ctx.status = hnv_status(SctGeneric, ScLbaOutOfRange);
+        s3_ctx.status = hnv_error_status(ScLbaOutOfRange);
       end else if (s3_q.is_rw && s3_q.sqe.cdw0.psdt == PsdtPrp && s3_prp_bad_q) begin
-        s3_ctx.status = hnv_status(SctGeneric, ScPrpOffsetInvalid);
+        s3_ctx.status = hnv_error_status(ScPrpOffsetInvalid);
       end else begin
         s3_ctx.route = RouteHw;
       end

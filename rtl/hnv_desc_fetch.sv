@@ -320,7 +320,7 @@ module hnv_desc_fetch
     direct_in         = '0;
     direct_in.tag     = c2_tag_q;
     direct_in.fw      = c2_fw_q;
-    direct_in.status  = hnv_status(SctGeneric, c2_sc);
+    direct_in.status  = hnv_error_status(c2_sc);
     list_in           = '0;
     list_in.tag       = c2_tag_q;
     list_in.fw        = c2_fw_q;

@@ -550,7 +550,7 @@ module hnv_desc_fill
     done_in        = '0;
     done_in.tag    = s4_q.tag;
     done_in.fw     = s4_q.fw;
-    done_in.status = hnv_status(SctGeneric, s4_q.sc);
+    done_in.status = hnv_error_status(s4_q.sc);
   end
 
   assign done_push = s4_valid_q;

@@ -498,6 +498,9 @@ package hnv_pkg;
   localparam int unsigned FwCtrlDrainAckBit = 8;
   localparam int unsigned FwCtrlTagsClearBit = 9;  // set once, cleared only by rst_ni
 
+  // FwStatus bits above the recovery status
+  localparam int unsigned FwStatusEvtLostBit = 5;  // write 1 to clear
+
   // FwIrqStatus bits
   localparam int unsigned FwIrqEventBit = 0;
   localparam int unsigned FwIrqRcmdBit = 1;
@@ -920,6 +923,17 @@ package hnv_pkg;
     status = '0;
     status.sct = sct;
     status.sc = sc;
+    return status;
+  endfunction
+
+  // Status of an error the block detects itself. DNR is set where a retry of
+  // the same command would fail again.
+  function automatic hnv_status_t hnv_error_status(input logic [7:0] sc);
+    hnv_status_t status;
+    status = hnv_status(SctGeneric, sc);
+    status.dnr = sc inside {ScInvalidOpcode, ScInvalidField, ScInvalidNamespace, ScLbaOutOfRange,
+                            ScPrpOffsetInvalid, ScInvalidSglSegment, ScInvalidSglCount,
+                            ScDataSglLength, ScSglTypeInvalid, ScSglGranularity};
     return status;
   endfunction
 

@@ -53,7 +53,8 @@ module hnv_queue_state
     // firmware event
     output logic                                         evt_valid_o,
     output hnv_event_t                                   evt_o,
-    input  logic                                         evt_ready_i
+    input  logic                                         evt_ready_i,
+    output logic                                         evt_lost_o
 );
 
   localparam int unsigned NumQueues = Cfg.num_queues;
@@ -671,8 +672,8 @@ module hnv_queue_state
 
   // EVENTS
   // One event enters the FIFO per cycle. A doorbell error cannot wait, so it
-  // goes first and is lost if the FIFO is full. Queue commands and finished
-  // deletions wait for room.
+  // goes first and is lost if the FIFO is full, which firmware sees in
+  // FwStatus. Queue commands and finished deletions wait for room.
 
   assign evt_for_cmd = cmd_valid_q && cmd_needs_event && evt_room && !db_bad_queue && !db_bad_value;
   assign evt_for_finish = evt_room && !db_bad_queue && !db_bad_value &&
@@ -721,6 +722,8 @@ module hnv_queue_state
       .count_o    (evt_count)
   );
 
+  assign evt_lost_o = evt_push && !evt_room;
+
   // OUTPUTS
 
   always_comb begin
@@ -751,8 +754,9 @@ module hnv_queue_state
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_evt_no_loss :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) evt_push |-> evt_room);
+  a_evt_loss_only_doorbell :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    evt_lost_o |-> db_bad_queue || db_bad_value);
 
   a_evt_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -19,6 +19,7 @@ module hnv_regs
     output logic           [ HostAddrW-1:0] acq_o,
     input  logic                            csts_rdy_i,
     input  logic           [           7:0] fw_status_i,
+    input  logic                            evt_lost_i,
     // doorbells
     output logic                            db_valid_o,
     output hnv_doorbell_t                   db_o,
@@ -157,6 +158,7 @@ module hnv_regs
   logic                  [HostAddrW-1:12] acq_q;
   logic                                   cfs_q;
   logic                                   tags_clear_q;
+  logic                                   evt_lost_q;
   logic                  [           1:0] shst_q;
   logic                  [          31:0] cpl_dw0_q;
   hnv_fw_cpl_reg_t                        cpl_ctrl_q;
@@ -372,7 +374,10 @@ module hnv_regs
           read_value[FwCtrlTagsClearBit] = tags_clear_q;
           read_value[FwCtrlShstLsb+:2]   = shst_q;
         end
-        FwStatus:      read_value = 32'(fw_status_i);
+        FwStatus: begin
+          read_value                     = 32'(fw_status_i);
+          read_value[FwStatusEvtLostBit] = evt_lost_q;
+        end
         default: begin
           if (read_decode.mapped && read_decode.offset[11:6] == FwRcmdSqe[11:6]) begin
             read_value = rcmd_i.sqe[32*sqe_dword+:32];
@@ -488,6 +493,19 @@ module hnv_regs
     arb_cfg_o.hpw      = arb_q.hpw;
     arb_cfg_o.mpw      = arb_q.mpw;
     arb_cfg_o.lpw      = arb_q.lpw;
+  end
+
+  // LOST DOORBELL EVENTS
+  // A loss in the cycle of a clearing write keeps the bit set.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_lost_q <= 1'b0;
+    end else if (evt_lost_i) begin
+      evt_lost_q <= 1'b1;
+    end else if (write_go && write_decode.fw && write_decode.offset[11:0] == FwStatus &&
+                 w_data_q[FwStatusEvtLostBit]) begin
+      evt_lost_q <= 1'b0;
+    end
   end
 
   // PULSES AND REQUESTS

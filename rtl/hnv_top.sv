@@ -47,6 +47,7 @@ module hnv_top
   logic                                               tags_clear;
   logic            [     NumIdleSrc-1:0]              unit_idle;
   logic                                               drain;
+  logic                                               db_evt_lost;
 
   // EVENTS
 
@@ -233,6 +234,7 @@ module hnv_top
       .acq_o           (acq),
       .csts_rdy_i      (csts_rdy),
       .fw_status_i     (fw_status),
+      .evt_lost_i      (db_evt_lost),
       .db_valid_o      (db_valid),
       .db_o            (db),
       .qcmd_valid_o    (qcmd_fw_valid),
@@ -335,7 +337,8 @@ module hnv_top
       .cq_info_o         (cq_info),
       .evt_valid_o       (evt_valid[EvtSrcQueue]),
       .evt_o             (evt[EvtSrcQueue]),
-      .evt_ready_i       (evt_ready[EvtSrcQueue])
+      .evt_ready_i       (evt_ready[EvtSrcQueue]),
+      .evt_lost_o        (db_evt_lost)
   );
 
   hnv_sq_arbiter #(

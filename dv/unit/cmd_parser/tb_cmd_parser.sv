@@ -139,6 +139,8 @@ module tb_cmd_parser;
     end else begin
       r.route = RouteHw;
     end
+    // every parser error except an SQ deletion fails again on a retry
+    r.status.dnr = r.route == RouteError && !deleting;
     return r;
   endfunction
 

@@ -785,9 +785,10 @@ module tb_desc_walk;
           cmd_ev_seen[tag] = 1;
         end else begin
           if (ev.op != CtxEvDescError || ev.status.sc != cmd_sc[tag] ||
-              ev.status.sct != SctGeneric) begin
-            fail($sformatf("tag %0d: expected error %h, got op %0d status %h", tag, cmd_sc[tag],
-                           ev.op, ev.status.sc));
+              ev.status.sct != SctGeneric ||
+              ev.status.dnr != (cmd_sc[tag] != ScDataTransferError)) begin
+            fail($sformatf("tag %0d: expected error %h, got op %0d status %h dnr %0d", tag,
+                           cmd_sc[tag], ev.op, ev.status.sc, ev.status.dnr));
           end
           command_failed(tag);
         end

@@ -108,6 +108,8 @@ module tb_queue_state;
   logic evt_valid;
   hnv_event_t evt;
   logic evt_ready;
+  logic evt_lost;
+  int events_lost;
 
   hnv_queue_state #(
       .Cfg(Cfg)
@@ -154,7 +156,8 @@ module tb_queue_state;
       .cq_info_o         (cq_info),
       .evt_valid_o       (evt_valid),
       .evt_o             (evt),
-      .evt_ready_i       (evt_ready)
+      .evt_ready_i       (evt_ready),
+      .evt_lost_o        (evt_lost)
   );
 
   // CLOCK, WATCHDOG AND HELPERS
@@ -247,6 +250,10 @@ module tb_queue_state;
   int frees_checked;
 
   // MONITOR
+
+  always @(posedge clk) begin
+    if (rst_n && evt_lost) events_lost++;
+  end
 
   always begin
     @(negedge clk);
@@ -768,6 +775,28 @@ module tb_queue_state;
     end
   endtask
 
+  // Doorbell errors that meet a full event FIFO are lost, one pulse each
+  task automatic directed_event_loss();
+    int lost_before;
+    @(negedge clk);
+    evt_ready   = 1'b0;
+    lost_before = events_lost;
+    for (int n = 0; n < 6; n++) begin
+      @(negedge clk);
+      ring_doorbell(NumQueues + n, 1'b0, 0);
+      @(negedge clk);
+      db_valid = 1'b0;
+    end
+    repeat (4) @(negedge clk);
+    if (events_lost - lost_before != 2) begin
+      fail($sformatf(
+           "%0d doorbell events lost with a full event FIFO, expected 2", events_lost - lost_before
+           ));
+    end
+    void'(expected_events.pop_back());
+    void'(expected_events.pop_back());
+  endtask
+
   task automatic drain_events();
     int waited;
     evt_ready = 1'b1;
@@ -902,6 +931,8 @@ module tb_queue_state;
     ctrl.enabled = 1'b1;
 
     directed_wrap();
+    drain_events();
+    directed_event_loss();
     drain_events();
 
     // Random traffic with queue commands beside it

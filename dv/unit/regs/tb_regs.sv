@@ -19,6 +19,7 @@ module tb_regs;
   logic           [ HostAddrW-1:0] acq;
   logic                            csts_rdy;
   logic           [           7:0] fw_status;
+  logic                            evt_lost;
   logic                            db_valid;
   hnv_doorbell_t                   db;
   logic                            qcmd_valid;
@@ -87,6 +88,7 @@ module tb_regs;
       .acq_o           (acq),
       .csts_rdy_i      (csts_rdy),
       .fw_status_i     (fw_status),
+      .evt_lost_i      (evt_lost),
       .db_valid_o      (db_valid),
       .db_o            (db),
       .qcmd_valid_o    (qcmd_valid),
@@ -648,9 +650,24 @@ module tb_regs;
         write_ok(FwBase + 32'(FwCtrl), 32'd0);
         @(posedge clk);
         if (seen_drain_ack != ack_before + 1) fail("drain acknowledge pulse count");
-        fw_status = 8'($urandom);
+        fw_status = 8'($urandom_range(0, 31));
         expect_read(FwBase + 32'(FwStatus), 32'(fw_status));
         lite_write(FwBase + 32'(FwStatus), 32'hffff_ffff, resp);
+        expect_read(FwBase + 32'(FwStatus), 32'(fw_status));
+
+        // lost doorbell event: sticky, write 1 to clear, a new loss wins
+        @(negedge clk);
+        evt_lost = 1'b1;
+        @(negedge clk);
+        evt_lost = 1'b0;
+        expect_read(FwBase + 32'(FwStatus), 32'(fw_status) | (32'd1 << FwStatusEvtLostBit));
+        write_ok(FwBase + 32'(FwStatus), ~(32'd1 << FwStatusEvtLostBit));
+        expect_read(FwBase + 32'(FwStatus), 32'(fw_status) | (32'd1 << FwStatusEvtLostBit));
+        evt_lost = 1'b1;
+        write_ok(FwBase + 32'(FwStatus), 32'd1 << FwStatusEvtLostBit);
+        evt_lost = 1'b0;
+        expect_read(FwBase + 32'(FwStatus), 32'(fw_status) | (32'd1 << FwStatusEvtLostBit));
+        write_ok(FwBase + 32'(FwStatus), 32'd1 << FwStatusEvtLostBit);
         expect_read(FwBase + 32'(FwStatus), 32'(fw_status));
       end
     end
@@ -791,6 +808,7 @@ module tb_regs;
     req = '0;
     csts_rdy = 1'b0;
     fw_status = 8'h00;
+    evt_lost = 1'b0;
     seen_ns = 0;
     seen_vec = 0;
     seen_drain_ack = 0;

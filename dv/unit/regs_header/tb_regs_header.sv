@@ -131,6 +131,7 @@ module tb_regs_header;
     expected["CTRL_SHST_SHIFT"] = FwCtrlShstLsb;
     expected["CTRL_DRAIN_ACK"] = 32'd1 << FwCtrlDrainAckBit;
     expected["CTRL_TAGS_CLEAR"] = 32'd1 << FwCtrlTagsClearBit;
+    expected["STATUS_EVT_LOST"] = 32'd1 << FwStatusEvtLostBit;
     expected["IRQ_EVENT"] = 32'd1 << FwIrqEventBit;
     expected["IRQ_RCMD"] = 32'd1 << FwIrqRcmdBit;
     expected["EVT_DOORBELL_VALUE"] = 32'(EvtDoorbellValue);
