@@ -656,7 +656,7 @@ CC.EN reads 0 from cycle 0, and every unit sees the stop from cycle 1.
                      buffer AR or AW channel, the back-end command channel or
                      the MSI-X port after cycle N_stop, except the requests
                      listed below that were already waiting inside the block.
-   T_drain    46     Every CSTS read whose AR handshake comes T_drain cycles or
+   T_drain    82     Every CSTS read whose AR handshake comes T_drain cycles or
                      more after the last response owed returns RDY = 0.
    =========  =====  ==========================================================
 
@@ -693,26 +693,34 @@ T_drain is set by the longest path from a late response to the idle state
 of every unit, which is a descriptor list read whose last beat is the last
 response. Shorter paths (an SQE read, a CQE write B, a data read or write of
 a firmware transfer, a buffer response, the drain acknowledge) end inside
-it.
+it. The finished FIFO takes a new command only while it holds at most three,
+so at most six results wait ahead of the last one. A result leaves the
+result register after its context event (up to 2 cycles of round-robin wait
+among three sources) and then either its field read at the dispatcher (up to
+2 cycles among three clients) or its firmware event (up to 5 cycles among six
+sources), so it stays there at most 9 cycles.
 
    ==============================================================  ======
    Step                                                            Cycles
    ==============================================================  ======
    R register slice of the host port                               1
-   Stop count of the last beat, three fill stages, finished FIFO   6
-   and result register of the descriptor prefetch
+   Stop count of the last beat                                     1
+   Beat, row and finish stages, finished FIFO and result register  5
+   of the descriptor prefetch
    Chain entry at a list page or segment end, turned into an end   4
    marker and passed to the fill stage again
-   Up to six results ahead of it, 4 cycles each in the result      24
-   register (round-robin wait of up to 2 cycles at the context
-   update, then the dispatcher or firmware hand-over)
-   Its own context event: round-robin wait, three update stages,   7
-   completion FIFO and completion engine intake
+   Up to six results ahead of it in the finished FIFO, the fill    54
+   stages and the result register, up to 9 cycles each
+   The result itself, up to 9 cycles                               9
+   Its context event: three update stages, completion FIFO and     5
+   completion engine intake
    Idle summary register of the recovery unit                      1
    Reinitialization cycle, then RDY = 0                            2
-   CSTS sampled one cycle after its AR handshake                   1
-   Total                                                           46
+   Total                                                           82
    ==============================================================  ======
+
+A CSTS read samples the register one cycle after its AR handshake, so the
+bound holds with one cycle to spare.
 
 The eight-cycle settling wait of the recovery unit after the stop ends long
 before the drain acknowledge can arrive, because firmware must first read

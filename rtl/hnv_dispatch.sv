@@ -146,11 +146,11 @@ module hnv_dispatch
   logic                 tag_in_ready;
 
   assign cmd_room = tag_in_ready && (tag_count + wait_count) < CmdCountW'(CmdDepth);
-  assign fld_req_valid_o = ready_valid_i && cmd_room && !stop;
+  // Field reads go on during a stop, so a request is never withdrawn and the
+  // descriptor prefetch can always empty. Their commands are dropped below.
+  assign fld_req_valid_o = ready_valid_i && cmd_room;
   assign fld_req_tag_o = ready_tag_i;
-  // Commands that become ready during a stop are taken and dropped, so the
-  // descriptor prefetch can always empty.
-  assign ready_ready_o = stop || (fld_req_ready_i && cmd_room);
+  assign ready_ready_o = fld_req_ready_i && cmd_room;
   assign fld_handshake = fld_req_valid_o && fld_req_ready_i;
 
   // The field response carries no tag, so requested tags wait here in order.
@@ -632,7 +632,7 @@ module hnv_dispatch
       evt_o
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fld_req_valid_o && !fld_req_ready_i && !stop |=> fld_req_valid_o && $stable(
+      fld_req_valid_o && !fld_req_ready_i |=> fld_req_valid_o && $stable(
       fld_req_tag_o
   ));
 

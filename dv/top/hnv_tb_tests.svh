@@ -884,7 +884,7 @@
     $display("METRIC disable_stop_cycles %0d (N_stop 2)",
              disable_last_rise > disable_stamp ? disable_last_rise - disable_stamp : 0);
     if (rdy_low != 0)
-      $display("METRIC disable_drain_cycles %0d (T_drain 46, to the AR of the CSTS read)",
+      $display("METRIC disable_drain_cycles %0d (T_drain 82, which ends at the AR of the read)",
                rdy_low - last_rsp);
     if (fw_event_count(EvtDisable) != 1) tb_error("no EvtDisable");
     repeat (100) @(posedge vif.clk);
