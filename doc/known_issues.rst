@@ -48,13 +48,10 @@ Weaknesses found by reasoning or review
   event queue is full, which can only happen while the firmware event queue
   is full. FwStatus bit 5 records that a drop happened, but not which
   doorbell was refused.
-- Two response stalls of one cycle each can still occur during a disable
-  drain, and the drain-window assertions in ``hnv_top`` fire on them. The
-  host-to-device reassembly landing buffer can fill when host R beats arrive
-  back to back while a buffer write that was already granted reads the same
-  RAM bank, and the device-to-host lane shift takes no buffer R beat in the
-  cycle in which it ends a job whose output is one beat longer than its
-  input. No test has hit either case.
+- A buffer R beat can still wait one cycle during a disable drain, and the
+  drain-window assertion in ``hnv_top`` fires on it. The device-to-host lane
+  shift takes no input in the cycle in which it ends a job whose output is
+  one beat longer than its input. No test has hit this case.
 - The unit testbenches were written by the designers of their units. Only the
   top-level testbench was written without reading the RTL.
 - Mutant m28 is waived by argument, not by an ``eqy`` or ``mcy`` proof.

@@ -290,6 +290,7 @@ module hnv_dma_h2c
   logic                 done_error;
   logic                 done_pop;
   logic                 rd_valid;
+  logic                 land_high;
   logic [    SlotW-1:0] rd_slot;
   logic [     RowW-1:0] rd_row;
   logic                 rd_data_valid;
@@ -307,6 +308,7 @@ module hnv_dma_h2c
       .r_valid_i      (r_valid_i),
       .r_i            (r_i),
       .r_ready_o      (r_ready_o),
+      .land_high_o    (land_high),
       .done_valid_o   (done_valid),
       .done_slot_o    (done_slot),
       .done_error_o   (done_error),
@@ -478,14 +480,17 @@ module hnv_dma_h2c
       .count_o    (read_job_count)
   );
 
-  assign rd_valid  = read_job_valid && (in_words_q < InCountW'(InDepth));
-  assign rd_slot   = read_job.slot;
-  assign rd_row    = RowW'(rd_row_q);
-  assign rd_last   = (rd_row_q == read_job.beats - 1'b1);
+  // Under a stop a drain read gives way while the landing buffer is nearly
+  // full, so a landing entry is always written and host R is never held.
+  assign rd_valid  = read_job_valid && (in_words_q < InCountW'(InDepth)) &&
+      !(ctrl_i.stop && land_high);
+  assign rd_slot = read_job.slot;
+  assign rd_row = RowW'(rd_row_q);
+  assign rd_last = (rd_row_q == read_job.beats - 1'b1);
   assign read_job_pop = rd_valid && rd_last;
 
   assign read_release = read_job_pop;
-  assign read_slot    = read_job.slot;
+  assign read_slot = read_job.slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -668,6 +673,11 @@ module hnv_dma_h2c
       buf_w_valid_o && !buf_w_ready_i |=> buf_w_valid_o && $stable(
       buf_w_o
   ));
+
+  a_r_ready_in_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ctrl_i.reinit) ctrl_i.stop && $past(
+      ctrl_i.stop
+  ) |-> r_ready_o);
 
   a_no_request_at_stop :
   assert property (@(posedge clk_i) disable iff (!rst_ni || ctrl_i.reinit)

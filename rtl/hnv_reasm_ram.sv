@@ -19,6 +19,7 @@ module hnv_reasm_ram
     input  logic                         r_valid_i,
     input  hnv_host_r_t                  r_i,
     output logic                         r_ready_o,
+    output logic                         land_high_o,      // at most one landing entry free
     // every beat of a slot written
     output logic                         done_valid_o,
     output logic        [     SlotW-1:0] done_slot_o,
@@ -67,9 +68,19 @@ module hnv_reasm_ram
   logic                  land_free;
   logic [     LandW-1:0] land_free_index;
   logic                  r_fire;
+  logic [       LandW:0] land_used;
   logic [     SlotW-1:0] r_slot;
 
   assign r_ready_o = active_q && !(&land_valid_q);
+
+  always_comb begin
+    land_used = '0;
+    for (int entry = 0; entry < Landing; entry++) begin
+      land_used = land_used + (LandW + 1)'(land_valid_q[entry]);
+    end
+  end
+
+  assign land_high_o = land_used >= (LandW + 1)'(Landing - 1);
   assign r_fire    = r_valid_i && r_ready_o;
   assign r_slot    = SlotW'(r_i.id);
 
