@@ -100,8 +100,10 @@ First review
      - hang, wrong interrupt
      - One reinitialization pulse returns every listed piece of state to its
        reset value. CC.EN = 1 acts only after CSTS.RDY falls.
-     - ``top_disable_full_cq``, and ``top_disable_enable_during_drain``,
-       which fails (see the known issues)
+     - ``top_disable`` and ``top_disable_full_cq``, which enable again after
+       the drain and fill every context, and
+       ``top_disable_enable_during_drain``. The failing ones are listed in the
+       known issues.
    * - 10
      - Host write staging on one single-port RAM needs a fill and a drain per
        beat, so host W gets at most half the cycles.
@@ -132,7 +134,8 @@ First review
        bound runs from the CC.EN write.
      - ``top_disable`` and ``top_disable_host``, ``_buffer``, ``_backend`` and
        ``_msix``, which check ``N_stop`` and ``T_drain`` and fail on the
-       capacity check after the re-enable (see the known issues)
+       capacity check after the re-enable (see the known issues), and the
+       drain-window assertions on the host and buffer responses in ``hnv_top``
    * - 14
      - Reassembly banked by slot puts R beats into the bank being drained a
        quarter of the time, capping writes near 12.3 GB/s.

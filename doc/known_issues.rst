@@ -52,12 +52,14 @@ Features not yet built or not yet verified at the top level
 Weaknesses found by reasoning or review
 ---------------------------------------
 
-- A doorbell error event is lost when the queue state's four-entry event queue
-  is full, which can only happen while the firmware event queue is full. An
-  assertion fires when it happens.
-- The parser never sets DNR in the status of an error it detects. The
-  reference model can predict DNR, but the check stays off until the
-  specification states which statuses carry it.
+- A doorbell error event is still dropped when the queue state's four-entry
+  event queue is full, which can only happen while the firmware event queue
+  is full. FwStatus bit 5 records that a drop happened, but not which
+  doorbell was refused.
+- A buffer R beat can still wait one cycle during a disable drain, and the
+  drain-window assertion in ``hnv_top`` fires on it. The device-to-host lane
+  shift takes no input in the cycle in which it ends a job whose output is
+  one beat longer than its input. No test has hit this case.
 - ``top_cqe_write_error_delete`` takes the CQ tail when firmware reads
   EvtCqeWriteError, so a CQE write whose AW was taken between the failed B
   and that read would not be caught.

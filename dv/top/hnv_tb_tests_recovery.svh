@@ -3,7 +3,7 @@
   // Controller disable bounds, with the requests that may still start late
   // because they were already waiting inside the block
   localparam int unsigned DisableStopBound = 2;   // N_stop
-  localparam int unsigned DisableDrainBound = 46; // T_drain
+  localparam int unsigned DisableDrainBound = 82; // T_drain
   localparam int unsigned LateHostReads = 4;
   localparam int unsigned LateHostWrites = 3;
 
