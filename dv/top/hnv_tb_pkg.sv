@@ -598,8 +598,10 @@ package hnv_tb_pkg;
   } disable_start_t;
 
   disable_start_t disable_starts[$];
+  longint unsigned request_starts = 0;  // every start seen, to show the monitor runs
 
   function automatic void note_disable_start(string port, bit after_take);
+    request_starts++;
     if (!disable_pending || cycle < disable_stamp) return;
     disable_starts.push_back('{port: port, stamp: cycle, after_take: after_take});
   endfunction
