@@ -205,6 +205,7 @@
     cc = '0;
     cc.iosqes = 4'd6;
     cc.iocqes = 4'd4;
+    if (request_starts == 0) tb_error("the request monitor saw no request before the disable");
     disable_last_rise = 0;
     disable_starts.delete();
     reg_write(32'(RegCc), cc);
