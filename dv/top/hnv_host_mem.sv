@@ -165,6 +165,10 @@ module hnv_host_mem
         burst.due += host_sqe_rd_lat_extra;
     end
     if (ax.id == HostIdSqe) sqe_reads_open++;
+    if (ax.id == HostIdDesc) begin
+      burst.due += host_desc_rd_lat_extra;
+      desc_reads_open++;
+    end
     reads.push_back(burst);
   endfunction
 
@@ -350,6 +354,7 @@ module hnv_host_mem
       rd_id_busy = '0;
       wr_id_busy = '0;
       sqe_reads_open = 0;
+      desc_reads_open = 0;
       host_w_owed = 0;
       host_cqe_b_owed = 0;
       host_reads_open = 0;
@@ -372,9 +377,11 @@ module hnv_host_mem
       if (rsp_o.r_valid && req_i.r_ready && rsp_o.r.id < HostIdSqe) host_data_bytes += BeatBytes;
       drain_w();
       if (rsp_o.r_valid && req_i.r_ready || rsp_o.b_valid && req_i.b_ready) last_host_rsp = cycle;
+      if (rsp_o.r_valid && req_i.r_ready && rsp_o.r.id == HostIdDesc) last_desc_rsp = cycle;
       if (rsp_o.r_valid && req_i.r_ready) begin
         r_current.beat++;
         if (r_current.beat > r_current.len) begin
+          if (r_current.id == HostIdDesc && desc_reads_open > 0) desc_reads_open--;
           if (r_current.id == HostIdSqe) begin
             sqe_data_seen(r_current);
             if (sqe_reads_open > 0) sqe_reads_open--;

@@ -76,6 +76,7 @@ package hnv_tb_pkg;
   bit          host_cq_hold_one[NumQueuesMax];  // host stops consuming CQEs of one CQ
   int unsigned host_sqe_rd_lat_extra = 0;  // added to the latency of SQE reads
   int          host_sqe_slow_sq = -1;  // the only SQ whose reads get it, -1 for all
+  int unsigned host_desc_rd_lat_extra = 0;  // added to the latency of descriptor reads
   bit          fw_rcmd_hold = 0;       // firmware leaves the routed-command FIFO alone
   bit          fw_auto_resume = 0;     // firmware resumes an SQ after an SQE fetch error
   bit          fw_tags_clear_hold = 0; // the test, not the firmware model, sets tags clear
@@ -620,6 +621,8 @@ package hnv_tb_pkg;
   int unsigned     host_w_owed = 0;      // writes whose AW was taken and W is not all in
   int unsigned     host_cqe_b_owed = 0;  // CQE writes whose B has not arrived
   int unsigned     sqe_reads_open = 0;   // SQE reads at the host
+  int unsigned     desc_reads_open = 0;  // descriptor reads at the host
+  longint unsigned last_desc_rsp = 0;    // last R beat of a descriptor read
   int unsigned     be_open_xfers = 0;    // transfers the back-end model holds open
   int unsigned     fw_resume_reads_open; // SQE reads open when the latest resume was written
 
