@@ -130,8 +130,8 @@ First review
      - target definition weakened
      - Nothing issues after the disable, transfers in progress abort, and the
        bound runs from the CC.EN write.
-     - ``top_disable`` and ``top_disable_host``, ``_buffer``, ``_backend`` and
-       ``_msix``, which check ``N_stop`` and ``T_drain`` and fail on the
+     - ``top_disable`` and ``top_disable_host``, ``_buffer``, ``_backend``,
+       ``_msix`` and ``_desc``, which check ``N_stop`` and ``T_drain`` and fail on the
        capacity check after the re-enable (see the known issues)
    * - 14
      - Reassembly banked by slot puts R beats into the bank being drained a

@@ -10,11 +10,11 @@ Failing tests
 -------------
 
 - ``top_disable``, ``top_disable_host``, ``top_disable_buffer``,
-  ``top_disable_backend``, ``top_disable_msix`` and
+  ``top_disable_backend``, ``top_disable_msix``, ``top_disable_desc`` and
   ``top_cqe_write_error_delete``: with the back end holding every command,
   only 1,000 commands reach it at once in round robin. The specification
   keeps the 16 urgent contexts only in weighted round robin, so 1,016 are
-  expected. The drain itself meets ``N_stop`` and ``T_drain`` in all five
+  expected. The drain itself meets ``N_stop`` and ``T_drain`` in all six
   disable tests. This costs capacity and is not a hang.
 - ``top_disable_enable_during_drain``: an assertion in the dispatcher fires
   when a command that had no transfer gets its command response while
@@ -27,9 +27,9 @@ Targets not yet measured or met
 - The throughput and urgent-latency figures are measured over one window
   each on fixed seeds, not as the worst case over several seeds.
 - The disable bounds N_stop and T_drain are checked by ``top_disable`` and
-  its four port-backpressure variants on one fixed seed each. The path that
-  sets T_drain (a descriptor list read as the last response, behind six
-  waiting results) is not forced by any test.
+  its five variants on one fixed seed each. ``top_disable_desc`` makes a
+  descriptor list read the last response owed, but the six results waiting
+  ahead of it that set T_drain are not forced.
 - The 200,000-command acceptance run of the first use case is not in
   ``make test``. The random tests run 600 to 800 commands each, and no run of
   200,000 commands has been made.

@@ -259,6 +259,8 @@ Each test is a ``+TEST`` name of ``tb_top``. The runner gives every entry of
    disable_buffer,       with a slow buffer, with command and transfer-response ready at
    disable_backend,      10 % and slow command responses, or with MSI-X ready at 3 %
    disable_msix
+   disable_desc          The same with six PRP list reads answering 1,500 cycles late, so
+                         that a descriptor read is the last response owed
    disable_routed_fifo   Twelve routed commands left in the FIFO at the disable. The FIFO
                          must be empty after the drain and none of them may come back
    disable_full_cq       A full CQ holding PRP list commands at the disable, then list

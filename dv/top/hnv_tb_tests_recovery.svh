@@ -229,6 +229,7 @@
 
     check_stop_bound();
     last_rsp = last_owed_response();
+    if (last_desc_rsp == last_rsp) $display("  the last response owed was a descriptor read");
     $display("METRIC disable_drain_cycles %0d (T_drain %0d, to the AR of the last poll with RDY = 1)",
              last_ready_ar > last_rsp ? last_ready_ar - last_rsp : 0, DisableDrainBound);
     if (last_ready_ar >= last_rsp + DisableDrainBound)
@@ -273,6 +274,7 @@
         be_crsp_lat_max = 2000;
       end
       "msix": msix_ready_pct = 3;
+      "desc": ;
       default: tb_error($sformatf("unknown port %s", port));
     endcase
   endtask
@@ -322,6 +324,15 @@
       ready = host_reads_open >= 64 && host_w_owed > 0 && be_open_xfers > 0 &&
           host_cqe_b_owed > 0 && cqs[4].arrived == 15;
     end
+    // list reads that answer last, the longest path to the idle state
+    if (port == "desc") begin
+      host_desc_rd_lat_extra = 1500;
+      for (int unsigned q = 1; q <= 3; q++) place_reads(q, 6, 64'h2_0000 * q, 1);
+      for (int unsigned c = 0; c < 2000 && desc_reads_open < 6; c++) @(posedge vif.clk);
+      $display("  %0d descriptor reads open at the disable", desc_reads_open);
+      if (desc_reads_open == 0) tb_error("no descriptor read open at the disable");
+    end
+
     fw_read(FwRcmdCount, data);
     routed = data;
     $display("  at the disable: %0d host reads, %0d writes owing W, %0d transfers, %0d CQE B owed",
@@ -335,6 +346,7 @@
     forget_all();
     disable_pending = 0;
     fw_rcmd_hold = 0;
+    host_desc_rd_lat_extra = 0;
 
     // enable again with every port at full rate
     knobs_fast();
