@@ -307,7 +307,9 @@ The recovery tests add these checks to the ones above.
 * Capacity after a recovery. With the back end holding every command for
   40,000 cycles, 1,024 Reads on 16 SQs must bring 1,016 commands to the back
   end at once (1,024 contexts less the eight kept for the admin queue, in
-  round robin). Then 48 Reads with a one-chunk PRP list must bring 32 to the
+  round robin). Then 200 routed SQEs behind a routed-command FIFO that
+  firmware leaves alone must fetch at least 152, the 32 FIFO entries and the
+  120 staging slots that the admin queue leaves. Then 48 Reads with a one-chunk PRP list must bring 32 to the
   back end at once, one per pool chunk. Then a CQ of 64 entries that the host
   does not consume must fill to 63 CQEs.
 * Queue deletion. Every SQE of the deleted SQ that was fetched has its CQE,

@@ -8,6 +8,8 @@
   localparam int unsigned LateHostWrites = 3;
 
   localparam int unsigned NormalContexts = HnvDefaultCfg.num_ctx - HnvDefaultCfg.admin_ctx;
+  localparam int unsigned StagingNormal =
+      HnvDefaultCfg.sqe_stage_entries - HnvDefaultCfg.admin_stage;
 
   // HELPERS
 
@@ -105,8 +107,9 @@
   endtask
 
   // CAPACITY AFTER RECOVERY
-  // With the back end holding every command, all I/O contexts, then all pool
-  // chunks, then every slot of a CQ must be usable.
+  // With the back end holding every command, all I/O contexts, then every
+  // staging slot, then all pool chunks, then every slot of a CQ must be
+  // usable.
 
   task automatic check_capacity(input int unsigned first_q);
     int unsigned peak, hold_q;
@@ -126,6 +129,41 @@
     if (peak < NormalContexts)
       tb_error($sformatf("only %0d of %0d I/O contexts reached the back end", peak,
                          NormalContexts));
+    host_wait_idle();
+
+    // staging: routed commands fill the held FIFO, then the staging slots
+    // behind the stalled parser
+    fw_rcmd_hold = 1;
+    begin
+      tb_cmd routed[$];
+      hnv_sqe_t sqe;
+      int unsigned fetched, last_fetched, quiet;
+      for (int unsigned i = 0; i < 200; i++) begin
+        sqe = '0;
+        sqe.cdw0.opcode = 8'h08;
+        sqe.nsid = Ns4k;
+        routed.push_back(build_raw(first_q + i % 2, sqe));
+        host_place(routed[$]);
+        if (i % 16 == 15) for (int unsigned q = first_q; q < first_q + 2; q++) host_ring(q);
+      end
+      for (int unsigned q = first_q; q < first_q + 2; q++) host_ring(q);
+      last_fetched = 0;
+      quiet = 0;
+      while (quiet < 3000) begin
+        @(posedge vif.clk);
+        fetched = 0;
+        foreach (routed[i]) if (routed[i].state != CmdSubmitted) fetched++;
+        if (fetched != last_fetched) quiet = 0;
+        else quiet++;
+        last_fetched = fetched;
+      end
+      $display("  routed SQEs fetched behind a held FIFO: %0d, FIFO %0d and staging %0d",
+               fetched, HnvDefaultCfg.routed_fifo_entries, StagingNormal);
+      if (fetched < HnvDefaultCfg.routed_fifo_entries + StagingNormal)
+        tb_error($sformatf("only %0d SQEs fetched behind a held routed FIFO, expected %0d", fetched,
+                           HnvDefaultCfg.routed_fifo_entries + StagingNormal));
+    end
+    fw_rcmd_hold = 0;
     host_wait_idle();
 
     // pool chunks: commands with a one-chunk PRP list
