@@ -54,7 +54,9 @@ First review
      - data corruption
      - Firmware requests a descriptor fetch for a routed command. A transfer
        for a tag without ready descriptors is answered with an error.
-     - ``top_fw_routed_list`` (*planned*)
+     - ``top_fw_routed_list`` (PRP list and SGL segments, to and from the
+       host) and ``top_fw_xfer_errors`` (a transfer sent before the fetch, and
+       after a failed fetch)
    * - 5
      - Eight 1 MiB reads waiting on full CQ 9 hold all 32 pool chunks, so
        list commands of every other queue stall.
@@ -120,7 +122,8 @@ First review
      - A class is eligible only when its pool covers an SQE, and the grant
        takes the reservation. Admin and urgent have their own reserves.
      - ``sq_arbiter_random_1`` and ``_2`` (urgent grant with normal contexts
-       exhausted) and ``top_urgent_latency`` (*planned*)
+       exhausted) and ``top_urgent_latency_s1`` to ``_s5``, which measure only
+       once the normal classes hold every normal context
    * - 13
      - An accepted 1 MiB host-to-device transfer keeps issuing reads after
        disable, and the bound counted only from the last response.

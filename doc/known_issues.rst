@@ -17,11 +17,18 @@ Failing tests
   handling of R data under a disable and is not yet fixed. This is a hang, so
   a release needs it fixed.
 
+- ``top_wrr_weights``: with the medium class empty, the high class gets
+  about 3.5 grants per turn instead of HPW + 1 = 4, and the low class takes
+  the difference (687 high and 197 low reads in 150,000 cycles, where the
+  stated shares give 707 and 177 with an error below 4 and 1). With every
+  class loaded the shares are exact. This is a fault in the arbiter.
+
 Targets not yet measured or met
 -------------------------------
 
-- The throughput and urgent-latency figures are measured over one window
-  each on fixed seeds, not as the worst case over several seeds.
+- The throughput figures are measured over one window each on one fixed
+  seed, not as the worst case over several seeds. The QD1 read and urgent
+  fetch latencies are the worst over five seeds.
 - Disable bound in cycles: not measured, because ``top_disable`` fails.
 - The 200,000-command acceptance run of the first use case is not in
   ``make test``. The random tests run 600 to 800 commands each, and no run of
@@ -41,8 +48,22 @@ Features not yet built or not yet verified at the top level
 
 - Queue deletion and the SQE fetch error resume are built in the units and
   unit-tested, but no top-level test runs them.
-- The firmware descriptor fetch and firmware transfers for routed commands
-  are built but no top-level test runs them.
+- No test raises EvtDescNotReady. A hardware command reaches the back end
+  only with its descriptors ready, and a back-end transfer for any other tag
+  also arrives before its command request, for which the specification gives
+  EvtBackendBreach. Which of the two events such a transfer raises is not
+  specified. A firmware transfer sent before the fetch is answered status 3
+  without EvtDescNotReady, which the specification allows.
+- A firmware transfer past the length given to the descriptor fetch has no
+  specified outcome, because the block does not bound a routed command's
+  transfers, so no test sends one.
+- The specification has no way for firmware to mark a namespace for routing,
+  so ``top_fw_routing`` covers only the routing rules it lists (admin SQ,
+  FUSE, opcode, broadcast Flush).
+- The specification does not say whether a vector's timer starts at the
+  previous request or at the first CQE after it. ``top_coalesce`` raises a
+  request just before each timer case so that both readings agree, and the
+  MSI-X sink takes the earlier start.
 
 Weaknesses found by reasoning or review
 ---------------------------------------

@@ -41,6 +41,7 @@ LBA that nobody wrote.
    ``hnv_tb_host.svh``       Register master, doorbells, host driver and CQE consumer
    ``hnv_tb_fw.svh``         Firmware model
    ``hnv_tb_tests.svh``      Tests
+   ``hnv_tb_tests_*.svh``    Tests of the firmware, recovery and acceptance groups
    ``hnv_host_mem.sv``       Host memory and the checks that need the host address map
    ``hnv_buf_mem.sv``        Data buffer
    ``hnv_backend_model.sv``  Flash back end and media
@@ -77,7 +78,12 @@ Models on the ports
                     reset, creates and deletes queues for the admin commands it pops from the
                     routed-command FIFO, completes other routed commands with a fixed policy,
                     records every event, and acknowledges the drain after a disable once the
-                    back end holds no command.
+                    back end holds no command. A test may hand it a plan for one routed
+                    command: the status and DW0 to complete with, a descriptor fetch and its
+                    expected answer, and transfers with their expected status, some of them
+                    sent before the fetch. Data for the host is copied into a buffer range of
+                    its own from the expected media, and data from the host is copied from the
+                    buffer into the media, so the usual CQE and media checks cover it.
    ===============  ==========================================================================
 
 The host driver builds every queue through the admin queue: it enables the
@@ -129,6 +135,11 @@ Every check below fails the test at once with a line that names the command.
   covers for certain only credits older than 64 cycles. A younger one may
   justify one more request, by threshold or by timer, until a later request
   has surely covered it.
+* Coalescing: a request that covers no more than THR credits of a vector with
+  coalescing on (CD clear, TIME not 0, vector not 0) must come at least
+  (TIME - 1) x 48,000 cycles after the previous request on that vector,
+  because the first timer unit may be short. After a FwVectorCtrl write the
+  looser of the old and new settings holds until the next request.
 * No CQE without its interrupt: a credited CQE that no request covered by the
   end fails.
 * CQ slots: a CQE must go to the slot after the previous one, with the phase
@@ -173,7 +184,9 @@ Measurements
                               the SQ tail doorbell are taken to the MSI-X handshake, less the
                               128 beats on host W, with host memory, data buffer and back end
                               answering in the next cycle at full rate. Worst of eight reads
-                              at idle after a warm-up read. Target at most 120.
+                              at idle after a warm-up read, printed with its seed index. The
+                              figure reported is the worst of ``top_latency_s1`` to ``_s5``.
+                              Target at most 120.
    ``disable_stop_cycles``    Cycles from the B of the CC.EN = 0 write to the last request
                               valid that rises at the host, buffer or back-end port.
    ``disable_drain_cycles``   Cycles from the last response owed (host R or B, buffer R or B,
@@ -183,7 +196,7 @@ Measurements
                               read.
    =========================  ==================================================================
 
-Throughput figures are taken over a window in steady state.
+Throughput and share figures are taken over a window in steady state.
 
 .. table::
 
@@ -192,12 +205,31 @@ Throughput figures are taken over a window in steady state.
    ================================  ============================================================
    ``urgent_fetch_cycles``           Urgent SQE in WRR mode: cycles from its doorbell handshake
                                      to the AR handshake of its SQE read, with queues 1 to 127
-                                     at depth 24 holding every normal context and one urgent
-                                     command at a time. Worst of eight. Target at most 256.
+                                     at depth 24 with Flushes that the back end holds for
+                                     20,000 cycles, and one urgent Read at a time. The eight
+                                     measurements start once the fetched normal commands hold
+                                     the 1,000 normal contexts, less at most one read of eight.
+                                     Worst of eight, printed with its seed index. The figure
+                                     reported is the worst of ``top_urgent_latency_s1`` to
+                                     ``_s5``. Target at most 256.
    ``read_4k_mcmds_per_s``           4 KiB random Reads, 64 queues at depth 32, back end 60 us,
                                      host latency up to 2 us, counted when the host consumes
                                      the CQE, over 60,000 cycles after 40,000 of warm-up.
                                      Target at least 3.0.
+   ``wrr_all_busy``,                 SQE reads and SQEs per class over 150,000 cycles in which
+   ``wrr_medium_empty``,             every host read is answered after 1,000 cycles, so the
+   ``rr_shares``                     eight SQE reads in flight are the only limit and no read is
+                                     cut. Each class must get N x (W + 1) / P of the N reads with
+                                     an error below W + 1, and SQEs equal to its reads times
+                                     2^burst, as the SQ arbitration shares state.
+   ``wrr_strict``                    Doorbell-to-fetch cycles of an urgent and an admin SQE rung
+                                     under that load, and the reads of the loaded classes that
+                                     come first, at most the three grants already picked.
+   ``hol_wait_cycles``               W_hol of every 4 KiB Read transfer offered during a 1 MiB
+                                     Read of 512-byte transfers: offer to transfer response at
+                                     the back-end port, less the largest such time at idle.
+                                     Bound 16 x 16 + 148 + 16 = 420 cycles, from the transfer
+                                     service section of the interface.
    ``seq_read_gbytes_per_s``,        128 KiB sequential Reads, and separately Writes, on four
    ``seq_write_gbytes_per_s``        queues at depth 4, host latency 1 us, 16 KiB transfers.
                                      Data bytes moved at the host port (W strobes for Reads, R
@@ -249,19 +281,83 @@ Each test is a ``+TEST`` name of ``tb_top``. The runner gives every entry of
                          enable and run 1,200 commands to show that no context was lost
    xfer_order            SGL Reads whose second transfer lies in a bit bucket while the
                          first still reads the buffer, then the same with PRP
-   latency               The QD1 read latency measurement
-   urgent_latency        The urgent fetch latency measurement
+   latency               The QD1 read latency measurement, one test line per seed index
+                         (``top_latency_s1`` to ``_s5``)
+   urgent_latency        The urgent fetch latency measurement, one test line per seed index
+                         (``top_urgent_latency_s1`` to ``_s5``)
    perf_reads            The 4 KiB random read rate
    perf_seq_read         The 128 KiB sequential read rate
    perf_seq_write        The 128 KiB sequential write rate
+   fw_routed_list        Routed commands with data moved by firmware transfers after a
+                         descriptor fetch: Get Log Page of 16 KiB with a PRP list, and with
+                         PRP1 at an offset and a list that chains, vendor Reads and Writes on
+                         an I/O queue with SGL segments, bit buckets and PRP lists, and a
+                         256 KiB vendor Read beside hardware Reads
+   fw_xfer_errors        Firmware transfers sent before the fetch, of zero length, with a
+                         length, offset or buffer address that is not a dword multiple, with
+                         a gap and with an overlap, all answered status 3. Fetch errors (list
+                         read SLVERR, list entry offset, unknown SGL type, more than 256
+                         list entries) and a transfer after each. A host error and a buffer
+                         error on a transfer, which override the firmware status.
+   fw_routing            Unsupported I/O opcodes, admin opcodes, fused pairs (with Read and
+                         Write) and broadcast Flush reach firmware with their SQID and SQE,
+                         and the CQE carries the firmware status (DNR included) and DW0. 40
+                         routed commands beside hardware Reads fill the routed FIFO. A second
+                         completion and completions for free tags write no CQE.
+   fw_events             Back-end transfer requests of zero length, of a length or address
+                         that is not a dword multiple, with a gap and past the data length,
+                         each answered aborted with EvtBackendBreach while the command
+                         finishes with good data. CC.SHN 1 and 2 raise EvtShutdown, SHST and
+                         CFS written in FwCtrl show in CSTS, and CC.SHN = 0 raises nothing.
+   coalesce              One vector per case, commands one at a time, request count after
+                         each CQE against the model: THR 3, a CD write that sends the
+                         leftover CQEs, a burst of 24 after which at most THR CQEs wait,
+                         timers of 1 and 2 units below the threshold, CD, TIME 0, and a CQ
+                         with interrupts off on a vector with CD set
+   shared_vectors        Four CQs and a second SQ on one vector with THR 3, one CQ with
+                         interrupts off, and the admin CQ on vector 0 with THR 7 and TIME 255,
+                         which must still raise one request per admin CQE
+   wrr_weights           WRR with HPW 3, MPW 1, LPW 0 and bursts of 2, 4 and 8 SQEs on two
+                         queues per class, all loaded with Flushes, then with the medium class
+                         empty, then urgent and admin SQEs rung under that load
+   rr_shares             Round robin over six loaded queues of mixed priority and burst
+   hol_blocking          A 1 MiB Read cut into 512-byte transfers beside 4 KiB Reads at depth
+                         4 on four other queues
+   arb_burst             Reads of 8 SQEs for burst 8, one read of 5 when 5 are posted, bursts
+                         of 2, and reads cut at the 4 KiB page of a 128-entry SQ
    ====================  ========================================================================
+
+The firmware events of ``doc/interface.rst`` are raised and checked by these
+tests. Events that belong to deletion, resume, fetch and write errors and
+disable are written by the recovery tests.
+
+.. table::
+
+   ====================  ==============================================================
+   Event                 Raised and checked by
+   ====================  ==============================================================
+   EvtDoorbellValue      doorbell_invalid
+   EvtDoorbellReg        doorbell_invalid
+   EvtSqeFetchError      recovery tests (planned)
+   EvtCqeWriteError      recovery tests (planned)
+   EvtBackendBreach      fw_events
+   EvtDescNotReady       none, see the known issues
+   EvtDisable            disable
+   EvtShutdown           fw_events
+   EvtSqDeleted          recovery tests (planned)
+   EvtFetchDone          fw_routed_list, fw_xfer_errors
+   EvtFetchError         fw_xfer_errors
+   EvtXferDone           fw_routed_list, fw_xfer_errors
+   EvtSqResumed          recovery tests (planned)
+   EvtCqDeleted          recovery tests (planned)
+   EvtDrainDone          disable, which fails
+   ====================  ==============================================================
 
 Planned: queue deletion with SQEs at each stage (fetch outstanding, staged,
 parsed, at the back end, on a full CQ), SQE fetch error with several reads of
-one SQ outstanding and resume, CQE write error, firmware transfers and
-descriptor fetches for routed commands, a disable with a full CQ holding list
-commands, and the 200,000-command acceptance run. Coalescing thresholds and
-timers are only exercised at random in random_many.
+one SQ outstanding and resume, CQE write error, a disable with a full CQ
+holding list commands, the bounded wait of 4 KiB Reads beside a 1 MiB Read
+split into small transfers, and the 200,000-command acceptance run.
 
 Corner cases of the requirements
 --------------------------------

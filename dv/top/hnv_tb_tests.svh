@@ -142,36 +142,6 @@
     run_one(build_flush(1, Ns512));
   endtask
 
-  // LATENCY
-  // Doorbell handshake to MSI-X handshake, less the 128 beats on host W
-
-  task automatic test_latency();
-    tb_cmd cmd;
-    int unsigned msix_seen, worst, cycles;
-    knobs_fast();
-    bring_up();
-    host_create_pair(1, 64, 1);
-    rw_one(1, OpcRead, Ns4k, 10, 0, layout_default());  // warm-up
-    worst = 0;
-    for (int i = 0; i < 8; i++) begin
-      repeat (200) @(posedge vif.clk);
-      msix_seen = msix_count[1];
-      cmd = build_rw(1, OpcRead, Ns4k, 1000 + i, 0, layout_default());
-      host_submit(cmd);
-      while (msix_count[1] == msix_seen && cycle - cmd.db_cycle < 100000) @(posedge vif.clk);
-      host_wait(cmd);
-      if (msix_count[1] != msix_seen + 1) begin
-        tb_error($sformatf("read %0d raised %0d interrupts", i, msix_count[1] - msix_seen));
-        continue;
-      end
-      cycles = int'(msix_last[1] - cmd.db_cycle) - 128;
-      tb_info($sformatf("QD1 read %0d: %0d cycles", i, cycles));
-      if (cycles > worst) worst = cycles;
-    end
-    $display("METRIC qd1_read_cycles %0d", worst);
-    if (worst > 120) tb_error($sformatf("QD1 4 KiB read takes %0d cycles, target 120", worst));
-  endtask
-
   // DIRECTED: PRP LAYOUTS
 
   task automatic test_prp_two_pages();
@@ -1000,39 +970,6 @@
       tb_error($sformatf("128 KiB sequential %ss reach %0.2f GB/s, target 13.5", direction, rate));
   endtask
 
-  // Urgent SQE under full WRR load: doorbell handshake to the AR handshake of
-  // its fetch, with the normal classes holding every context
-  task automatic test_urgent_latency();
-    tb_cmd cmd;
-    int unsigned worst, cycles;
-    knobs_fast();
-    be_lat_min = 20000;
-    be_lat_max = 20000;
-    bring_up(1);
-    for (int unsigned q = 1; q <= 127; q++) host_create_pair(q, 32, q, urange(1, 3));
-    host_create_pair(128, 32, 128, QprioUrgent);
-    fork
-      keep_loaded(1, 127, 24, cycle + 60000, OpcRead, 0, 0);
-    join_none
-    repeat (20000) @(posedge vif.clk);
-    worst = 0;
-    for (int i = 0; i < 8; i++) begin
-      cmd = build_rw(128, OpcRead, Ns4k, 64'(i) * 8, 0, layout_default());
-      host_submit(cmd);
-      while (cmd.state == CmdSubmitted && cycle - cmd.db_cycle < 20000) @(posedge vif.clk);
-      if (cmd.state == CmdSubmitted) begin
-        tb_error("urgent SQE not fetched within 20,000 cycles");
-        break;
-      end
-      cycles = int'(cmd.fetch_cycle - cmd.db_cycle);
-      tb_info($sformatf("urgent SQE %0d fetched after %0d cycles", i, cycles));
-      if (cycles > worst) worst = cycles;
-      repeat (urange(100, 2000)) @(posedge vif.clk);
-    end
-    $display("METRIC urgent_fetch_cycles %0d", worst);
-    if (worst > 256) tb_error($sformatf("urgent SQE waits %0d cycles, target 256", worst));
-  endtask
-
   // DISPATCH
 
   task automatic run_test(input string name);
@@ -1041,7 +978,6 @@
       "qd1_read": test_qd1_read();
       "qd1_write": test_qd1_write();
       "qd1_flush": test_qd1_flush();
-      "latency": test_latency();
       "prp_two_pages": test_prp_two_pages();
       "prp_list_chain": test_prp_list_chain();
       "xfer_1mib_4k": test_xfer_1mib(1);
@@ -1063,7 +999,6 @@
       "perf_reads": test_perf_reads();
       "perf_seq_read": test_perf_seq(OpcRead);
       "perf_seq_write": test_perf_seq(OpcWrite);
-      "urgent_latency": test_urgent_latency();
       default: begin
         bit found;
         run_test_recovery(name, found);
