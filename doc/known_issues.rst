@@ -9,14 +9,6 @@ hang entries.
 Failing tests
 -------------
 
-- ``top_disable``: after CC.EN is cleared with 64 host reads open, CSTS.RDY
-  never falls and EvtDrainDone is never raised, so the controller disable
-  hangs. The block holds host ``r_ready`` low on an R beat of the descriptor
-  ID (65), so the data reads queued behind it never drain and an open Write
-  transfer is never answered. The fault is in the descriptor prefetch's
-  handling of R data under a disable and is not yet fixed. This is a hang, so
-  a release needs it fixed.
-
 - ``top_wrr_weights``: with the medium class empty, the high class gets
   about 3.5 grants per turn instead of HPW + 1 = 4, and the low class takes
   the difference (687 high and 197 low reads in 150,000 cycles, where the
@@ -29,7 +21,10 @@ Targets not yet measured or met
 - The throughput figures are measured over one window each on one fixed
   seed, not as the worst case over several seeds. The QD1 read and urgent
   fetch latencies are the worst over five seeds.
-- Disable bound in cycles: not measured, because ``top_disable`` fails.
+- The disable bounds N_stop and T_drain are measured by ``top_disable`` on
+  one fixed seed, with list reads and data reads open but without port
+  backpressure. The path that sets T_drain (a descriptor list read as the
+  last response, behind six waiting results) is not forced by any test.
 - The 200,000-command acceptance run of the first use case is not in
   ``make test``. The random tests run 600 to 800 commands each, and no run of
   200,000 commands has been made.
@@ -76,3 +71,7 @@ Weaknesses found by reasoning or review
   top-level testbench was written without reading the RTL.
 - Mutant m28 is waived by argument, not by an ``eqy`` or ``mcy`` proof.
 - The completion engine pending lists have no formal proof yet.
+- Transfers are served in the order the block takes them, with no share per
+  tag, so a short Read behind a long one waits as long as the back end's own
+  transfer order makes it. The block bounds only the wait once a transfer is
+  offered (Transfer service in ``doc/interface.rst``).
