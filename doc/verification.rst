@@ -230,6 +230,13 @@ Throughput and share figures are taken over a window in steady state.
                                      the back-end port, less the largest such time at idle.
                                      Bound 16 x 16 + 148 + 16 = 420 cycles, from the transfer
                                      service section of the interface.
+   ``arb_burst``                     SQEs and SQE reads of one burst case, which must equal the
+                                     SQEs posted and the reads that the burst, the posted count
+                                     and the page end give.
+   ``coalesce_msix``,                MSI-X requests per vector at the end. After every CQE the
+   ``shared_vector_msix``            count must equal the model's prediction from THR, TIME and
+                                     CD, and a timer request must come between (TIME - 1) and
+                                     TIME units after the previous request, plus 64 cycles.
    ``seq_read_gbytes_per_s``,        128 KiB sequential Reads, and separately Writes, on four
    ``seq_write_gbytes_per_s``        queues at depth 4, host latency 1 us, 16 KiB transfers.
                                      Data bytes moved at the host port (W strobes for Reads, R
@@ -356,8 +363,7 @@ disable are written by the recovery tests.
 Planned: queue deletion with SQEs at each stage (fetch outstanding, staged,
 parsed, at the back end, on a full CQ), SQE fetch error with several reads of
 one SQ outstanding and resume, CQE write error, a disable with a full CQ
-holding list commands, the bounded wait of 4 KiB Reads beside a 1 MiB Read
-split into small transfers, and the 200,000-command acceptance run.
+holding list commands, and the 200,000-command acceptance run.
 
 Corner cases of the requirements
 --------------------------------

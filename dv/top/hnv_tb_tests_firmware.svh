@@ -620,11 +620,11 @@
     return snap;
   endfunction
 
-  // Shares of SQE reads over a window, as the interface states them: over N
-  // reads of the weighted classes, class c gets N x (W_c + 1) / P reads with
-  // an error below W_c + 1. Round robin is the case of one class per SQ with
-  // weight 1, where each SQ gets the floor or the ceiling of N / K. No read is
-  // cut in these tests, so SQEs are reads times 2^burst exactly.
+  // Shares of SQE reads over a window. Over N reads of the weighted classes,
+  // class c gets N x (W_c + 1) / P reads with an error below W_c + 1. Round
+  // robin is the case of one class per SQ with weight 1, where each SQ gets
+  // the floor or the ceiling of N / K. No read is cut in these tests, so SQEs
+  // are reads times 2^burst exactly.
   function automatic void check_shares(string what, fetch_snap_t start, fetch_snap_t stop,
                                        int unsigned class_of[int unsigned],
                                        int unsigned grants[$], int unsigned burst[$]);

@@ -92,8 +92,8 @@ Murphi. Open items are listed in `doc/known_issues.rst`.
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| QD1 4 KiB read, cycles added by the block | at most 120 | 115 | `make test`, `top_latency` |
-| Urgent SQE, doorbell to fetch, full WRR load | at most 256 cycles | 23 cycles | `make test`, `top_urgent_latency` |
+| QD1 4 KiB read, cycles added by the block, worst of five seeds | at most 120 | 115 (115 on each seed) | `make test`, `top_latency_s1` to `_s5` |
+| Urgent SQE, doorbell to fetch, full WRR load, worst of five seeds | at most 256 cycles | 18 cycles (18 on each seed) | `make test`, `top_urgent_latency_s1` to `_s5` |
 | 4 KiB random reads, 64 queues at QD 32, back end 60 us | 3.0 M/s | 3.71 M/s | `make test`, `top_perf_reads` |
 | 128 KiB sequential reads, host latency 1 us | 13.5 GB/s | 15.36 GB/s | `make test`, `top_perf_seq_read` |
 | 128 KiB sequential writes, host latency 1 us | 13.5 GB/s | 15.32 GB/s | `make test`, `top_perf_seq_write` |
