@@ -73,7 +73,9 @@ Models on the ports
                     media before a Read transfer, and writes a Write's data to the media at
                     its command response when every transfer succeeded. Commands complete in
                     random order after a latency. While ``abort_all`` is high it starts no
-                    transfer and answers every command it holds.
+                    transfer and answers every command it holds. On request it offers one
+                    transfer request that breaks a stated rule, which must be answered as
+                    aborted, and it can log the offer and response cycle of every transfer.
    Firmware         Serves ``fw_irq_o``. It loads the namespace table, sets tags clear after
                     reset, creates and deletes queues for the admin commands it pops from the
                     routed-command FIFO, completes other routed commands with a fixed policy,

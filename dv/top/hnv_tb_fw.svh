@@ -250,7 +250,10 @@
     cfg = '0;
     cfg.size = sqe.cdw10[27:16];
     if (fw_plans.exists(cmd_key(sqid, sqe.cdw0.cid))) begin
-      fw_start_plan(fw_plans[cmd_key(sqid, sqe.cdw0.cid)], tag, sqid, sqe);
+      tb_fw_plan plan;
+      plan = fw_plans[cmd_key(sqid, sqe.cdw0.cid)];
+      fw_plans.delete(cmd_key(sqid, sqe.cdw0.cid));
+      fw_start_plan(plan, tag, sqid, sqe);
       return;
     end
     if (sqid != 0) begin
