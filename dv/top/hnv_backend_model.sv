@@ -308,6 +308,7 @@ module hnv_backend_model
       if (req_i.xrsp_valid && rsp_o.xrsp_ready) xfer_response(req_i.xrsp);
       if (rsp_o.crsp_valid && req_i.crsp_ready) begin
         last_be_crsp = cycle;
+        be_crsp_note(crsp_pending.cmd);
         command_done(crsp_pending);
         crsp_pending = null;
       end
@@ -350,6 +351,8 @@ module hnv_backend_model
                    live[tag].data_len, live[tag].open.size(), live[tag].aborted,
                    live[tag].crsp_sent);
       be_open_commands = live.num() - (be_stray_tag >= 0 && live.exists(be_stray_tag));
+      be_open_xfers = 0;
+      foreach (live[tag]) be_open_xfers += live[tag].open.size();
       rsp_o.cmd_ready <= chance(be_cmd_ready_pct);
       rsp_o.xrsp_ready <= chance(be_xrsp_ready_pct);
     end
