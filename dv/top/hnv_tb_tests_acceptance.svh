@@ -282,6 +282,7 @@
       issued += size;
       $display("ACCEPT job %0d progress: %0d commands completed, cycle %0d", job,
                cmds_done - done_before - accept_admin, cycle);
+      $fflush();
       if (issued < count && accept_queues < AcceptQueuesMax && chance(60)) begin
         int unsigned entries, cqid;
         accept_queues++;
