@@ -33,30 +33,16 @@ module hnv_formal_desc_pool
     input hnv_desc_rd_t                            desc_rd_i
 );
 
-  localparam hnv_cfg_t Cfg = '{
-      num_queues: 129,
-      queue_entries_max: 4096,
-      num_ctx: NumCtx,
-      num_ns: 32,
-      num_vectors: 129,
-      page_bytes: 4096,
-      mdts_bytes: 1048576,
-      host_reads_out: 64,
-      host_writes_out: 64,
-      sqe_per_fetch: 8,
-      sqe_reads_out: 8,
-      sqe_stage_entries: 128,
-      pool_chunks: Chunks,
-      sgl_desc_max: MapSlots * DataBlockBytes / 16,
-      admin_ctx: 8,
-      urgent_ctx: 16,
-      admin_stage: 8,
-      urgent_stage: 16,
-      write_stage_slots: 8,
-      routed_fifo_entries: 32,
-      event_fifo_entries: 32,
-      xfer_slots: 16
-  };
+  function automatic hnv_cfg_t small_cfg();
+    hnv_cfg_t cfg;
+    cfg = HnvDefaultCfg;
+    cfg.num_ctx = NumCtx;
+    cfg.pool_chunks = Chunks;
+    cfg.sgl_desc_max = MapSlots * DataBlockBytes / 16;
+    return cfg;
+  endfunction
+
+  localparam hnv_cfg_t Cfg = small_cfg();
   localparam int unsigned TagAddrW = $clog2(NumCtx);
 
   logic [CountW-1:0] free_count;

@@ -587,6 +587,29 @@ module hnv_cpl_engine
   a_credit_with_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_valid_o |-> cqe_done_valid_o);
 
+  // CQE writes on the host AW channel whose B has not been taken
+  logic [7:0] aw_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_open_q <= '0;
+    end else if (ctrl_i.reinit) begin
+      aw_open_q <= '0;
+    end else begin
+      aw_open_q <= aw_open_q + 8'(aw_valid_o && aw_ready_i) - 8'(b_take);
+    end
+  end
+
+  a_b_after_aw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_take |-> aw_open_q != '0);
+
+  a_credit_after_b :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_valid_o |-> $past(
+      b_pair && !b_error && ack_head.ien
+  ) && credit_vector_o == $past(
+      ack_head.vector
+  ));
+
   a_aw_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       aw_valid_o && !aw_ready_i && !ctrl_i.reinit |=> aw_valid_o && $stable(

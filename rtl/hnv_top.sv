@@ -780,6 +780,66 @@ module hnv_top
   a_drain_buf_b :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       drain && buf_rsp_i.b_valid |-> buf_req_o.b_ready);
+
+  // CQE after data B
+  // A data write is open from its AW issue in the DMA until its B reaches the
+  // host port, and a CQE issued by the completion engine must find no open
+  // write of its tag. Each write ID keeps its tag until the DMA frees the ID,
+  // which is after the B.
+  localparam int unsigned DataWriteIds = Cfg.host_writes_out;
+  localparam int unsigned DataIdW = $clog2(DataWriteIds);
+
+  logic [DataWriteIds-1:0] data_open_q;
+  logic [        TagW-1:0] data_tag_q     [DataWriteIds];
+  logic                    host_b_fire;
+  logic                    cqe_issue;
+  logic [        TagW-1:0] cqe_issue_tag;
+  logic                    cqe_data_open;
+  logic [            31:0] cqe_b_total_q;
+  logic [            31:0] credit_total_q;
+
+  assign host_b_fire   = host_rsp_i.b_valid && host_req_o.b_ready;
+  assign cqe_issue     = u_cpl_engine.out_load;
+  assign cqe_issue_tag = u_cpl_engine.issue_head.ack.tag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_open_q    <= '0;
+      cqe_b_total_q  <= '0;
+      credit_total_q <= '0;
+    end else begin
+      if (host_b_fire && 32'(host_rsp_i.b.id) < DataWriteIds) begin
+        data_open_q[host_rsp_i.b.id[DataIdW-1:0]] <= 1'b0;
+      end
+      if (u_dma_c2h.aw_take) begin
+        data_open_q[u_dma_c2h.id_pick] <= 1'b1;
+      end
+      cqe_b_total_q  <= cqe_b_total_q + 32'(host_b_fire && host_rsp_i.b.id == HostIdCqe);
+      credit_total_q <= credit_total_q + 32'(credit_valid);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (u_dma_c2h.aw_take) begin
+      data_tag_q[u_dma_c2h.id_pick] <= u_dma_c2h.u_xfer.tag_q[u_dma_c2h.staged.xfer];
+    end
+  end
+
+  always_comb begin
+    cqe_data_open = 1'b0;
+    for (int unsigned id = 0; id < DataWriteIds; id++) begin
+      if (data_open_q[id] && data_tag_q[id] == cqe_issue_tag) begin
+        cqe_data_open = 1'b1;
+      end
+    end
+  end
+
+  a_cqe_after_data_b :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cqe_issue |-> !cqe_data_open);
+
+  a_credit_after_cqe_b :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      credit_valid |-> cqe_b_total_q > credit_total_q);
 `endif
 
 endmodule
