@@ -131,8 +131,8 @@ Units
    ``hnv_dma_h2c``       Host to device: host reads on 64 IDs, reassembly RAM
                          (``hnv_reasm_ram``), lane shift and buffer writes.
    ``hnv_host_port``     AR and AW arbitration, W order, R and B routing by ID.
-   ``hnv_cpl_engine``    Per-CQ pending lists, CQ tail and phase, CQE writes and
-                         the CQE-B FIFO.
+   ``hnv_cpl_engine``    Per-CQ pending lists (``hnv_cpl_list``), CQ tail and
+                         phase, CQE writes and the CQE-B FIFO.
    ``hnv_irq_coalesce``  Per-vector threshold and timer, MSI-X requests.
    ====================  ==========================================================
 

@@ -2,7 +2,9 @@ Formal proofs
 =============
 
 We prove the properties that random simulation misses most easily on the
-shared queues, the arbiter and the context update pipeline. Each proof is a
+shared queues, the arbiter, the context update pipeline, the completion
+engine's pending lists and CQE crediting, the tag allocator and the
+descriptor pool's free chunks. Each proof is a
 SymbiYosys job (``formal/<name>.sby``) around a small harness
 (``formal/hnv_formal_<name>.sv``) that instantiates the unit at a reduced
 size, drives its own reference logic, constrains the inputs with assumptions
@@ -12,22 +14,34 @@ Yosys reads the sources with ``read_slang`` and ``SYNTHESIS`` defined. The
 frontend takes immediate assertions and single-expression ``assert property``
 only, so the implications in the units are left to simulation, and every
 harness property is written as one expression. The macro tiles stay behavioral
-arrays at these sizes. The harnesses also run in Verilator
+arrays at these sizes, except the descriptor pool RAM, which maps onto
+``fakeram7_64x28`` even at four chunks. Its proof uses a stand-in macro
+(``formal/fakeram7_64x28.sv``) whose read data is free, which is sound
+because the pool counters never look at descriptor data. The FIFO, arbiter,
+context update, pending-list and allocator harnesses also run in Verilator
 (``formal_harness_random`` in ``dv/unit/formal``), where random stimulus that
-obeys the same assumptions checks the same concurrent assertions.
+obeys the same assumptions checks the same concurrent assertions. The pool
+and credit harnesses do not run there yet. Their rules are also written as
+concurrent assertions in the units, which run in the unit and top-level
+tests.
 
-Every proof is unbounded. The solver starts from any state with reset held in
-the first cycle, and reset is free afterwards, so the properties also hold
-across a reset in mid-traffic.
+Every proof except ``cpl_credit`` is unbounded. The solver starts from any
+state with reset held in the first cycle, and reset is free afterwards, so
+the properties also hold across a reset in mid-traffic. Where k-induction
+is used, the harness states the invariants that close the induction
+(the list, map and read pipeline contents against the reference) as
+assertions of their own, so they are proved too.
 
 Results
 -------
 
 ``make formal`` runs every ``formal/*.sby`` and fails on a failed or
 undecided proof or a missing tool. The proofs run one after another and each
-uses one core, so the total of about a minute also holds on a two-core
-machine. The times are from one run, and ``fifo_ram`` took between 41 s and
-59 s over two runs on a loaded machine.
+uses one core. The times below are wall-clock times from one run of
+``make formal`` on a machine shared with other jobs (load average about 26
+on 8 cores). That run took 494 s in total and 152 s of user CPU time. We
+have not timed the whole target on an idle machine. On an idle machine
+``fifo_ram`` took between 41 s and 59 s over two earlier runs.
 
 .. list-table::
    :header-rows: 1
@@ -41,22 +55,42 @@ machine. The times are from one run, and ``fifo_ram`` took between 41 s and
      - ``hnv_fifo``, 4 entries
      - abc pdr
      - pass, unbounded
-     - 1 s
+     - 6 s
    * - ``fifo_ram``
      - ``hnv_fifo_ram``, 8 entries (RAM path and prefetch buffer)
      - abc pdr
      - pass, unbounded
-     - 59 s
+     - 313 s
    * - ``rr_arb``
      - ``hnv_rr_arb``, 5 requesters
      - abc pdr
      - pass, unbounded
-     - 1 s
+     - 4 s
    * - ``ctx_update``
      - ``hnv_ctx_update``, 4 contexts, 3 event sources
      - smtbmc bitwuzla, k-induction at depth 10
      - pass, unbounded
-     - 4 s
+     - 38 s
+   * - ``cpl_list``
+     - ``hnv_cpl_list``, 2 CQs, 4 tags
+     - smtbmc bitwuzla, k-induction at depth 4
+     - pass, unbounded
+     - 11 s
+   * - ``cpl_credit``
+     - ``hnv_cpl_engine``, 2 CQs, 4 tags, 4 CQ entries
+     - smtbmc bitwuzla, BMC
+     - pass, bounded at 18 cycles
+     - 38 s
+   * - ``tag_alloc``
+     - ``hnv_tag_alloc``, 4 tags
+     - abc pdr
+     - pass, unbounded
+     - 51 s
+   * - ``desc_pool``
+     - ``hnv_desc_pool``, 4 chunks, 4 tags, 4 chunks per list
+     - smtbmc bitwuzla, k-induction at depth 4
+     - pass, unbounded
+     - 33 s
 
 FIFOs
 -----
@@ -108,6 +142,9 @@ delayed by 3 cycles in the harness and lined up with the write-back stage.
   the count stored in the state RAM. The descriptor-ready flag in each answer
   and in the RAM equals the reference, and a start is accepted only after
   descriptors are ready.
+- When the write-back of the tracked tag finishes the command (the
+  completion request to the completion engine), the reference open-transfer
+  count is zero. A command in the parsed phase has no open transfer.
 
 The assumptions are the unit's input protocol: an offered event is held,
 unchanged, until it is taken or the unit is reinitialized, event and init tags
@@ -117,10 +154,123 @@ CID and pool of an init are tied to constants because the pipeline only
 carries them. With the forward from the write-back stage removed
 (``s1_match4`` tied low), the proof fails in 8 steps.
 
+Pending lists
+-------------
+
+``hnv_cpl_list`` holds the completion engine's per-CQ lists. It is proved at
+2 CQs and 4 tags, the smallest size at which an add can meet the removal of
+the last entry of its own CQ while the other CQ has a link read in flight.
+The harness keeps one reference queue of tags per CQ.
+
+- A removal is never taken from an empty list, and a CQ offers a head only
+  while its reference queue holds a tag.
+- The removed tag is the head of the reference queue of that CQ, so every
+  added tag comes out once, in add order per CQ.
+- A CQ with tags waits at most 2 cycles for its head, the link RAM read
+  after a removal, so no tag is stranded.
+
+The assumptions are that an added tag is in no list and that a removal
+takes a CQ whose head is offered, as the engine's picker does. Reinit is
+free. The invariants for k-induction tie the count, head, tail and busy flag
+of each CQ, every link word and both stages of the link read to the
+reference. With the head update changed to ignore a removal in the same
+cycle (the add that meets the last removal), a run of the harness at depth
+12 finds a counterexample at step 4. The same rules run in Verilator as assertions in ``hnv_cpl_list``,
+where each add takes a sequence number of its CQ and each removal must
+return the next one.
+
+CQE acknowledgement and credits
+-------------------------------
+
+``cpl_credit`` runs the whole completion engine at 2 CQs, 4 tags and 4-entry
+CQs against a host model that takes at most 2 CQE writes at a time and a
+queue state that answers a CQ lookup after 2 cycles. The CQ base sets bit 20
+of the CQE address to the CQ number, so the harness can tell from each AW
+which vector its CQE will credit.
+
+- A credit reaches the coalescer only in the cycle after an OKAY B was
+  taken.
+- The credited vector is the vector of the CQE write that the B answers,
+  the oldest one whose AW was taken.
+- Every AW of the engine uses the CQE ID, and a CQE done is reported only
+  for a tag that was completed and not yet reported.
+
+The assumptions are that a completion is held until taken and names a tag
+not already in the engine, that the host answers only a write whose AW and
+W it has taken and holds a B until it is taken, and that reinit comes with
+a stop and nothing owed. Stop, CQ valid bits and CQ heads are free.
+
+The proof is bounded at 18 cycles from reset. The first credit can arrive
+at step 15 and the second at step 16, which we found with a cover run of the
+same harness, so the bound covers two CQEs on different CQs from completion
+to credit, with back-to-back B responses. It does not suffice for states
+with the CQE-B FIFO or the issue FIFO full, which need far longer traces.
+The FIFO itself is proved unbounded (``fifo``), and the engine's assertions
+(``a_credit_after_b``, ``a_b_after_aw``) check the same rules in every unit
+and top-level test.
+
+CQE after data
+--------------
+
+No CQE may be written while a data write of its command lacks its B. The
+units share this rule.
+
+- ``hnv_dma_c2h`` answers a transfer only after every host B of it. This is
+  covered by the DMA unit tests and not proved.
+- The context update finishes a command only with its open-transfer count
+  at zero (``ctx_update`` above).
+- The completion engine credits the coalescer only on the CQE B
+  (``cpl_credit`` above).
+
+The end-to-end rule is a concurrent assertion in ``hnv_top``
+(``a_cqe_after_data_b``), which runs in every top-level test. Each data
+write ID (0 to 63) is marked open with its tag when the DMA issues its AW
+and cleared when its B passes the host port. When the completion engine
+loads a CQE into its AW register, no open write may carry the CQE's tag.
+Checking at the load rather than at the host AW handshake is stricter,
+because the load comes first. ``a_credit_after_cqe_b`` in the same section
+requires that every credit to the coalescer is preceded by a CQE B at the
+host port that no earlier credit used.
+
+Tag allocator and descriptor pool
+---------------------------------
+
+``tag_alloc`` keeps the set of tags held outside the allocator at 4 tags.
+The assumption is that only a held tag is returned.
+
+- A handed-out tag is below the context count and not held, so no tag is
+  handed out twice.
+- The fresh-tag count stays at or below the context count and no tag above
+  it is held.
+- A returned tag always finds room in the free-tag FIFO.
+- A tag is offered in every cycle in which one is free.
+
+``desc_pool`` follows every chunk of a 4-chunk pool with 4 tags. A chunk is
+free, reserved, being filled by a list fetch, held by one tag, or on its way
+back through the release read.
+
+- The free count never exceeds the chunk count, and the free count plus the
+  reserved and owned chunks always equals the chunk count, so it neither
+  underflows nor overflows.
+- The free map is exactly the set of chunks that no one owns, and an
+  allocation always takes a free chunk.
+- A release returns exactly the chunks of the released tag.
+
+The assumptions are the prefetch's side of the protocol: a reservation
+never exceeds the free count, an allocation or an unused reservation is
+returned only against a reservation, a finished or failed list names
+distinct chunks that it filled, and a list is written only for a tag that
+holds no chunks and whose data done is not in the pool. With the unreserve
+term left out of the count, a run of the harness at depth 8 finds a
+counterexample at step 4. The units keep
+their own assertions for the same rules (``a_hand_out_once`` and
+``a_free_out`` in ``hnv_tag_alloc``, ``count_bound_a`` and
+``reserve_covered_a`` in ``hnv_desc_pool``).
+
 Not covered
 -----------
 
-- The pending lists of ``hnv_cpl_engine`` (exclusive ownership, nothing lost
-  or duplicated, CQ order) have no proof yet.
 - ``hnv_sq_arbiter`` (pool counters and the urgent-class bound) has no proof
   yet.
+- ``cpl_credit`` is bounded, as described above.
+- The DMA's share of the CQE ordering is checked only in simulation.

@@ -51,7 +51,10 @@ Weaknesses found by reasoning or review
 - The unit testbenches were written by the designers of their units. Only the
   top-level testbench was written without reading the RTL.
 - Mutant m28 is waived by argument, not by an ``eqy`` or ``mcy`` proof.
-- The completion engine pending lists have no formal proof yet.
+- The formal check of the completion engine's CQE acknowledgement and
+  crediting (``cpl_credit`` in ``make formal``) is bounded at 18 cycles and
+  does not reach a full CQE-B FIFO. The DMA's share of the CQE ordering has
+  no proof and is checked only in simulation.
 - Transfers are served in the order the block takes them, with no share per
   tag, so a short Read behind a long one waits as long as the back end's own
   transfer order makes it. The block bounds only the wait once a transfer is

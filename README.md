@@ -83,8 +83,11 @@ so layout runs unit by unit. `doc/synthesis.rst` gives what was run.
 
 `make test` runs the unit testbenches in `dv/unit` and the top-level
 testbench in `dv/top`, which has its own reference model and was written from
-the specification. `make formal` proves the FIFOs, the arbiter and the context
-update pipeline unbounded with SymbiYosys, `make mutants` runs the 30 drawn
+the specification. `make formal` proves the FIFOs, the arbiter, the context
+update pipeline, the completion engine's pending lists, the tag allocator and
+the descriptor pool's free chunks unbounded with SymbiYosys, and checks the
+completion engine's CQE crediting to a bounded depth (`doc/formal.rst`).
+`make mutants` runs the 30 drawn
 faults of `dv/mutants.tsv`, and `make model` checks the completion protocol in
 Murphi. Open items are listed in `doc/known_issues.rst`.
 
