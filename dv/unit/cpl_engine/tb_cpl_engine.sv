@@ -732,6 +732,48 @@ module tb_cpl_engine
     quiesce();
   endtask
 
+  // TEST KNOBS
+  task automatic queue_sizes(input int unsigned low, input int unsigned high);
+    size_min = low;
+    size_max = high;
+    recreate_queues();
+  endtask
+
+  task automatic one_cq();
+    for (int q = 1; q < NumQ; q++) cq_weight[q] = 0;
+  endtask
+
+  task automatic host_rates(input int unsigned cpl_pct, input int unsigned consume_pct,
+                            input int unsigned doorbell_pct);
+    cpl_rate      = cpl_pct;
+    consume_rate  = consume_pct;
+    doorbell_rate = doorbell_pct;
+  endtask
+
+  task automatic no_stalls();
+    host_rates(100, 100, 100);
+    aw_ready_rate = 100;
+    w_ready_rate  = 100;
+  endtask
+
+  task automatic b_delay(input int unsigned low, input int unsigned high);
+    b_delay_min = low;
+    b_delay_max = high;
+  endtask
+
+  // Completion rate from 5 to 100 percent, so that adds meet removals at every spacing.
+  task automatic sweep_cpl_rate();
+    for (int unsigned pct = 5; pct <= 100; pct += 5) begin
+      cpl_rate = pct;
+      run(300);
+    end
+  endtask
+
+  function automatic void at_least(input string what, input int unsigned seen,
+                                   input int unsigned floor);
+    if (seen < floor) fail($sformatf("only %0d %s, expected at least %0d", seen, what, floor));
+  endfunction
+
   initial begin
     real rate;
     cycle = 0;
@@ -757,47 +799,27 @@ module tb_cpl_engine
     case (test_name)
       "cpl_random": begin
         run(4000);
-        size_max = 3;
         b_delay_max = 200;
-        recreate_queues();
+        queue_sizes(1, 3);
         run(4000);
-        aw_ready_rate = 100;
-        w_ready_rate = 100;
-        consume_rate = 100;
-        doorbell_rate = 100;
-        cpl_rate = 100;
+        no_stalls();
         run(4000);
       end
 
       // An add lands in the cycle that removes the last entry of its CQ.
       "cpl_add_meets_last_remove": begin
-        for (int q = 1; q < NumQ; q++) cq_weight[q] = 0;
-        size_min = 63;
-        size_max = 63;
-        recreate_queues();
-        consume_rate  = 100;
-        doorbell_rate = 100;
-        aw_ready_rate = 100;
-        w_ready_rate  = 100;
-        for (int unsigned rate = 5; rate <= 100; rate += 5) begin
-          cpl_rate = rate;
-          run(300);
-        end
-        if (count_add_meets_last < 20)
-          fail($sformatf("an add met the last removal only %0d times", count_add_meets_last));
+        one_cq();
+        queue_sizes(63, 63);
+        no_stalls();
+        sweep_cpl_rate();
+        at_least("adds meeting the last removal", count_add_meets_last, 20);
       end
 
       // Many completions to one CQ, back to back.
       "cpl_back_to_back_remove_one_cq": begin
-        for (int q = 1; q < NumQ; q++) cq_weight[q] = 0;
-        size_min = 255;
-        size_max = 255;
-        recreate_queues();
-        cpl_rate = 100;
-        consume_rate = 100;
-        doorbell_rate = 100;
-        aw_ready_rate = 100;
-        w_ready_rate = 100;
+        one_cq();
+        queue_sizes(255, 255);
+        no_stalls();
         b_delay_max = 4;
         run(6000);
         aw_ready_rate = 50;
@@ -807,29 +829,22 @@ module tb_cpl_engine
 
       // CQ 1 fills while the host stops reading it. Other CQs keep completing.
       "cpl_cq_full": begin
-        size_min = 3;
-        size_max = 7;
-        recreate_queues();
+        queue_sizes(3, 7);
         for (int s = 1; s < NumQ; s++) sq_cqid[s] = QidW'(s);
         cq_weight[1] = 4;
         cq_pending_max = 32;
         consume_stall[1] = 1;
         traffic = 1;
         repeat (4000) @(posedge clk);
-        if (count_full_cycles < 1000)
-          fail($sformatf("CQ 1 full only %0d cycles", count_full_cycles));
-        if (count_others_while_full < 100)
-          fail($sformatf("only %0d CQEs to other CQs while CQ 1 was full", count_others_while_full
-               ));
+        at_least("cycles with CQ 1 full", count_full_cycles, 1000);
+        at_least("CQEs to other CQs while CQ 1 was full", count_others_while_full, 100);
         consume_stall[1] = 0;
         run(2000);
       end
 
       // Two-entry and three-entry queues wrap on almost every CQE.
       "cpl_wrap_phase": begin
-        size_min = 1;
-        size_max = 2;
-        recreate_queues();
+        queue_sizes(1, 2);
         cpl_rate = 80;
         consume_rate = 90;
         doorbell_rate = 90;
@@ -838,102 +853,66 @@ module tb_cpl_engine
 
       // An add arrives in the cycle after the removal of the last entry.
       "cpl_add_after_last_remove": begin
-        for (int q = 1; q < NumQ; q++) cq_weight[q] = 0;
-        size_min = 63;
-        size_max = 63;
-        recreate_queues();
+        one_cq();
+        queue_sizes(63, 63);
         consume_rate  = 100;
         doorbell_rate = 100;
-        for (int unsigned rate = 5; rate <= 100; rate += 5) begin
-          cpl_rate = rate;
-          run(300);
-        end
-        if (count_add_after_last < 20)
-          fail($sformatf("an add followed the last removal only %0d times", count_add_after_last));
+        sweep_cpl_rate();
+        at_least("adds after the last removal", count_add_after_last, 20);
       end
 
       // Proposals go stale behind a removal or meet a full CQE-B FIFO, and R0 drops them.
       "cpl_stale_pick_dropped": begin
-        size_min = 15;
-        size_max = 31;
-        recreate_queues();
-        cpl_rate = 100;
-        consume_rate = 100;
-        doorbell_rate = 100;
-        b_delay_min = 100;
-        b_delay_max = 400;
+        queue_sizes(15, 31);
+        host_rates(100, 100, 100);
+        b_delay(100, 400);
         run(3000);
-        if (count_dropped_pick < 1000)
-          fail($sformatf("only %0d proposals dropped at R0", count_dropped_pick));
-        if (count_stale_pick < 1000) fail($sformatf("only %0d stale proposals", count_stale_pick));
+        at_least("proposals dropped at R0", count_dropped_pick, 1000);
+        at_least("stale proposals", count_stale_pick, 1000);
       end
 
       // The host reads and releases CQEs whose B is still outstanding.
       "cpl_head_doorbell_before_cqe_b": begin
-        size_min = 3;
-        size_max = 7;
-        recreate_queues();
+        queue_sizes(3, 7);
         consume_rate  = 100;
         doorbell_rate = 100;
-        b_delay_min   = 50;
-        b_delay_max   = 300;
+        b_delay(50, 300);
         run(4000);
-        if (count_early_doorbell < 500)
-          fail($sformatf("only %0d doorbells ahead of a CQE B", count_early_doorbell));
+        at_least("doorbells ahead of a CQE B", count_early_doorbell, 500);
       end
 
       // Small CQs fill while CQE Bs are outstanding, and one slot stays empty.
       "cpl_cq_full_with_cqe_b_outstanding": begin
-        size_min = 1;
-        size_max = 3;
-        recreate_queues();
-        cpl_rate = 100;
-        consume_rate = 50;
-        doorbell_rate = 50;
-        b_delay_min = 20;
-        b_delay_max = 200;
+        queue_sizes(1, 3);
+        host_rates(100, 50, 50);
+        b_delay(20, 200);
         run(4000);
-        if (count_land_b_outstanding < 2000)
-          fail($sformatf("only %0d CQEs landed with a B outstanding", count_land_b_outstanding));
+        at_least("CQEs landed with a B outstanding", count_land_b_outstanding, 2000);
       end
 
       // Vector credits follow the CQE B, never the CQE write.
       "cpl_msix_waits_cqe_b": begin
-        b_delay_min = 100;
-        b_delay_max = 600;
+        b_delay(100, 600);
         run(3000);
-        if (count_credit < 1000) fail($sformatf("only %0d credits", count_credit));
+        at_least("credits", count_credit, 1000);
       end
 
       // Head doorbells arrive in the cycle a removal is decided.
       "cpl_head_meets_remove": begin
-        size_min = 1;
-        size_max = 3;
-        recreate_queues();
-        cpl_rate = 100;
-        consume_rate = 100;
-        doorbell_rate = 100;
-        aw_ready_rate = 100;
-        w_ready_rate = 100;
+        queue_sizes(1, 3);
+        no_stalls();
         b_delay_max = 3;
         run(8000);
-        if (count_head_meets_remove < 100)
-          fail($sformatf("a head doorbell met a removal only %0d times", count_head_meets_remove));
+        at_least("head doorbells meeting a removal", count_head_meets_remove, 100);
       end
 
       // B responses arrive late, so the CQE-B FIFO fills.
       "cpl_cqe_b_fifo_full": begin
-        size_min = 63;
-        size_max = 63;
-        recreate_queues();
-        cpl_rate = 100;
-        consume_rate = 100;
-        doorbell_rate = 100;
-        b_delay_min = 300;
-        b_delay_max = 1000;
+        queue_sizes(63, 63);
+        host_rates(100, 100, 100);
+        b_delay(300, 1000);
         run(3000);
-        if (written_max < CqeWritesOut - 8)
-          fail($sformatf("only %0d CQE writes were outstanding", written_max));
+        at_least("CQE writes outstanding at once", written_max, CqeWritesOut - 8);
       end
 
       // B errors halt their CQ, which then drains without CQE writes.
@@ -945,8 +924,8 @@ module tb_cpl_engine
           recreate_queues();
           run(1500);
         end
-        if (count_b_error < 10) fail($sformatf("only %0d CQE write errors", count_b_error));
-        if (count_drained < 50) fail($sformatf("only %0d drained completions", count_drained));
+        at_least("CQE write errors", count_b_error, 10);
+        at_least("drained completions", count_drained, 50);
       end
 
       // Controller disable in mid-traffic, then traffic on fresh queues.
@@ -980,17 +959,10 @@ module tb_cpl_engine
 
       // Completions spread over every CQ with a host that never stalls.
       "cpl_throughput": begin
-        size_min = 255;
-        size_max = 255;
-        recreate_queues();
+        queue_sizes(255, 255);
         for (int s = 0; s < NumQ; s++) sq_cqid[s] = QidW'(s);
-        cpl_rate = 100;
-        consume_rate = 100;
-        doorbell_rate = 100;
-        aw_ready_rate = 100;
-        w_ready_rate = 100;
-        b_delay_min = 1;
-        b_delay_max = 1;
+        no_stalls();
+        b_delay(1, 1);
         for (int q = 0; q < NumQ; q++) count_cq[q] = 0;
         measure_rate(rate, 20000);
         $display("CQEs per cycle over %0d CQs: %0.3f", NumQ, rate);
@@ -999,7 +971,7 @@ module tb_cpl_engine
           $display("CQ %0d: %0d CQEs", q, count_cq[q]);
           if (count_cq[q] * 2 * NumQ < count_cqe) fail($sformatf("CQ %0d served unfairly", q));
         end
-        for (int q = 1; q < NumQ; q++) cq_weight[q] = 0;
+        one_cq();
         measure_rate(rate, 20000);
         $display("CQEs per cycle on one CQ: %0.3f", rate);
         if (rate < 1.0 / 16.0) fail("fewer than one CQE per 16 cycles on one CQ");
