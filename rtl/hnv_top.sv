@@ -821,7 +821,7 @@ module hnv_top
 
   always_ff @(posedge clk_i) begin
     if (u_dma_c2h.aw_take) begin
-      data_tag_q[u_dma_c2h.id_pick] <= u_dma_c2h.u_xfer.tag_q[u_dma_c2h.staged.xfer];
+      data_tag_q[u_dma_c2h.id_pick] <= u_dma_c2h.u_front.u_xfer.tag_q[u_dma_c2h.staged.xfer];
     end
   end
 
