@@ -361,6 +361,12 @@ the second run of ``make mutants`` (4 jobs, about 20 minutes on a loaded
 machine) killed 29 rows, with m28 surviving under its waiver. None failed to
 build, timed out or lost its line.
 
+When the pending lists moved from ``hnv_cpl_engine`` into ``hnv_cpl_list``,
+the lines of m02 and m17 moved to 225 and 467 of ``hnv_cpl_engine.sv``, and
+no drawn line was deleted. Both rows were run again with
+``scripts/mutants.py run m02 m17`` and both were killed by
+``cpl_add_after_last_remove``.
+
 Survivors of the first run
 --------------------------
 
