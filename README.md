@@ -54,7 +54,7 @@ The design is described in `doc/architecture.rst`, the ports and registers in
 | Path | Contents |
 | --- | --- |
 | `rtl/` | RTL, file lists `hnv.f` and `hnv_common.f`, lint waivers |
-| `rtl/common/` | FIFOs, RAM wrappers, arbiter, register slice |
+| `rtl/common/` | FIFOs, RAM wrappers and their shape package, arbiter, register slice, slot pool |
 | `dv/unit/` | Unit testbenches, each with `files.f` and `tests.txt` |
 | `dv/top/` | Top-level testbench, behavioral models and reference model |
 | `include/` | Register header for host and firmware software |
