@@ -57,11 +57,12 @@ The design is described in `doc/architecture.rst`, the ports and registers in
 | `rtl/common/` | FIFOs, RAM wrappers, arbiter, register slice |
 | `dv/unit/` | Unit testbenches, each with `files.f` and `tests.txt` |
 | `dv/top/` | Top-level testbench, behavioral models and reference model |
+| `dv/gate/` | Gate-level tests of unit netlists and models of the RAM macros |
 | `include/` | Register header for host and firmware software |
 | `doc/` | Architecture, interface, verification, design review, known issues |
 | `model/` | Murphi models of the completion ordering |
-| `syn/` | OpenROAD flow configuration and SDC |
-| `scripts/` | Test and mutation runners, layout check |
+| `syn/` | OpenROAD flow configuration, SDC and the timing and Liberty scripts it uses |
+| `scripts/` | Test, mutation and gate-level runners, layout check |
 | `formal/` | SymbiYosys proofs |
 
 ## Running
@@ -71,13 +72,17 @@ make lint elab formal mutants test   # the checks that CI runs, in its order
 make test-one T='dma_c2h_throughput dma_h2c_throughput'
 make model                 # needs rumur
 make synth                 # needs FLOW_HOME set to the OpenROAD flow scripts
-make pnr
+make pnr SYN_TOP=hnv_irq_coalesce
+make gate SYN_TOP=hnv_irq_coalesce   # after make synth of the same unit
 ```
 
 `make synth` and `make pnr` take the whole design by default. `SYN_TOP`,
 `SYN_F` and `SYN_PARAMS` select another block, file list or parameter set
-from the same configuration and SDC. The whole block is above 40,000 cells,
-so layout runs unit by unit. `doc/synthesis.rst` gives what was run.
+from the same configuration and SDC. The whole block is far above 40,000
+cells, so it is synthesized and timed whole, and laid out unit by unit at
+full size (`SYN_TOP` set to a unit of `hnv_top`). `make gate` runs a unit's
+netlist in Icarus against its test in `dv/gate`. `doc/synthesis.rst` gives
+what was run.
 
 ## Verification
 
