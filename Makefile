@@ -17,7 +17,7 @@ SLANG := slang --quiet -Werror
 require = for file in $(1); do \
 	  test -f "$$file" || { echo "$@: $$file is missing" >&2; exit 1; }; done
 
-.PHONY: all format lint lint-common lint-top elab test test-one mutants model formal synth pnr gate clean
+.PHONY: all format lint lint-common lint-top elab test test-one mutants model formal synth unit-stat pnr gate clean
 
 all: lint test elab
 
@@ -144,6 +144,17 @@ synth:
 	! grep -q 'STA-1140' $$log || { echo "synth: a Liberty file was refused, see $$log" >&2; exit 1; }; \
 	grep '^synth_timing: .* slack' $$log; \
 	! grep -q '^synth_timing: .* setup slack -' $$log || { echo "synth: negative setup slack" >&2; exit 1; }
+
+# Cells, flops and macros per unit of hnv_top, stopped before technology
+# mapping, so the cells are generic gates. Flops are mapped and exact.
+unit-stat:
+	@test -n "$${FLOW_HOME:-}" || { echo "unit-stat: FLOW_HOME is not set" >&2; exit 1; }
+	@$(call require,$(SYN_F) syn/unit_stat.tcl syn/keep_units.tcl)
+	mkdir -p build/syn
+	DESIGN_NAME=$(SYN_TOP) SYN_F=$(SYN_F) HNV_ROOT=$(CURDIR) \
+	  HNV_STAT=$(CURDIR)/build/syn/unit_stat.txt TMPDIR=/tmp \
+	  yosys -q -l build/syn/unit_stat.log -c syn/unit_stat.tcl
+	python3 syn/unit_table.py build/syn/unit_stat.txt
 
 pnr:
 	@test -n "$${FLOW_HOME:-}" -a -f "$${FLOW_HOME:-}/Makefile" || \

@@ -1,0 +1,67 @@
+#!/usr/bin/env python3
+import re
+import sys
+from pathlib import Path
+
+# Reads a Yosys stat report (synth_stat.txt of make synth, or unit_stat.txt of
+# make unit-stat) and prints cells, flops, macros and area for each module as
+# reStructuredText list-table rows. A unit's cells leave out the instances of
+# other kept modules.
+MODULE = re.compile(r"^=== (.+) ===$")
+CELLS = re.compile(r"^\s*(\d+)\s+\S+\s+cells$")
+CELL_TYPE = re.compile(r"^\s*(\d+)\s+[\d.E+-]+\s+(\S+)$")
+AREA = re.compile(r"^\s*Chip area for (?:top )?module '\\?(.+)': ([\d.]+)$")
+FLOP = re.compile(r"^(DFF|SDF|ASYNC_DFF)")
+CHILD = re.compile(r"^\\?hnv_\w+\$")
+
+
+def parse(path):
+    modules = {}
+    name = None
+    for line in path.read_text().splitlines():
+        match = MODULE.match(line)
+        if match:
+            name = match.group(1).lstrip("\\")
+            modules[name] = {"cells": None, "flops": 0, "macros": 0, "area": None, "children": 0}
+            continue
+        if name is None or name == "design hierarchy":
+            continue
+        entry = modules[name]
+        if (match := CELLS.match(line)):
+            entry["cells"] = int(match.group(1))
+        elif (match := AREA.match(line)):
+            entry["area"] = float(match.group(2))
+        elif (match := CELL_TYPE.match(line)):
+            count, cell = int(match.group(1)), match.group(2)
+            if FLOP.match(cell):
+                entry["flops"] += count
+            elif cell.startswith("fake"):
+                entry["macros"] += count
+            elif CHILD.match(cell):
+                entry["children"] += count
+    return modules
+
+
+def main():
+    modules = parse(Path(sys.argv[1]))
+    if not modules:
+        sys.exit(f"unit_table.py: no module statistics in {sys.argv[1]}")
+    total = {"cells": 0, "flops": 0, "macros": 0, "area": 0.0}
+    for name in sorted(modules):
+        entry = modules[name]
+        if entry["cells"] is None or entry["area"] is None:
+            sys.exit(f"unit_table.py: no cell count or area for {name}")
+        cells = entry["cells"] - entry["children"]
+        unit = name.split("$")[0]
+        print(f"   * - ``{unit}``\n     - {cells:,}\n     - {entry['flops']:,}\n"
+              f"     - {entry['macros']}\n     - {entry['area']:,.0f}")
+        total["cells"] += cells
+        total["flops"] += entry["flops"]
+        total["macros"] += entry["macros"]
+        total["area"] += entry["area"]
+    print(f"   * - Total\n     - {total['cells']:,}\n     - {total['flops']:,}\n"
+          f"     - {total['macros']}\n     - {total['area']:,.0f}")
+
+
+if __name__ == "__main__":
+    main()
