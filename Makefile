@@ -161,6 +161,8 @@ pnr:
 	  { echo "pnr: FLOW_HOME does not point to the OpenROAD flow" >&2; exit 1; }
 	@$(call require,$(SYN_F) syn/config.mk syn/constraints.sdc)
 	$(FLOW) finish
+	$(FLOW) run RUN_SCRIPT=$(CURDIR)/syn/final_timing.tcl RUN_LOG_NAME_STEM=6_timing
+	@grep '^final_timing: .* slack' build/syn/logs/asap7/hnv/$(SYN_VARIANT)/6_timing.log
 	python3 scripts/check_pnr.py build/syn/logs/asap7/hnv/$(SYN_VARIANT)
 
 # GATE-LEVEL SIMULATION

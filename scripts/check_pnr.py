@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import json
+import re
 import sys
 from pathlib import Path
 
@@ -12,6 +13,11 @@ CHECKS = [
     ("detailedroute__route__drc_errors", lambda value: value == 0, "router DRC violations"),
     ("detailedroute__antenna__violating__nets", lambda value: value == 0, "antenna violations"),
 ]
+
+# Slacks per corner on the routed design with extracted parasitics, from
+# syn/final_timing.tcl.
+CORNER_SLACK = re.compile(r"^final_timing: (\w+) (setup|hold) slack (-?[\d.]+)$", re.M)
+CORNER_CHECKS = [(corner, check) for corner in ("WC", "BC") for check in ("setup", "hold")]
 
 
 def main():
@@ -31,6 +37,20 @@ def main():
         failed = True
     else:
         print(f"PASS   Liberty read at every corner: no STA-1140 in {len(logs)} logs")
+
+    timing_log = log_dir / "6_timing.log"
+    text = timing_log.read_text(errors="replace") if timing_log.is_file() else ""
+    slacks = {(corner, check): float(value) for corner, check, value in CORNER_SLACK.findall(text)}
+    for corner, check in CORNER_CHECKS:
+        meaning = f"{check} slack at {corner}, extracted parasitics"
+        if (corner, check) not in slacks or "final_timing: done" not in text:
+            print(f"FAIL   {meaning}: not found in {timing_log}")
+            failed = True
+        elif slacks[(corner, check)] >= 0:
+            print(f"PASS   {meaning}: {slacks[(corner, check)]}")
+        else:
+            print(f"FAIL   {meaning}: {slacks[(corner, check)]}")
+            failed = True
 
     for name, passes, meaning in CHECKS:
         if name not in metrics:
