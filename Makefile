@@ -18,7 +18,7 @@ require = for file in $(1); do \
 	  test -f "$$file" || { echo "$@: $$file is missing" >&2; exit 1; }; done
 
 .PHONY: all format lint lint-common lint-top elab test test-one coverage acceptance mutants model formal \
-	synth pnr gate clean
+	synth unit-stat pnr gate clean
 
 all: lint test elab
 
@@ -165,11 +165,24 @@ synth:
 	grep '^synth_timing: .* slack' $$log; \
 	! grep -q '^synth_timing: .* setup slack -' $$log || { echo "synth: negative setup slack" >&2; exit 1; }
 
+# Cells, flops and macros per unit of hnv_top, stopped before technology
+# mapping, so the cells are generic gates. Flops are mapped and exact.
+unit-stat:
+	@test -n "$${FLOW_HOME:-}" || { echo "unit-stat: FLOW_HOME is not set" >&2; exit 1; }
+	@$(call require,$(SYN_F) syn/unit_stat.tcl syn/keep_units.tcl)
+	mkdir -p build/syn
+	DESIGN_NAME=$(SYN_TOP) SYN_F=$(SYN_F) HNV_ROOT=$(CURDIR) \
+	  HNV_STAT=$(CURDIR)/build/syn/unit_stat.txt TMPDIR=/tmp \
+	  yosys -q -l build/syn/unit_stat.log -c syn/unit_stat.tcl
+	python3 syn/unit_table.py build/syn/unit_stat.txt
+
 pnr:
 	@test -n "$${FLOW_HOME:-}" -a -f "$${FLOW_HOME:-}/Makefile" || \
 	  { echo "pnr: FLOW_HOME does not point to the OpenROAD flow" >&2; exit 1; }
 	@$(call require,$(SYN_F) syn/config.mk syn/constraints.sdc)
 	$(FLOW) finish
+	$(FLOW) run RUN_SCRIPT=$(CURDIR)/syn/final_timing.tcl RUN_LOG_NAME_STEM=6_timing
+	@grep '^final_timing: .* slack' build/syn/logs/asap7/hnv/$(SYN_VARIANT)/6_timing.log
 	python3 scripts/check_pnr.py build/syn/logs/asap7/hnv/$(SYN_VARIANT)
 
 # GATE-LEVEL SIMULATION
