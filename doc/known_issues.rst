@@ -9,15 +9,15 @@ hang entries.
 Failing tests
 -------------
 
-- ``top_disable``, ``top_disable_host``, ``top_disable_buffer``,
-  ``top_disable_backend``, ``top_disable_msix`` and ``top_disable_desc``:
-  with the back end holding every command, only 1,000 commands reached it at
+- ``top_disable_host``, ``top_disable_buffer``, ``top_disable_backend``
+  and ``top_disable_msix``: with the back end holding every command, only 1,000 commands reached it at
   once in round robin, and behind a held routed-command FIFO only 139 SQEs
   were fetched. The specification gives the urgent class its own contexts
   and staging slots only in weighted round robin, so 1,016 commands and at
   least 152 SQEs (32 in the FIFO and 120 staged) are expected. Round robin
-  now lends the urgent reserve to I/O SQs, and ``top_cqe_write_error_delete``
-  passes with it, but these six tests have not been run again. The drain
+  now lends the urgent reserve to I/O SQs, and ``top_cqe_write_error_delete``,
+  ``top_disable`` and ``top_disable_desc`` pass with it, but these four tests
+  have not been run again. The drain
   itself meets ``N_stop`` and ``T_drain`` in all six disable tests. This
   costs capacity and is not a hang.
 - ``top_disable_enable_during_drain``: an assertion in the dispatcher fires
