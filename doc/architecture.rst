@@ -107,7 +107,7 @@ Units
                          disable drain and the reinitialization pulse.
    ``hnv_queue_state``   SQ and CQ configuration, SQ tail, fetch pointer and head,
                          CQ head, doorbell checks, queue commands, deletion and
-                         resume.
+                         resume, and its event queue (``hnv_queue_events``).
    ``hnv_sq_arbiter``    Round robin, or weighted round robin with strict admin and
                          urgent classes, per-queue bursts, context and staging
                          reservations.

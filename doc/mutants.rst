@@ -361,6 +361,41 @@ the second run of ``make mutants`` (4 jobs, about 20 minutes on a loaded
 machine) killed 29 rows, with m28 surviving under its waiver. None failed to
 build, timed out or lost its line.
 
+The Line column gives each row's line at the time of that run. The rows in
+``dv/mutants.tsv`` follow later edits that move their lines.
+
+Rows replaced later
+-------------------
+
+Later edits rewrote three mutated lines. Each of those rows became a
+``# removed`` line, and ``scripts/mutants.py draw`` added a row in the same
+unit. The new rows were run with ``scripts/mutants.py run``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 8 24 20
+
+   * - Row
+     - Why it left
+     - New row
+     - Line of the new row
+     - Result
+   * - m05
+     - ``ready_ready_o`` of the dispatcher was rewritten
+     - m31
+     - hnv_dispatch.sv:149
+     - killed by ``dispatch_random_1`` (assertion)
+   * - m31
+     - ``fld_req_valid_o`` of the dispatcher was rewritten
+     - m32
+     - hnv_dispatch.sv:151
+     - killed by ``dispatch_random_1`` (assertion)
+   * - m25
+     - the queue state's event FIFO moved to ``hnv_queue_events.sv``
+     - m33
+     - hnv_queue_state.sv:659
+     - not run yet
+
 Survivors of the first run
 --------------------------
 

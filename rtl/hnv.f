@@ -2,6 +2,7 @@
 rtl/hnv_pkg.sv
 rtl/hnv_regs.sv
 rtl/hnv_recovery.sv
+rtl/hnv_queue_events.sv
 rtl/hnv_queue_state.sv
 rtl/hnv_sq_arbiter.sv
 rtl/hnv_sq_fetch.sv

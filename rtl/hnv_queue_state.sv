@@ -243,12 +243,14 @@ module hnv_queue_state
 
   // EVENTS
 
-  logic evt_push;
-  hnv_event_t evt_push_data;
-  logic evt_room;
   logic evt_for_cmd;
   logic evt_for_finish;
-  logic [$clog2(EvtDepth+1)-1:0] evt_count;
+  logic cq_delete_wait;
+  logic cq_delete_room;
+  logic cq_delete_push;
+  logic finish_room;
+  logic finish_delete_push;
+  logic finish_resume_push;
 
   // QUEUE COMMAND INTAKE
   // The enable sequence goes first. A command is applied from a holding
@@ -671,58 +673,36 @@ module hnv_queue_state
   end
 
   // EVENTS
-  // One event enters the FIFO per cycle. A doorbell error cannot wait, so it
-  // goes first and is lost if the FIFO is full, which firmware sees in
-  // FwStatus. Queue commands and finished deletions wait for room.
 
-  assign evt_for_cmd = cmd_valid_q && cmd_needs_event && evt_room && !db_bad_queue && !db_bad_value;
-  assign evt_for_finish = evt_room && !db_bad_queue && !db_bad_value &&
-      !(cmd_valid_q && cmd_needs_event);
+  assign cq_delete_wait     = cmd_valid_q && cmd_needs_event;
+  assign cq_delete_push     = cmd_apply && cmd_needs_event;
+  assign evt_for_cmd        = cq_delete_wait && cq_delete_room;
+  assign evt_for_finish     = finish_room;
+  assign finish_delete_push = finish && finish_delete;
+  assign finish_resume_push = finish && finish_resume;
 
-  always_comb begin
-    evt_push      = 1'b0;
-    evt_push_data = '0;
-    if (db_bad_queue) begin
-      evt_push           = 1'b1;
-      evt_push_data.code = EvtDoorbellReg;
-      evt_push_data.arg  = 24'({db2_qid_q, db2_is_cq_q});
-    end else if (db_bad_value) begin
-      evt_push              = 1'b1;
-      evt_push_data.code    = EvtDoorbellValue;
-      evt_push_data.arg     = 24'(db2_qid_q);
-      evt_push_data.arg[16] = db2_is_cq_q;
-    end else if (cmd_apply && cmd_needs_event) begin
-      evt_push           = 1'b1;
-      evt_push_data.code = EvtCqDeleted;
-      evt_push_data.arg  = 24'(cmd_q.qid);
-    end else if (finish && finish_delete) begin
-      evt_push           = 1'b1;
-      evt_push_data.code = EvtSqDeleted;
-      evt_push_data.arg  = 24'(pick_qid_q);
-    end else if (finish && finish_resume) begin
-      evt_push           = 1'b1;
-      evt_push_data.code = EvtSqResumed;
-      evt_push_data.arg  = 24'(pick_qid_q);
-    end
-  end
-
-  hnv_fifo #(
-      .T    (hnv_event_t),
+  hnv_queue_events #(
       .Depth(EvtDepth)
-  ) u_evt_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (evt_push),
-      .in_ready_o (evt_room),
-      .in_data_i  (evt_push_data),
-      .out_valid_o(evt_valid_o),
-      .out_ready_i(evt_ready_i),
-      .out_data_o (evt_o),
-      .count_o    (evt_count)
+  ) u_events (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .db_bad_queue_i      (db_bad_queue),
+      .db_bad_value_i      (db_bad_value),
+      .db_qid_i            (db2_qid_q),
+      .db_is_cq_i          (db2_is_cq_q),
+      .cq_delete_wait_i    (cq_delete_wait),
+      .cq_delete_room_o    (cq_delete_room),
+      .cq_delete_push_i    (cq_delete_push),
+      .cq_delete_qid_i     (cmd_q.qid),
+      .finish_room_o       (finish_room),
+      .finish_delete_push_i(finish_delete_push),
+      .finish_resume_push_i(finish_resume_push),
+      .finish_qid_i        (pick_qid_q),
+      .evt_valid_o         (evt_valid_o),
+      .evt_o               (evt_o),
+      .evt_ready_i         (evt_ready_i),
+      .evt_lost_o          (evt_lost_o)
   );
-
-  assign evt_lost_o = evt_push && !evt_room;
 
   // OUTPUTS
 
@@ -749,21 +729,8 @@ module hnv_queue_state
     end
   end
 
-  logic unused_evt_count;
-  assign unused_evt_count = ^evt_count;
-
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_evt_loss_only_doorbell :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    evt_lost_o |-> db_bad_queue || db_bad_value);
-
-  a_evt_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    evt_valid_o && !evt_ready_i |=> evt_valid_o && $stable(
-      evt_o
-  ));
-
   a_one_command :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(qcmd_admin_valid_i && qcmd_admin_ready_o && qcmd_fw_valid_i && qcmd_fw_ready_o));
