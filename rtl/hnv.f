@@ -19,11 +19,13 @@ rtl/hnv_dispatch.sv
 rtl/hnv_lane_shift.sv
 rtl/hnv_dma_split.sv
 rtl/hnv_dma_xfer.sv
+rtl/hnv_dma_front.sv
 rtl/hnv_reasm_ram.sv
 rtl/hnv_dma_c2h.sv
 rtl/hnv_dma_h2c.sv
 rtl/hnv_host_port.sv
 rtl/hnv_rr_pick.sv
+rtl/hnv_cpl_list.sv
 rtl/hnv_cpl_engine.sv
 rtl/hnv_irq_coalesce.sv
 rtl/hnv_top.sv

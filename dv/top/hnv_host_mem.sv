@@ -97,6 +97,8 @@ module hnv_host_mem
       end
     end
     sqs[q].next_fetch = (slot + count) % sqs[q].entries;
+    sqe_fetched[q] += count;
+    sqe_reads[q]++;
     tb_info($sformatf("SQE read of SQ %0d slots %0d+%0d, tail %0d", q, slot, count, sq_db_tail(q)));
   endfunction
 
@@ -125,7 +127,8 @@ module hnv_host_mem
       return;
     end
     cmd = data_page_owner[page];
-    if (!cmd.is_write || !cmd.exp_data || cmd.state != CmdFetched || !be_reached(cmd)) begin
+    if (!cmd.is_write || !cmd.exp_data || cmd.state != CmdFetched ||
+        !(be_reached(cmd) || cmd.fw_moves_data)) begin
       tb_error($sformatf("%s: unexpected data read at %h (state %s, back end %0d)", cmd.describe(),
                          ax.addr, cmd.state.name(), be_reached(cmd)));
       return;
@@ -214,7 +217,8 @@ module hnv_host_mem
         tb_error($sformatf("data write at %h outside every command", ax.addr));
       end else begin
         cmd = data_page_owner[page];
-        if (!cmd.is_read || !cmd.exp_data || cmd.state != CmdFetched || !be_reached(cmd))
+        if (!cmd.is_read || !cmd.exp_data || cmd.state != CmdFetched ||
+            !(be_reached(cmd) || cmd.fw_moves_data))
           tb_error($sformatf("%s: unexpected data write at %h (state %s, back end %0d)",
                              cmd.describe(), ax.addr, cmd.state.name(), be_reached(cmd)));
         burst.cmd = cmd;
@@ -263,6 +267,8 @@ module hnv_host_mem
     tb_info($sformatf("CQE in CQ %0d slot %0d: %s slot %0d SQHD %0d status %0h", burst.cq,
                       burst.slot, cmd.describe(), cmd.slot, cqe.sqhd, cqe.status));
     hnv_ref_model::check_cqe(cmd, cqe, burst.aw_cycle);
+    check_cqe_after_crsp(cmd, burst.aw_cycle);
+    cover_cqe(cmd, cqe);
     cmd.cqe = cqe;
     cmd.cqe_cycle = cycle;
     cmd.state = CmdCqeWritten;
