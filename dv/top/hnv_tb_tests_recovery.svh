@@ -509,6 +509,11 @@
     cc.en = 1'b1;
     reg_write(32'(RegCc), cc);
     if (fw_event_count(EvtDrainDone) != 0) tb_error("drain ended before CC.EN = 1 was written");
+    repeat (100) @(posedge vif.clk);
+    fw_read(FwStatus, status);
+    if (fw_status_state(status) != 4)
+      tb_error($sformatf("recovery state %0d after CC.EN = 1 during the drain, expected 4",
+                         fw_status_state(status)));
 
     wait_event(EvtDrainDone, 0, 20000, seen);
     if (!seen) tb_error("no EvtDrainDone after a CC.EN = 1 written during the drain");
