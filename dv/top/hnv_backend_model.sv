@@ -161,7 +161,7 @@ module hnv_backend_model
         entry.cmd.buf_error_offset < xfer.offset + length) begin
       xfer.error_addr = xfer.buf_addr + entry.cmd.buf_error_offset - xfer.offset;
       xfer.has_error = 1;
-      buf_errs.push_back('{lo: xfer.error_addr, hi: xfer.error_addr + 4, resp: AxiRespSlverr,
+      buf_errs.push_back('{lo: xfer.error_addr, hi: xfer.error_addr + 4, resp: buf_err_resp,
                            on_read: 1, on_write: 1});
     end
     return xfer;

@@ -79,6 +79,7 @@ package hnv_tb_pkg;
   int unsigned host_sqe_rd_lat_extra = 0;  // added to the latency of SQE reads
   int          host_sqe_slow_sq = -1;  // the only SQ whose reads get it, -1 for all
   int unsigned host_desc_rd_lat_extra = 0;  // added to the latency of descriptor reads
+  bit [1:0]    buf_err_resp = AxiRespSlverr;  // response of an injected data buffer error
   bit          fw_rcmd_hold = 0;       // firmware leaves the routed-command FIFO alone
   bit          fw_auto_resume = 0;     // firmware resumes an SQ after an SQE fetch error
   bit          fw_tags_clear_hold = 0; // the test, not the firmware model, sets tags clear
