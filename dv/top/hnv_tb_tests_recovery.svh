@@ -978,14 +978,17 @@
         run_with_error(1, OpcWrite, 400 + 8 * (2 * kind + sgl), 7, layout, kind == 1);
       end
 
-    // data buffer on both directions
-    for (int unsigned sgl = 0; sgl < 2; sgl++) begin
-      layout = layout_default();
-      layout.sgl = (sgl == 1);
-      layout.inject = InjBuffer;
-      run_with_error(1, OpcRead, 500 + 8 * sgl, 3, layout, 0);
-      run_with_error(1, OpcWrite, 600 + 8 * sgl, 3, layout, 0);
-    end
+    // data buffer on both directions, SLVERR then DECERR
+    for (int unsigned kind = 0; kind < 2; kind++)
+      for (int unsigned sgl = 0; sgl < 2; sgl++) begin
+        buf_err_resp = (kind == 1) ? AxiRespDecerr : AxiRespSlverr;
+        layout = layout_default();
+        layout.sgl = (sgl == 1);
+        layout.inject = InjBuffer;
+        run_with_error(1, OpcRead, 500 + 8 * (2 * kind + sgl), 3, layout, 0);
+        run_with_error(1, OpcWrite, 600 + 8 * (2 * kind + sgl), 3, layout, 0);
+      end
+    buf_err_resp = AxiRespSlverr;
 
     // SQE reads of SQ 2, SLVERR then DECERR
     fw_auto_resume = 1;
