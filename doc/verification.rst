@@ -266,8 +266,9 @@ Each test is a ``+TEST`` name of ``tb_top``. The runner gives every entry of
    disable_full_cq       A full CQ holding PRP list commands at the disable, then list
                          commands on four queues with coalescing vectors
    disable_enable\_      New admin queues and CC.EN = 1 written while the drain waits for
-   during_drain          the firmware acknowledge. The block must finish the drain and
-                         then create the new admin queues from scratch
+   during_drain          the firmware acknowledge. The recovery state must stay draining,
+                         and the block must finish the drain and then create the new
+                         admin queues from scratch
    reset_stale_tag       ``rst_ni`` alone while the back end and firmware hold tags, a CSTS
                          read presented as reset ends, a stale transfer request, and CC.EN
                          = 1 before the tags-clear bit, which must not set RDY until
@@ -282,8 +283,8 @@ Each test is a ``+TEST`` name of ``tb_top``. The runner gives every entry of
                          with slow SQE data, and a firmware resume written at once
    full_cq_lists         A CQ of ten entries fills with 1 MiB PRP list reads while list
                          commands of three other CQs complete
-   errors_directed       SLVERR and DECERR on data reads, data writes, PRP list reads and SGL
-                         segment reads, buffer errors on both directions, and SQE read errors
+   errors_directed       SLVERR and DECERR on data reads, data writes, PRP list reads, SGL
+                         segment reads, buffer reads and writes, and SQE reads
    errors_random_a, _b   Random traffic in which a quarter of the commands meet an error and
                          about one SQE in 50 fails to read, with firmware resuming
    xfer_order            SGL Reads whose second transfer lies in a bit bucket while the
