@@ -76,34 +76,43 @@ module hnv_tb_cover
   // FIRMWARE EVENTS
 
   logic [255:0] event_seen;
-  int unsigned events_done;
+  int unsigned  events_done;
 
-  always @(posedge clk_i) begin
-    event_seen <= '0;
-    if (fw_events.size() < events_done) events_done = 0;
-    while (events_done < fw_events.size()) begin
-      event_seen[fw_events[events_done].event_word.code] <= 1'b1;
-      events_done++;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_seen <= '0;
+      events_done = fw_events.size();
+    end else begin
+      event_seen <= '0;
+      if (fw_events.size() < events_done) events_done = 0;
+      while (events_done < fw_events.size()) begin
+        event_seen[fw_events[events_done].event_word.code] <= 1'b1;
+        events_done++;
+      end
     end
   end
 
   // MODEL COUNTS
-  // One pulse per cycle in which a point was counted
+  // One pulse per cycle in which a point was counted. The last counts seen
+  // start from the model's counts in reset, because their random initial
+  // values would otherwise count as hits.
 
   int unsigned count_seen[CovPoints];
   logic        model_hit[CovPoints];
 
-  always @(posedge clk_i) begin
+  always @(posedge clk_i or negedge rst_ni) begin
     for (int i = 0; i < CovPoints; i++) begin
-      model_hit[i] <= cover_count[i] != count_seen[i];
+      model_hit[i] <= rst_ni && cover_count[i] != count_seen[i];
       count_seen[i] <= cover_count[i];
     end
   end
 
   // COVER PROPERTIES
 
+// The properties are off in reset, where the pulses may still hold their
+// random initial values.
 `define HNV_TB_COVER(name, expr) \
-  name: cover property (@(posedge clk_i) (expr));
+  name: cover property (@(posedge clk_i) disable iff (!rst_ni) (expr));
 
   `HNV_TB_COVER(prp_chain_page_end, model_hit[CovPrpChainPageEnd])
   `HNV_TB_COVER(prp1_offset_two_pages, model_hit[CovPrp1OffsetTwoPages])
