@@ -4,8 +4,8 @@ Formal proofs
 We prove the properties that random simulation misses most easily on the
 shared queues, the arbiter, the context update pipeline, the completion
 engine's pending lists and CQE crediting, the tag allocator and the
-descriptor pool's free chunks. Each proof is a
-SymbiYosys job (``formal/<name>.sby``) around a small harness
+descriptor pool's free chunks. Each proof is a SymbiYosys job
+(``formal/<name>.sby``) around a small harness
 (``formal/hnv_formal_<name>.sv``) that instantiates the unit at a reduced
 size, drives its own reference logic, constrains the inputs with assumptions
 and states the properties.
@@ -158,9 +158,9 @@ Pending lists
 -------------
 
 ``hnv_cpl_list`` holds the completion engine's per-CQ lists. It is proved at
-2 CQs and 4 tags, the smallest size at which an add can meet the removal of
-the last entry of its own CQ while the other CQ has a link read in flight.
-The harness keeps one reference queue of tags per CQ.
+2 CQs and 4 tags. At this size an add can meet the removal of the last entry
+of its own CQ while the other CQ has a link read in flight, and one list can
+hold every tag. The harness keeps one reference queue of tags per CQ.
 
 - A removal is never taken from an empty list, and a CQ offers a head only
   while its reference queue holds a tag.
@@ -175,9 +175,9 @@ free. The invariants for k-induction tie the count, head, tail and busy flag
 of each CQ, every link word and both stages of the link read to the
 reference. With the head update changed to ignore a removal in the same
 cycle (the add that meets the last removal), a run of the harness at depth
-12 finds a counterexample at step 4. The same rules run in Verilator as assertions in ``hnv_cpl_list``,
-where each add takes a sequence number of its CQ and each removal must
-return the next one.
+12 finds a counterexample at step 4. The same rules run in Verilator as
+assertions in ``hnv_cpl_list``, where each add takes a sequence number of
+its CQ and each removal must return the next one.
 
 CQE acknowledgement and credits
 -------------------------------
