@@ -17,7 +17,8 @@ SLANG := slang --quiet -Werror
 require = for file in $(1); do \
 	  test -f "$$file" || { echo "$@: $$file is missing" >&2; exit 1; }; done
 
-.PHONY: all format lint lint-common lint-top elab test test-one mutants model formal synth pnr clean
+.PHONY: all format lint lint-common lint-top elab test test-one coverage acceptance mutants model formal \
+	synth pnr gate clean
 
 all: lint test elab
 
@@ -69,6 +70,25 @@ test:
 test-one:
 	@test -n "$(T)" || { echo "usage: make test-one T='<test name> ...'" >&2; exit 1; }
 	python3 scripts/run_tests.py --jobs $(JOBS) --only $(T)
+
+# COVERAGE
+# The tests of make test, built with line, branch and cover-point coverage.
+# The instrumented build runs slower, hence the longer time-out.
+coverage:
+	@$(call require,dv/coverage_exclusions.txt)
+	@command -v verilator_coverage >/dev/null || \
+	  { echo "coverage: verilator_coverage is not installed" >&2; exit 1; }
+	python3 scripts/run_tests.py --jobs $(JOBS) --coverage --timeout 1800
+
+# ACCEPTANCE
+# 200,000 random commands of the acceptance mix in ACCEPT_PARTS jobs of fixed
+# seed, JOBS at a time. It runs outside CI.
+ACCEPT_COMMANDS ?= 200000
+ACCEPT_PARTS ?= 16
+
+acceptance:
+	python3 scripts/run_tests.py --jobs $(JOBS) --acceptance $(ACCEPT_COMMANDS) \
+	  --parts $(ACCEPT_PARTS) --timeout 14400
 
 # MUTATION
 mutants:
@@ -138,6 +158,12 @@ synth:
 	  { echo "synth: FLOW_HOME does not point to the OpenROAD flow" >&2; exit 1; }
 	@$(call require,$(SYN_F) syn/config.mk syn/constraints.sdc)
 	$(FLOW) synth
+	$(FLOW) run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=1_timing
+	@log=build/syn/logs/asap7/hnv/$(SYN_VARIANT)/1_timing.log; \
+	grep -q '^synth_timing: done' $$log || { echo "synth: timing did not finish, see $$log" >&2; exit 1; }; \
+	! grep -q 'STA-1140' $$log || { echo "synth: a Liberty file was refused, see $$log" >&2; exit 1; }; \
+	grep '^synth_timing: .* slack' $$log; \
+	! grep -q '^synth_timing: .* setup slack -' $$log || { echo "synth: negative setup slack" >&2; exit 1; }
 
 pnr:
 	@test -n "$${FLOW_HOME:-}" -a -f "$${FLOW_HOME:-}/Makefile" || \
@@ -145,6 +171,15 @@ pnr:
 	@$(call require,$(SYN_F) syn/config.mk syn/constraints.sdc)
 	$(FLOW) finish
 	python3 scripts/check_pnr.py build/syn/logs/asap7/hnv/$(SYN_VARIANT)
+
+# GATE-LEVEL SIMULATION
+# Icarus runs dv/gate/tb_gate_<unit>.sv on the netlist that make synth wrote
+# for the same SYN_TOP and SYN_PARAMS.
+GATE_NETLIST ?= build/syn/results/asap7/hnv/$(SYN_VARIANT)/1_2_yosys.v
+
+gate:
+	@test -n "$${FLOW_HOME:-}" || { echo "gate: FLOW_HOME is not set" >&2; exit 1; }
+	python3 scripts/gate_sim.py $(SYN_TOP) $(GATE_NETLIST)
 
 clean:
 	rm -rf build
