@@ -5,14 +5,13 @@ from pathlib import Path
 
 # Reads a Yosys stat report (synth_stat.txt of make synth, or unit_stat.txt of
 # make unit-stat) and prints cells, flops, macros and area for each module as
-# reStructuredText list-table rows. A unit's cells leave out the instances of
-# other kept modules.
+# reStructuredText list-table rows. Yosys counts a kept submodule apart from
+# the cells.
 MODULE = re.compile(r"^=== (.+) ===$")
 CELLS = re.compile(r"^\s*(\d+)\s+\S+\s+cells$")
 CELL_TYPE = re.compile(r"^\s*(\d+)\s+[\d.E+-]+\s+(\S+)$")
 AREA = re.compile(r"^\s*Chip area for (?:top )?module '\\?(.+)': ([\d.]+)$")
 FLOP = re.compile(r"^(DFF|SDF|ASYNC_DFF)")
-CHILD = re.compile(r"^\\?hnv_\w+\$")
 
 
 def parse(path):
@@ -22,7 +21,8 @@ def parse(path):
         match = MODULE.match(line)
         if match:
             name = match.group(1).lstrip("\\")
-            modules[name] = {"cells": None, "flops": 0, "macros": 0, "area": None, "children": 0}
+            if name != "design hierarchy":
+                modules[name] = {"cells": None, "flops": 0, "macros": 0, "area": None}
             continue
         if name is None or name == "design hierarchy":
             continue
@@ -35,10 +35,8 @@ def parse(path):
             count, cell = int(match.group(1)), match.group(2)
             if FLOP.match(cell):
                 entry["flops"] += count
-            elif cell.startswith("fake"):
+            elif cell.lstrip("\\").startswith("fake"):
                 entry["macros"] += count
-            elif CHILD.match(cell):
-                entry["children"] += count
     return modules
 
 
@@ -51,7 +49,7 @@ def main():
         entry = modules[name]
         if entry["cells"] is None or entry["area"] is None:
             sys.exit(f"unit_table.py: no cell count or area for {name}")
-        cells = entry["cells"] - entry["children"]
+        cells = entry["cells"]
         unit = name.split("$")[0]
         print(f"   * - ``{unit}``\n     - {cells:,}\n     - {entry['flops']:,}\n"
               f"     - {entry['macros']}\n     - {entry['area']:,.0f}")
