@@ -9,20 +9,217 @@ separate minimum delay. Timing is checked at the WC (SS Liberty) and BC (FF
 Liberty) corners. All slacks are in picoseconds and all areas in square
 micrometres, as Liberty area.
 
-Every figure below was measured in one session with ``TMPDIR=/tmp`` and
-``NUM_CORES`` of 4 or less. Each table names the make target that produced
-it. Slacks after synthesis are from OpenSTA on the netlist that the target
-wrote (``1_synth.odb``), with the flow's corners and parasitic estimates, and
-they agree with the flow's own floorplan report where both exist.
+Every figure below was measured with ``TMPDIR=/tmp`` and ``NUM_CORES`` of 4
+or less, on a clone of the commit that its table names. Each table names the
+make target that produced it. Figures marked "before ``71bd0b3``" come from
+runs whose commit was not recorded and which that commit wrote down.
 
-Full design
------------
+Flow
+----
 
-``make synth`` (``SYN_TOP=hnv_top``, ``SYN_F=rtl/hnv.f``) completes in
-83 minutes, most of it in ABC technology mapping of the flattened
-netlist (525,323 nodes). The netlist is flat, so the flow gives the total only.
+``make synth`` runs the flow's synthesis and then times the netlist
+(``1_synth.odb``) with OpenSTA at both corners, using
+``syn/synth_timing.tcl``. The figures go to ``1_timing.log`` in the flow's log
+directory. The target fails on negative setup slack at either corner, on a
+refused Liberty file, or when the timing script does not finish.
 
-.. list-table:: ``make synth``
+- Before placement only data pins are timed. The script sets a false path
+  from ``rst_ni``, because the reset is not buffered until placement.
+- Hold slack after synthesis is reported but does not fail the target, since
+  the clock is ideal and no hold buffers exist yet.
+
+``make pnr`` runs the flow to the final report, times the routed design at
+each corner with the extracted parasitics (``syn/final_timing.tcl``, written
+to ``6_timing.log``), and then runs ``scripts/check_pnr.py``, which reads the
+flow's metrics and logs. It fails when any of these is missing or out of
+range:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Source
+     - Passes when
+   * - Liberty read at every corner
+     - every ``*.log`` of the run
+     - no ``STA-1140``
+   * - Setup and hold slack at WC and at BC, extracted parasitics
+     - ``6_timing.log``
+     - 0 or more, all four
+   * - Setup slack, worst of WC and BC
+     - ``finish__timing__setup__ws``
+     - 0 or more
+   * - Hold slack, worst of WC and BC
+     - ``finish__timing__hold__ws``
+     - 0 or more
+   * - Global route violations
+     - ``globalroute__design__violations``
+     - 0
+   * - Router DRC violations
+     - ``detailedroute__route__drc_errors``
+     - 0
+   * - Antenna violations
+     - ``detailedroute__antenna__violating__nets``
+     - 0
+
+Macro Liberty at both corners
+-----------------------------
+
+The fakeram7 and fakeregfile Liberty files of the PDK carry one set of
+tables, and the same file used to be listed for WC and BC. OpenSTA keeps one
+library per name across corners, so it refused the second read with
+``STA-1140`` in every stage of every run.
+
+``syn/config.mk`` now gives BC its own copies. ``syn/corner_libs.py`` writes
+each macro Liberty to ``build/syn/lib/<macro>_BC.lib`` with the library
+renamed to ``<macro>_BC`` and a first line that names the generator. The
+tables are unchanged. The copies are made when the flow expands
+``BC_LIB_FILES``, and a failed copy leaves a missing file in the list, which
+stops the flow at ``read_liberty``.
+
+We checked the change on ``hnv_fw_queue``, which holds twelve
+``fakeregfile_32x46``:
+
+- ``1_synth.log`` lists the BC copies and has no ``STA-1140``.
+- A hold check at ``wdata_in[0]`` of a macro is reported at both corners,
+  with a slack of 158.3 at each.
+- With the previous configuration the same pin reported the same slack at BC.
+  After the refusal OpenSTA fell back to the library read for WC, which holds
+  the same tables. The change therefore removes the refusal and makes each
+  corner load its own library, but it does not move a macro slack.
+
+Full design by unit
+-------------------
+
+``make unit-stat`` reads the whole block with each unit of ``hnv_top`` kept
+as a module and stops before technology mapping. The cells are therefore
+generic gates (AND, OR, XOR, NOT and MUX of Yosys), which do not map one to
+one onto ASAP7 cells. The flops are mapped to ASAP7 cells, so their count and
+area are exact. The run took 21 minutes and 1.9 GB, while the mapped run
+below did not finish in 58 minutes.
+
+.. list-table:: ``make unit-stat`` (its script, run on ``3304535``, RTL of main ``ca0a3ce``)
+   :header-rows: 1
+
+   * - Unit
+     - Generic cells
+     - Flops
+     - Macros
+     - Flop area
+   * - ``hnv_cmd_parser``
+     - 14,619
+     - 4,447
+     - 0
+     - 1,652
+   * - ``hnv_cpl_engine``
+     - 85,157
+     - 10,620
+     - 24
+     - 3,966
+   * - ``hnv_ctx_table``
+     - 31,881
+     - 3,550
+     - 60
+     - 1,316
+   * - ``hnv_desc_fetch``
+     - 36,463
+     - 5,962
+     - 10
+     - 2,223
+   * - ``hnv_dispatch``
+     - 11,219
+     - 2,878
+     - 0
+     - 1,050
+   * - ``hnv_dma_c2h``
+     - 23,736
+     - 4,968
+     - 4
+     - 1,829
+   * - ``hnv_dma_h2c``
+     - 44,068
+     - 10,447
+     - 4
+     - 3,841
+   * - ``hnv_fw_queue``
+     - 7,944
+     - 2,744
+     - 12
+     - 1,002
+   * - ``hnv_host_port``
+     - 4,745
+     - 1,539
+     - 0
+     - 561
+   * - ``hnv_irq_coalesce``
+     - 49,007
+     - 5,040
+     - 0
+     - 1,911
+   * - ``hnv_queue_state``
+     - 89,557
+     - 12,581
+     - 8
+     - 4,767
+   * - ``hnv_recovery``
+     - 544
+     - 105
+     - 0
+     - 40
+   * - ``hnv_regs``
+     - 8,848
+     - 1,870
+     - 0
+     - 694
+   * - ``hnv_seg_walk``
+     - 9,677
+     - 2,045
+     - 8
+     - 756
+   * - ``hnv_sq_arbiter``
+     - 142,700
+     - 2,367
+     - 0
+     - 897
+   * - ``hnv_sq_fetch``
+     - 19,334
+     - 4,144
+     - 1
+     - 1,523
+   * - ``hnv_top``
+     - 4
+     - 0
+     - 0
+     - 0
+   * - Total
+     - 579,503
+     - 75,307
+     - 131
+     - 28,027
+
+``hnv_sq_arbiter`` is mostly multiplexers (142,700 generic cells against
+2,367 flops), from its per-queue lookup of per-CQ credit.
+``hnv_queue_state`` and ``hnv_cpl_engine`` follow it. The total of 131 macros
+includes the four ``fakeram7_256x32`` of the context fields RAM that the flat
+synthesis below removes.
+
+Whole-block synthesis
+---------------------
+
+Keeping the units as modules is the default of ``make synth`` for
+``hnv_top`` (``syn/keep_units.tcl``), so that ``synth_stat.txt`` gives
+ASAP7 cells and area per unit. That run was started on the RTL of main
+``8412eba`` and stopped after 58 minutes. ABC had mapped
+``hnv_cmd_parser`` and had spent 38 minutes on ``hnv_cpl_engine`` without
+finishing, on a machine shared with other jobs. It gave no figures.
+
+The figures below are from an earlier flat ``make synth``
+(``SYN_TOP=hnv_top``, ``SYN_F=rtl/hnv.f``), measured before commit
+``71bd0b3`` recorded them. Its exact commit was not recorded, and the RTL has
+changed since. It completed in 83 minutes, most of it in ABC technology
+mapping of the flattened netlist (525,323 nodes).
+
+.. list-table:: ``make synth``, flat, before ``71bd0b3``
    :header-rows: 1
 
    * - Quantity
@@ -165,54 +362,145 @@ holds. The remaining 127 macros are 7 of ``fakeram7_256x256``, 50 of
 ``fakeram7_256x32``, 6 of ``fakeram7_64x28``, 52 of ``fakeregfile_128x64``
 and 12 of ``fakeregfile_32x46``, with a Liberty area of 52,213 um2.
 
-Units alone
------------
+Units synthesized alone
+-----------------------
 
-The design is far above 40,000 cells, so it is laid out unit by unit from the
-same configuration and SDC. A unit alone sees the port budgets at its own
-ports, which are tighter than inside ``hnv_top`` for a path that crosses
-units.
+The slacks below are from ``syn/synth_timing.tcl`` on the unit's
+``1_synth.odb``, or from OpenSTA with the flow's corners where the row is
+older than that script.
 
 .. list-table:: ``make synth SYN_TOP=<unit> SYN_F=rtl/hnv.f``
    :header-rows: 1
 
    * - Unit
+     - Commit
      - Cells
      - Area
      - WC setup slack
      - BC setup slack
      - Worst WC endpoint
+   * - ``hnv_fw_queue``
+     - ``0069c03`` (RTL of main ``8412eba``)
+     - 14,323
+     - 3,018
+     - 596.3
+     - 804.1
+     - ``ctrl_i`` to ``u_fifo.ram_count``
+   * - ``hnv_irq_coalesce``
+     - main ``20cd269``
+     - 28,398
+     - 4,056
+     - 798.5
+     - 1,145.0
+     - ``msix_ready_i`` to ``count_q``
    * - ``hnv_cmd_parser``
+     - before ``71bd0b3``
      - 20,372
      - 3,024
      - 755
      - 795
      - ``ctrl_i`` to ``tag_ready_o``
    * - ``hnv_dispatch``
+     - before ``71bd0b3``
      - 16,431
      - 2,220
      - 412
      - 628
      - ``ctrl_i`` to ``fw_xfer_ready_o``
-   * - ``hnv_irq_coalesce``
-     - 28,398
-     - 4,056
-     - 799
-     - 1,145
-     - ``msix_ready_i`` to ``count_q``
    * - ``hnv_sq_arbiter``
+     - before ``71bd0b3``
      - 90,298
      - 9,487
      - 207
      - 858
      - ``sq_prio_i`` to ``cq_credit_q``
 
-No setup path fails in these units. ``hnv_sq_arbiter`` alone is above 40,000
-cells, and its synthesis took 28 minutes. Hold is not meaningful before clock
-tree synthesis, and the worst hold slack after synthesis was positive in every
-unit.
+No setup path fails in these units. The ``hnv_fw_queue`` area includes
+twelve ``fakeregfile_32x46`` (989), and 2,650 of its 2,744 flops are
+``DFFHQx4`` without reset. The RTL of ``hnv_fw_queue``, ``hnv_irq_coalesce``,
+``hnv_rr_pick``, ``hnv_pkg`` and ``rtl/common`` is the same in ``20cd269``,
+``8412eba`` and ``ca0a3ce``.
 
-.. list-table:: ``make pnr SYN_TOP=<unit> SYN_F=rtl/hnv.f``
+Layout plan
+-----------
+
+We lay out unit by unit at full size, with ``SYN_TOP`` set to one unit of
+``hnv_top`` and the default ``hnv_cfg_t``. The reasons are:
+
+- The whole block is about nine times the 60,000 cells that one layout can
+  hold in the memory of these machines. A reduced ``hnv_top`` would need
+  much smaller queue and context counts, which change the tables and the
+  macro shapes that the RAM wrappers pick, so it would not be the netlist
+  that is taped out.
+- ``hnv_sq_arbiter`` alone is 90,298 cells at full size, so it cannot be
+  laid out whole until its per-queue credit lookup is restructured.
+- A unit alone is small enough for two cores and a few hours.
+
+A unit alone sees the port budgets at its own ports, which is tighter than
+inside ``hnv_top`` for a path that crosses units. Paths between units are
+timed only in the whole-block synthesis.
+
+Unit layouts
+------------
+
+Two units whose RTL was not under change were laid out with ``make pnr``
+at full size, ``hnv_irq_coalesce`` on main ``20cd269`` with two cores and
+``hnv_fw_queue`` on ``0069c03`` (RTL of main ``8412eba``) with one core.
+``hnv_host_port`` was started on ``3125f48`` (RTL of main ``ca0a3ce``) with
+one core. The machine ran far above its core count during these runs, so
+every stage took several times its usual length, and none of the three had
+finished detail routing when this was written. The table gives the flow's
+figures up to the last finished stage. Its slacks are the worst of WC and
+BC, with the flow's parasitic estimates.
+
+.. list-table:: ``make pnr SYN_TOP=<unit> SYN_F=rtl/hnv.f``, unfinished
+   :header-rows: 1
+
+   * - Stage and figure
+     - ``hnv_irq_coalesce``
+     - ``hnv_fw_queue``
+   * - Floorplan, instances
+     - 33,437
+     - 15,034, 12 macros
+   * - Floorplan, core area and utilization
+     - 10,110, 42%
+     - 8,108, 41%
+   * - Floorplan, setup and hold slack
+     - 798.5, 18.6
+     - 596.3, 20.3
+   * - Clock tree, hold buffers added
+     - 21
+     - 1,499
+   * - Clock tree, setup and hold slack
+     - 318.8, 0.1
+     - 333.9, 0.0
+   * - Global route, instances and utilization
+     - 34,774, 44%
+     - not reached
+   * - Global route, violations
+     - 0
+     - not reached
+   * - Global route, setup and hold slack
+     - 245.7, 39.5
+     - not reached
+   * - Detail route and final checks
+     - running
+     - not reached
+
+The ``hnv_irq_coalesce`` run used the configuration of ``20cd269``, in which
+BC refused the macro Liberty, so ``scripts/check_pnr.py`` of this commit will
+fail it on ``STA-1140`` even though the unit holds no macro. The other two
+runs use the copies.
+
+Earlier layouts
+---------------
+
+These two layouts were made before commit ``71bd0b3`` recorded them, with
+the configuration of that time (macro Liberty refused at BC). Both units have
+changed since.
+
+
+.. list-table:: ``make pnr SYN_TOP=<unit> SYN_F=rtl/hnv.f``, before ``71bd0b3``
    :header-rows: 1
 
    * - Check
@@ -262,13 +550,67 @@ and takes both port budgets, which it would not inside ``hnv_top``.
 The routed slacks are from OpenSTA on ``6_final.odb`` with the flow's
 extracted ``6_final.spef``.
 
+Gate-level simulation
+---------------------
+
+``make gate SYN_TOP=<unit>`` compiles ``dv/gate/tb_gate_<unit>.sv`` with the
+unit's synthesized netlist (``1_2_yosys.v``), the ASAP7 RVT cell models and
+empty cells of the flow, and ``dv/gate/fakeram_models.v``, and runs it in
+Icarus. The cells' timing checks are not simulated (Icarus prints a
+``sorry`` line for each edge-sensitive ``ifnone`` path and drops it), so the
+run checks function and reset only.
+
+Every flop and macro row starts at X. Each test holds ``rst_ni`` low for four
+cycles with the inputs known, and from the release of reset onwards it fails
+on any X or Z on a control output. The test passes only on ``TEST PASSED``
+with no ``ERROR`` line.
+
+The macro models are read only here. A single-port fakeram7 writes when
+``ce_in`` and ``we_in`` are high and reads when only ``ce_in`` is high, and a
+fakeregfile writes the bits of ``wmask_in``. A read returns the word before a
+write at the same edge. The read word is X after every cycle without a read,
+as in the RTL view of the RAM tile.
+
+.. list-table:: ``make gate``
+   :header-rows: 1
+
+   * - Netlist
+     - Commit
+     - Test
+     - Result
+   * - ``hnv_irq_coalesce``, full size
+     - ``20cd269``
+     - Threshold, admin vector, coalescing disabled and zero time on
+       vectors 7, 0, 9 and 128, each request held four cycles before
+       ``msix_ready_i``, and no request in the quiet windows
+     - pass, every output known from reset
+   * - ``hnv_fw_queue``, full size, twelve ``fakeregfile_32x46``
+     - ``8412eba``
+     - 32 routed commands in, full flag, 32 out in order with the same
+       530 bits, and one firmware completion event held until
+       ``ev_ready_i``
+     - pass, every control output known from reset
+
+With the fakeregfile model changed to store inverted data, the
+``hnv_fw_queue`` test fails on the first word read back.
+
 Not run
 -------
 
-- Cell count and area by unit for the full design, because the flow
-  flattens it.
-- Layout of every unit other than ``hnv_cmd_parser`` and ``hnv_dispatch``,
-  and of a reduced-size ``hnv_top``. The other units were not laid out for
-  lack of time, and ``hnv_sq_arbiter`` would need a reduced size.
-- The gate-level test of the synthesized netlist in Icarus, and the check
-  that every control output is known after reset from X.
+- ASAP7 cells and area per unit for the whole block. The hierarchical
+  ``make synth`` did not finish (see above), so the per-unit table gives
+  generic cells.
+- Whole-block synthesis and timing on the current RTL. The last figures are
+  from the earlier flat run. The arbiter restructure was not in main when
+  this was written, so the rerun that it calls for has not been made either.
+- A reduced-size ``hnv_top``, which we decided against (see the layout plan).
+- Layout of ``hnv_seg_walk`` and ``hnv_cpl_engine``, whose RTL was not
+  under change, for lack of time and cores.
+- Layout of the units whose RTL was under change: ``hnv_regs``,
+  ``hnv_recovery``, ``hnv_queue_state``, ``hnv_cmd_parser``,
+  ``hnv_dispatch`` and ``hnv_desc_fetch``, ``hnv_sq_arbiter``,
+  ``hnv_sq_fetch`` and ``hnv_ctx_table``, and ``hnv_dma_c2h`` and
+  ``hnv_dma_h2c``. ``hnv_sq_arbiter``, ``hnv_queue_state`` and
+  ``hnv_cpl_engine`` are the largest units and may not fit one layout at
+  full size.
+- Gate-level simulation of a routed netlist (``6_final.v``).

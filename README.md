@@ -104,7 +104,8 @@ Murphi. Open items are listed in `doc/known_issues.rst`.
 | 128 KiB sequential writes, host latency 1 us | 13.5 GB/s | 15.32 GB/s | `make test`, `top_perf_seq_write` |
 | Disable, last request start after the CC.EN = 0 B | at most 2 cycles (`N_stop`) | 0 cycles, worst of five tests | `make test`, `top_disable` and `top_disable_host`, `_buffer`, `_backend`, `_msix` |
 | Disable, last response owed to the last CSTS poll with RDY = 1 | under 46 cycles (`T_drain`) | 16 cycles, worst of five tests | `make test`, the same five tests |
-| Synthesis setup slack at WC, whole block | 0 or more | +255 ps | `make synth` (see `doc/synthesis.rst`) |
+| Synthesis setup slack at WC, whole block | 0 or more | +255 ps, on RTL before `71bd0b3`, not repeated since | `make synth` (see `doc/synthesis.rst`) |
+| Synthesis setup slack at WC and BC, units alone | 0 or more | WC +596 ps, BC +804 ps (`hnv_fw_queue`), WC +799 ps, BC +1,145 ps (`hnv_irq_coalesce`) | `make synth SYN_TOP=<unit>` |
 
 
 The definitions of the top-level figures are in `doc/verification.rst`. The
