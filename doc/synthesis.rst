@@ -614,3 +614,5 @@ Not run
   ``hnv_cpl_engine`` are the largest units and may not fit one layout at
   full size.
 - Gate-level simulation of a routed netlist (``6_final.v``).
+- ``syn/final_timing.tcl`` and the per-corner checks of
+  ``scripts/check_pnr.py`` on a finished layout, since none finished.
