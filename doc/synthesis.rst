@@ -553,8 +553,8 @@ extracted ``6_final.spef``.
 Gate-level simulation
 ---------------------
 
-``make gate SYN_TOP=<unit>`` compiles ``dv/gate/tb_gate_<unit>.sv`` with the
-unit's synthesized netlist (``1_2_yosys.v``), the ASAP7 RVT cell models and
+``make gate SYN_TOP=hnv_<name>`` compiles ``dv/gate/tb_gate_<name>.sv`` with
+the unit's synthesized netlist (``1_2_yosys.v``), the ASAP7 RVT cell models and
 empty cells of the flow, and ``dv/gate/fakeram_models.v``, and runs it in
 Icarus. The cells' timing checks are not simulated (Icarus prints a
 ``sorry`` line for each edge-sensitive ``ifnone`` path and drops it), so the
