@@ -16,10 +16,6 @@ Failing tests
   keeps the 16 urgent contexts only in weighted round robin, so 1,016 are
   expected. The drain itself meets ``N_stop`` and ``T_drain`` in all five
   disable tests. This costs capacity and is not a hang.
-- ``top_disable_enable_during_drain``: an assertion in the dispatcher fires
-  when a command that had no transfer gets its command response while
-  ``abort_all`` is high, which the back-end rules allow. The drain does not
-  reach EvtDrainDone in that test.
 
 Targets not yet measured or met
 -------------------------------

@@ -394,7 +394,7 @@ unit. The new rows were run with ``scripts/mutants.py run``.
      - the queue state's event FIFO moved to ``hnv_queue_events.sv``
      - m33
      - hnv_queue_state.sv:659
-     - not run yet
+     - killed by ``queue_state_random_1``
 
 Survivors of the first run
 --------------------------
