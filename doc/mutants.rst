@@ -396,6 +396,12 @@ unit. The new rows were run with ``scripts/mutants.py run``.
      - hnv_queue_state.sv:659
      - killed by ``queue_state_random_1``
 
+When the pending lists moved from ``hnv_cpl_engine`` into ``hnv_cpl_list``,
+the lines of m02 and m17 moved to 225 and 467 of ``hnv_cpl_engine.sv``, and
+no drawn line was deleted. Both rows were run again with
+``scripts/mutants.py run m02 m17`` and both were killed by
+``cpl_add_after_last_remove``.
+
 Survivors of the first run
 --------------------------
 
