@@ -23,10 +23,6 @@ Failing tests
   robin, so 1,016 commands and at least 152 SQEs (32 in the FIFO and 120
   staged) are expected. The drain itself meets ``N_stop`` and ``T_drain`` in all six
   disable tests. This costs capacity and is not a hang.
-- ``top_disable_enable_during_drain``: an assertion in the dispatcher fires
-  when a command that had no transfer gets its command response while
-  ``abort_all`` is high, which the back-end rules allow. The drain does not
-  reach EvtDrainDone in that test.
 
 Targets not yet measured or met
 -------------------------------
@@ -83,8 +79,6 @@ Weaknesses found by reasoning or review
   drain-window assertion in ``hnv_top`` fires on it. The device-to-host lane
   shift takes no input in the cycle in which it ends a job whose output is
   one beat longer than its input. No test has hit this case.
-- The reference model can predict DNR, and its check stays off until the
-  verification side turns it on against the DNR column of the status table.
 - ``top_cqe_write_error_delete`` takes the CQ tail when firmware reads
   EvtCqeWriteError, so a CQE write whose AW was taken between the failed B
   and that read would not be caught.

@@ -394,7 +394,7 @@ unit. The new rows were run with ``scripts/mutants.py run``.
      - the queue state's event FIFO moved to ``hnv_queue_events.sv``
      - m33
      - hnv_queue_state.sv:659
-     - not run yet
+     - killed by ``queue_state_random_1``
 
 When the pending lists moved from ``hnv_cpl_engine`` into ``hnv_cpl_list``,
 the lines of m02 and m17 moved to 225 and 467 of ``hnv_cpl_engine.sv``, and
