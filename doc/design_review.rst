@@ -54,7 +54,9 @@ First review
      - data corruption
      - Firmware requests a descriptor fetch for a routed command. A transfer
        for a tag without ready descriptors is answered with an error.
-     - ``top_fw_routed_list`` (*planned*)
+     - ``top_fw_routed_list`` (PRP list and SGL segments, to and from the
+       host) and ``top_fw_xfer_errors`` (a transfer sent before the fetch, and
+       after a failed fetch)
    * - 5
      - Eight 1 MiB reads waiting on full CQ 9 hold all 32 pool chunks, so
        list commands of every other queue stall.
@@ -100,8 +102,10 @@ First review
      - hang, wrong interrupt
      - One reinitialization pulse returns every listed piece of state to its
        reset value. CC.EN = 1 acts only after CSTS.RDY falls.
-     - ``top_disable_full_cq``, and ``top_disable_enable_during_drain``,
-       which fails (see the known issues)
+     - ``top_disable`` and ``top_disable_full_cq``, which enable again after
+       the drain and fill every context, and
+       ``top_disable_enable_during_drain``. The failing ones are listed in the
+       known issues.
    * - 10
      - Host write staging on one single-port RAM needs a fill and a drain per
        beat, so host W gets at most half the cycles.
@@ -123,7 +127,8 @@ First review
      - A class is eligible only when its pool covers an SQE, and the grant
        takes the reservation. Admin and urgent have their own reserves.
      - ``sq_arbiter_random_1`` and ``_2`` (urgent grant with normal contexts
-       exhausted) and ``top_urgent_latency`` (*planned*)
+       exhausted) and ``top_urgent_latency_s1`` to ``_s5``, which measure only
+       once the normal classes hold every normal context
    * - 13
      - An accepted 1 MiB host-to-device transfer keeps issuing reads after
        disable, and the bound counted only from the last response.
@@ -131,8 +136,10 @@ First review
      - Nothing issues after the disable, transfers in progress abort, and the
        bound runs from the CC.EN write.
      - ``top_disable`` and ``top_disable_host``, ``_buffer``, ``_backend``,
-       ``_msix`` and ``_desc``, which check ``N_stop`` and ``T_drain`` and fail on the
-       capacity check after the re-enable (see the known issues)
+       ``_msix`` and ``_desc``, which check ``N_stop`` and ``T_drain`` and fail
+       on the capacity check after the re-enable (see the known issues), and
+       the drain-window assertions on the host and buffer responses in
+       ``hnv_top``
    * - 14
      - Reassembly banked by slot puts R beats into the bank being drained a
        quarter of the time, capping writes near 12.3 GB/s.
@@ -187,7 +194,8 @@ Second review
      - A grant also reserves one CQ slot per SQE. An SQ is eligible only while
        its CQ has unreserved slots, so a CQ that is never serviced holds at
        most its own size in contexts.
-     - ``sq_arbiter_random_1`` and ``_2`` (stuck-CQ phase)
+     - ``sq_arbiter_random_1`` and ``_2`` (stuck-CQ, credit meet and map
+       churn phases)
    * - 19
      - SQ 7 halts on a failed read while a later read is still in flight.
        Firmware resumes it early, the late data is accepted, and slots 8 to

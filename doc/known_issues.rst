@@ -9,6 +9,11 @@ hang entries.
 Failing tests
 -------------
 
+- ``top_wrr_weights``: with the medium class empty, the high class gets
+  about 3.5 grants per turn instead of HPW + 1 = 4, and the low class takes
+  the difference (687 high and 197 low reads in 150,000 cycles, where the
+  stated shares give 707 and 177 with an error below 4 and 1). With every
+  class loaded the shares are exact. This is a fault in the arbiter.
 - ``top_disable``, ``top_disable_host``, ``top_disable_buffer``,
   ``top_disable_backend``, ``top_disable_msix``, ``top_disable_desc`` and
   ``top_cqe_write_error_delete``: with the back end holding every command,
@@ -26,8 +31,9 @@ Failing tests
 Targets not yet measured or met
 -------------------------------
 
-- The throughput and urgent-latency figures are measured over one window
-  each on fixed seeds, not as the worst case over several seeds.
+- The throughput figures are measured over one window each on one fixed
+  seed, not as the worst case over several seeds. The QD1 read and urgent
+  fetch latencies are the worst over five seeds.
 - The disable bounds N_stop and T_drain are checked by ``top_disable`` and
   its five variants on one fixed seed each. ``top_disable_desc`` makes a
   descriptor list read the last response owed, but the six results waiting
@@ -39,34 +45,61 @@ Targets not yet measured or met
   has no area by unit (see ``doc/synthesis.rst``). The gate-level test of the
   synthesized netlist from unknown state has not been run.
 - The whole block synthesizes to about 563,000 cells, far more than the
-  RAM-based plan suggests. About 29 % of the generic gates are in the SQ
-  arbiter, mostly the per-SQ lookup of its CQ's slot credit, which should be
-  restructured.
+  RAM-based plan suggests. About 29 % of the generic gates were in the SQ
+  arbiter, mostly the per-SQ lookup of its CQ's slot credit. That lookup has
+  since been replaced by per-SQ credit flags, and ``make synth`` has not been
+  run again since then.
 - ``make coverage`` does not exist yet, so the 90 % line and branch target is
   unmeasured.
 
 Features not yet built or not yet verified at the top level
 -----------------------------------------------------------
 
-- The firmware descriptor fetch and firmware transfers for routed commands
-  are built but no top-level test runs them.
+- No test raises EvtDescNotReady. A hardware command reaches the back end
+  only with its descriptors ready, and a back-end transfer for any other tag
+  also arrives before its command request, for which the specification gives
+  EvtBackendBreach. Which of the two events such a transfer raises is not
+  specified. A firmware transfer sent before the fetch is answered status 3
+  without EvtDescNotReady, which the specification allows.
+- A firmware transfer past the length given to the descriptor fetch has no
+  specified outcome, because the block does not bound a routed command's
+  transfers, so no test sends one.
+- The specification has no way for firmware to mark a namespace for routing,
+  so ``top_fw_routing`` covers only the routing rules it lists (admin SQ,
+  FUSE, opcode, broadcast Flush).
+- The specification does not say whether a vector's timer starts at the
+  previous request or at the first CQE after it. ``top_coalesce`` raises a
+  request just before each timer case so that both readings agree, and the
+  MSI-X sink takes the earlier start.
 
 Weaknesses found by reasoning or review
 ---------------------------------------
 
-- A doorbell error event is lost when the queue state's four-entry event queue
-  is full, which can only happen while the firmware event queue is full. An
-  assertion fires when it happens.
-- The parser never sets DNR in the status of an error it detects. The
-  reference model can predict DNR, but the check stays off until the
-  specification states which statuses carry it.
+- A doorbell error event is still dropped when the queue state's four-entry
+  event queue is full, which can only happen while the firmware event queue
+  is full. FwStatus bit 5 records that a drop happened, but not which
+  doorbell was refused.
+- A buffer R beat can still wait one cycle during a disable drain, and the
+  drain-window assertion in ``hnv_top`` fires on it. The device-to-host lane
+  shift takes no input in the cycle in which it ends a job whose output is
+  one beat longer than its input. No test has hit this case.
 - ``top_cqe_write_error_delete`` takes the CQ tail when firmware reads
   EvtCqeWriteError, so a CQE write whose AW was taken between the failed B
   and that read would not be caught.
 - The unit testbenches were written by the designers of their units. Only the
   top-level testbench was written without reading the RTL.
 - Mutant m28 is waived by argument, not by an ``eqy`` or ``mcy`` proof.
-- The completion engine pending lists have no formal proof yet.
+- The formal check of the completion engine's CQE acknowledgement and
+  crediting (``cpl_credit`` in ``make formal``) is bounded at 18 cycles and
+  does not reach a full CQE-B FIFO. The DMA's share of the CQE ordering has
+  no proof and is checked only in simulation.
+- The SQ credit flags are updated by a broadcast of one CQ per cycle. When
+  many CQs turn from no credit to credit at once, an SQ of the last CQ
+  broadcast can become eligible up to 129 cycles late. No test forces this.
+- The interrupt coalescer keeps its per-vector settings, counts and timers in
+  flops and compares every vector in each cycle (about 28,800 generic gates
+  in a flattened Yosys synthesis). Moving them behind a RAM wrapper needs a
+  serial timer scan and has not been done.
 - Transfers are served in the order the block takes them, with no share per
   tag, so a short Read behind a long one waits as long as the back end's own
   transfer order makes it. The block bounds only the wait once a transfer is
