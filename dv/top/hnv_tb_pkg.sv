@@ -87,7 +87,7 @@ package hnv_tb_pkg;
   int unsigned host_db_batch = 1;      // SQEs written per SQ tail doorbell
 
   int unsigned watchdog_cycles = 400000;
-  bit          check_dnr = 0;          // CQE DNR against the prediction
+  bit          check_dnr = 1;          // CQE DNR against the prediction
 
   // SPARSE MEMORIES
   // One associative array of 32-byte lines holds every memory of the bench.
