@@ -104,8 +104,7 @@ First review
        reset value. CC.EN = 1 acts only after CSTS.RDY falls.
      - ``top_disable`` and ``top_disable_full_cq``, which enable again after
        the drain and fill every context, and
-       ``top_disable_enable_during_drain``. The failing ones are listed in the
-       known issues.
+       ``top_disable_enable_during_drain``
    * - 10
      - Host write staging on one single-port RAM needs a fill and a drain per
        beat, so host W gets at most half the cycles.
@@ -136,8 +135,8 @@ First review
      - Nothing issues after the disable, transfers in progress abort, and the
        bound runs from the CC.EN write.
      - ``top_disable`` and ``top_disable_host``, ``_buffer``, ``_backend``,
-       ``_msix`` and ``_desc``, which check ``N_stop`` and ``T_drain`` and fail
-       on the capacity check after the re-enable (see the known issues), and
+       ``_msix`` and ``_desc``, which check ``N_stop`` and ``T_drain`` and then
+       the capacity after the re-enable, and
        the drain-window assertions on the host and buffer responses in
        ``hnv_top``
    * - 14
@@ -212,8 +211,7 @@ Second review
      - A halted CQ drains its pending list without writing CQEs. Each drained
        command frees its context and decrements its SQ count, and raises no
        interrupt.
-     - ``cpl_b_error``, and ``top_cqe_write_error_delete``, which fails (see
-       the known issues)
+     - ``cpl_b_error`` and ``top_cqe_write_error_delete``
 
 Model check
 -----------

@@ -14,19 +14,6 @@ Failing tests
   the difference (687 high and 197 low reads in 150,000 cycles, where the
   stated shares give 707 and 177 with an error below 4 and 1). With every
   class loaded the shares are exact. This is a fault in the arbiter.
-- ``top_disable``, ``top_disable_host``, ``top_disable_buffer``,
-  ``top_disable_backend``, ``top_disable_msix``, ``top_disable_desc`` and
-  ``top_cqe_write_error_delete``: with the back end holding every command,
-  only 1,000 commands reach it at once in round robin, and behind a held
-  routed-command FIFO only 139 SQEs are fetched. The specification gives the
-  urgent class its own contexts and staging slots only in weighted round
-  robin, so 1,016 commands and at least 152 SQEs (32 in the FIFO and 120
-  staged) are expected. The drain itself meets ``N_stop`` and ``T_drain`` in all six
-  disable tests. This costs capacity and is not a hang.
-- ``top_disable_enable_during_drain``: an assertion in the dispatcher fires
-  when a command that had no transfer gets its command response while
-  ``abort_all`` is high, which the back-end rules allow. The drain does not
-  reach EvtDrainDone in that test.
 
 Targets not yet measured or met
 -------------------------------
