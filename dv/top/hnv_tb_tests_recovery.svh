@@ -336,7 +336,10 @@
     bring_up();
     for (int unsigned q = 1; q <= 3; q++) host_create_pair(q, 64, q);
     host_create_pair(4, 64, 4, 0, 16);
-    apply_port_backpressure(port);
+
+    // A slow buffer keeps the host reads of Writes from ever reaching 64, so
+    // it slows down only once the other conditions are met.
+    if (port != "buffer") apply_port_backpressure(port);
 
     // routed commands stay in the FIFO
     fw_rcmd_hold = 1;
@@ -362,6 +365,11 @@
       ready = host_reads_open >= 64 && host_w_owed > 0 && be_open_xfers > 0 &&
           host_cqe_b_owed > 0 && cqs[4].arrived == 15;
     end
+    if (port == "buffer") begin
+      apply_port_backpressure(port);
+      repeat (200) @(posedge vif.clk);
+    end
+
     // list reads that answer last, the longest path to the idle state
     if (port == "desc") begin
       host_desc_rd_lat_extra = 1500;
