@@ -20,9 +20,12 @@ Targets not yet measured or met
   one fixed seed, with list reads and data reads open but without port
   backpressure. The path that sets T_drain (a descriptor list read as the
   last response, behind six waiting results) is not forced by any test.
-- The 200,000-command acceptance run of the first use case is not in
-  ``make test``. The random tests run 600 to 800 commands each, and no run of
-  200,000 commands has been made.
+- The 200,000-command acceptance run (``make acceptance``) has not been
+  completed. The one run made was cut short at 10,954 commands with no check
+  failing, and its end-of-test checks did not run (see
+  ``doc/verification.rst``). The machine was shared, and each job got about
+  a tenth of a core. A job completes about 25 commands per second of its own
+  CPU time, so the full run needs about two CPU hours.
 - ``make pnr`` has been run on two units only, and the whole-block synthesis
   has no area by unit (see ``doc/synthesis.rst``). The gate-level test of the
   synthesized netlist from unknown state has not been run.
@@ -30,8 +33,19 @@ Targets not yet measured or met
   RAM-based plan suggests. About 29 % of the generic gates are in the SQ
   arbiter, mostly the per-SQ lookup of its CQ's slot credit, which should be
   restructured.
-- ``make coverage`` does not exist yet, so the 90 % line and branch target is
-  unmeasured.
+- ``make coverage`` has been run once, on the design and tests of the
+  ``accept`` branch before it merged the recovery and firmware tests (main at
+  the disable drain fix), and it was stopped after the unit tests and 20 of
+  the 31 top-level tests. Its line and branch figures (97.9 % each) cover
+  only those tests, and the target has not passed as a whole.
+- No test reads back most of the firmware window registers that firmware
+  writes, so those read paths in ``hnv_regs`` are not covered.
+- The cover point counts of that run are not valid. ``hnv_tb_cover`` then
+  counted random initial values as hits in the first cycles of every test,
+  about one false hit per test and point, so no point can be shown hit from
+  them. The fault is fixed, but ``make coverage`` has not been run since.
+- The ``status_sgl_count`` point (more than 256 SGL descriptors) is driven by
+  no test.
 
 Features not yet built or not yet verified at the top level
 -----------------------------------------------------------

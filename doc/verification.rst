@@ -122,7 +122,11 @@ Every check below fails the test at once with a line that names the command.
 * Exactly one CQE per command: a CQE for no command in flight, a second CQE,
   and a command without CQE at the end all fail.
 * A CQE comes after its data: every data write of the command must have its B
-  before the CQE's AW, and a Read's data must be complete in host memory.
+  before the CQE's AW, and a Read's data must be complete in host memory. For
+  a command that reached the back end, the CQE's AW must also follow a
+  back-end command response of that command, so a Write is complete on the
+  media before its CQE. Commands with equal back-end fields are told apart
+  only by count, and each CQE takes the oldest response of its key.
 * An MSI-X comes after a CQE: each request needs the B (OKAY) of a CQE of an
   interrupt-enabled CQ of that vector, from an earlier cycle and not yet
   covered. The block counts a B a few cycles after it arrives, so a request
@@ -241,6 +245,7 @@ Each test is a ``+TEST`` name of ``tb_top``. The runner gives every entry of
    random_one            Mixed Read, Write and Flush on one queue with random sizes, offsets,
                          SGLs and errors, reordering host, backpressure on every port
    random_many           The same on 4 to 16 queues that partly share CQs, RR or WRR
+   acceptance            The acceptance mix (see below), 2,000 commands in ``make test``
    reset_only            Reset after bring-up, register values after reset, bring-up again
    reset_first_cycle     Register accesses and a back-end transfer request offered through
                          reset and in the first cycle after it
@@ -259,36 +264,159 @@ Each test is a ``+TEST`` name of ``tb_top``. The runner gives every entry of
 Planned: queue deletion with SQEs at each stage (fetch outstanding, staged,
 parsed, at the back end, on a full CQ), SQE fetch error with several reads of
 one SQ outstanding and resume, CQE write error, firmware transfers and
-descriptor fetches for routed commands, a disable with a full CQ holding list
-commands, and the 200,000-command acceptance run. Coalescing thresholds and
-timers are only exercised at random in random_many.
+descriptor fetches for routed commands, and a disable with a full CQ holding
+list commands. Coalescing thresholds and timers are only exercised at random
+in random_many and acceptance.
 
 Corner cases of the requirements
 --------------------------------
 
 .. table::
 
-   ===================================================  ================================
+   ===================================================  ==========================================
    Case                                                 Test
-   ===================================================  ================================
-   A PRP list whose last entry chains at the page end   prp_list_chain
-   PRP1 with an offset and exactly two pages            prp_two_pages
+   ===================================================  ==========================================
+   A PRP list whose last entry chains at the page end   prp_list_chain, acceptance
+   PRP1 with an offset and exactly two pages            prp_two_pages, acceptance
    A doorbell that wraps past the queue size            doorbell_wrap, doorbell_invalid
    A full CQ with 1,024 commands completing             cq_full
-   SGL bit buckets on reads                             sgl, random_one, random_many
-   ===================================================  ================================
+   SGL bit buckets on reads                             sgl, random_one, random_many, acceptance
+   ===================================================  ==========================================
+
+Acceptance run
+--------------
+
+The first use case is accepted on 200,000 commands of one random mix, the
+``acceptance`` test. ``make acceptance`` runs it outside CI in 16 jobs of
+12,500 commands, each with its own fixed seed, ``JOBS`` at a time. Each job
+prints the commands it completed, and the target fails when a job fails or
+when the jobs together completed fewer than 200,000. Two slices of 2,000
+commands each run in ``make test`` as ``top_acceptance_a`` and
+``top_acceptance_b``.
+
+The mix runs every check of this bench. Each job draws once:
+
+* RR or WRR arbitration with random weights and SQ bursts,
+* 4 to 12 queue pairs of 16 to 256 entries, created through the admin queue
+  and the firmware model, some sharing CQ 1 or 2, some with interrupts off,
+* coalescing with a threshold of up to 7 and the shortest timer on about
+  40 % of the vectors.
+
+The commands come in rounds of 400 to 1,500. Every round draws new host,
+buffer and back-end settings (the ``random_one`` set, with reordering always
+on and host read and write latencies up to 960 cycles, 2 us, in half of the
+rounds), a queue depth of 8 to 64 and a doorbell batch of 1 to 8. Between
+rounds the host may create one more queue pair, up to 24, while the earlier
+queues still have commands open. Every 20,000 to 100,000 cycles the host
+stops taking CQEs for 1,000 to 8,000 cycles, so CQs fill and their commands
+wait on CQ-full backpressure.
+
+.. table::
+
+   ===========  ========================================================================
+   Share        Commands
+   ===========  ========================================================================
+   80 %         The random builder: 8 % Flush, then Read or Write on 4 KiB or 512-byte
+                LBAs with random PRP1 and list offsets and 15 % SGL (chained segments
+                and bit buckets in 30 % of those). 8 % of them carry one error from the
+                ``random_one`` list: namespace, range, MDTS, PRP offsets, list and
+                chain pointers, host SLVERR and DECERR, descriptor read error, buffer
+                error, back-end media error, or a routed Write Zeroes.
+   10 %         Corner layouts: a PRP list placed 1 to 3 entries before its page end,
+                so that it chains there, PRP1 at an offset with data over exactly two
+                pages, and SGL Reads with bit buckets.
+   2 %          SGL faults in the SQE descriptor: a Bit Bucket on a Write, a Data
+                Block 4 bytes short, a length that is not a dword multiple, and a Last
+                Segment of 24 bytes.
+   ===========  ========================================================================
+
+Transfer sizes are kept small, so that the simulator completes many
+commands per second. About three quarters of the Reads and Writes move 4 KiB
+or less, and one in a thousand moves up to 1 MiB. The long transfers are run
+by the directed tests.
+
+Coverage
+--------
+
+``make coverage`` builds every bench of ``make test`` with Verilator line and
+branch coverage (``--coverage-line``) and cover points (``--coverage-user``),
+runs every test of ``make test``, merges the data with ``verilator_coverage``
+and counts only the files under ``rtl/``. A line counts once whatever the
+number of instances or benches that hold it. A branch is one arm of an
+``if`` or ``case``. The target fails below 90 % of lines or of branches,
+when a test fails, and when a cover point is not hit. ``build/coverage/annotate``
+holds the annotated sources.
+
+A line that cannot be reached is excluded in ``dv/coverage_exclusions.txt``,
+one line or range with its reason per entry. The target fails when an
+excluded line is hit or is no longer a coverage point, so an entry never
+outlives its line.
+
+Both targets run outside CI. ``make coverage`` repeats every build and test of
+``make test`` with instrumented models, so it would take CI past its half
+hour. On the shared machine of this session its builds alone took 48 minutes
+with ``JOBS=2``.
 
 Cover points
 ------------
 
-These are counted by the bench and are planned as covergroups:
+The cover points are cover properties in ``hnv_tb_cover``. The models count
+the transaction-level ones when a CQE is written, and the module samples the
+ones seen on the ports. A point counts the cycles in which it was seen, and
+the points are off while ``rst_ni`` is low.
 
-* each parser and descriptor status, and each injected error kind
-* PRP page counts 1, 2, 3 and more, list chains, SGL descriptor types
-* PRP1 offset 0, dword unaligned to a beat, and at the last dword of a page
-* transfers per command 1, several, and more than the open limit
-* host R interleaving across IDs and B out of order across IDs
-* CQ full, CQ and SQ wrap, phase flip
-* MSI-X covering one CQE and several CQEs
-* doorbell events of each kind
-* reset and disable with requests open on every port
+.. table::
+
+   ==============================  ===========================================================
+   Point                           Counted when
+   ==============================  ===========================================================
+   ``prp_chain_page_end``          A successful PRP command used more than one list page, so
+                                   its list chained in the last slot of a page
+   ``prp1_offset_two_pages``       A successful PRP command had PRP1 at an offset and data
+                                   over exactly two pages
+   ``sgl_bucket_read``             A successful SGL Read had a Bit Bucket descriptor
+   ``sq_tail_doorbell_wrap``       A legal SQ tail doorbell was below the one before it
+   ``cq_head_doorbell_wrap``       A legal CQ head doorbell was below the one before it
+   ``cq_full``                     A CQE write left its CQ full by the head doorbells taken
+   ``cq_full_1024_open``           The same while 1,024 or more commands were open
+   ``cq_phase_wrap``               A CQE went to the last slot of its CQ, so the phase flips
+   ``host_r_interleave``           An R beat of another ID arrived inside a read burst
+   ``host_b_reorder``              A data write B arrived ahead of an older open data write
+   ``status_*``                    A CQE carried that status, one point for each status of
+                                   the status table in ``doc/interface.rst``, one for
+                                   Invalid Command Opcode from firmware and one for a
+                                   back-end media status (SCT 2)
+   ``event_*``                     The firmware model read an event of that code, one point
+                                   for each of the 15 event codes
+   ==============================  ===========================================================
+
+Results
+-------
+
+.. table::
+
+   ==============================  ===============================  ====================
+   Figure                          Result                           Measured by
+   ==============================  ===============================  ====================
+   Acceptance commands completed   10,954 of 200,000, cut     ``make acceptance``
+                                   short (see below)
+   RTL lines                       97.9 % (3,658 of 3,738)          ``make coverage``
+   RTL branches                    97.9 % (4,243 of 4,333)          ``make coverage``
+   ==============================  ===============================  ====================
+
+The acceptance run was made on the design of the ``accept`` branch that
+merged the disable drain fix. Jobs 2 and 3 were stopped before their first
+round ended to free the machine for coverage, jobs 4 to 15 never started,
+and jobs 0 and 1 were stopped at the deadline. The figure is the sum of the
+last progress lines of jobs 0 and 1. No check failed in them. The end-of-test
+checks (missing CQEs, interrupts and the media compare) ran only in the
+jobs that finished.
+
+The coverage figures come from one run on the same design. It merged the
+unit tests and 20 of the 31 top-level tests of that time, and was
+stopped before the rest had run. No line is excluded. The lowest files are
+the RAM wrappers (``hnv_ram_sp`` 31 % of lines, ``hnv_ram_1r1w`` 37 %). Their
+macro shape choice is a constant function that runs at elaboration and never
+in simulation, so these lines are candidates for exclusion. Next come
+``hnv_regs`` (96 %), where no test reads back most firmware window registers
+that firmware writes, and ``hnv_sq_arbiter`` (96 %).

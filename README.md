@@ -69,6 +69,8 @@ The design is described in `doc/architecture.rst`, the ports and registers in
 ```
 make lint elab formal mutants test   # the checks that CI runs, in its order
 make test-one T='dma_c2h_throughput dma_h2c_throughput'
+make coverage              # line, branch and cover-point coverage of the make test suite
+make acceptance JOBS=4     # 200,000 random commands in 16 jobs of fixed seed
 make model                 # needs rumur
 make synth                 # needs FLOW_HOME set to the OpenROAD flow scripts
 make pnr
@@ -86,7 +88,9 @@ testbench in `dv/top`, which has its own reference model and was written from
 the specification. `make formal` proves the FIFOs, the arbiter and the context
 update pipeline unbounded with SymbiYosys, `make mutants` runs the 30 drawn
 faults of `dv/mutants.tsv`, and `make model` checks the completion protocol in
-Murphi. Open items are listed in `doc/known_issues.rst`.
+Murphi. `make coverage` and `make acceptance` run outside CI, because each
+takes longer than the rest of CI together (see `doc/verification.rst`). Open
+items are listed in `doc/known_issues.rst`.
 
 ## Measured results
 
@@ -98,6 +102,9 @@ Murphi. Open items are listed in `doc/known_issues.rst`.
 | 128 KiB sequential reads, host latency 1 us | 13.5 GB/s | 15.36 GB/s | `make test`, `top_perf_seq_read` |
 | 128 KiB sequential writes, host latency 1 us | 13.5 GB/s | 15.32 GB/s | `make test`, `top_perf_seq_write` |
 | Synthesis setup slack at WC, whole block | 0 or more | +255 ps | `make synth` (see `doc/synthesis.rst`) |
+| Acceptance, random commands completed with every check passing | 200,000 | 10,954, run cut short | `make acceptance` |
+| RTL line coverage, partial run | 90 % | 97.9 % | `make coverage` |
+| RTL branch coverage, partial run | 90 % | 97.9 % | `make coverage` |
 
 
 The definitions of the top-level figures are in `doc/verification.rst`. The
