@@ -6,7 +6,7 @@ JOBS ?= $(shell nproc)
 TOP := hnv_top
 DESIGN_F := rtl/hnv.f
 COMMON_F := rtl/hnv_common.f
-COMMON_TOPS := hnv_fifo hnv_fifo_ram hnv_ram_sp hnv_ram_1r1w hnv_rr_arb hnv_reg_slice
+COMMON_TOPS := hnv_fifo hnv_fifo_ram hnv_ram_sp hnv_ram_1r1w hnv_rr_arb hnv_reg_slice hnv_slot_pool
 WAIVERS := rtl/lint_waivers.vlt
 
 VERILATOR_LINT := verilator --lint-only -Wall --quiet $(WAIVERS)
@@ -18,7 +18,7 @@ require = for file in $(1); do \
 	  test -f "$$file" || { echo "$@: $$file is missing" >&2; exit 1; }; done
 
 .PHONY: all format lint lint-common lint-top elab test test-one coverage acceptance mutants model formal \
-	synth pnr clean
+	synth unit-stat pnr gate clean
 
 all: lint test elab
 
@@ -158,13 +158,41 @@ synth:
 	  { echo "synth: FLOW_HOME does not point to the OpenROAD flow" >&2; exit 1; }
 	@$(call require,$(SYN_F) syn/config.mk syn/constraints.sdc)
 	$(FLOW) synth
+	$(FLOW) run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=1_timing
+	@log=build/syn/logs/asap7/hnv/$(SYN_VARIANT)/1_timing.log; \
+	grep -q '^synth_timing: done' $$log || { echo "synth: timing did not finish, see $$log" >&2; exit 1; }; \
+	! grep -q 'STA-1140' $$log || { echo "synth: a Liberty file was refused, see $$log" >&2; exit 1; }; \
+	grep '^synth_timing: .* slack' $$log; \
+	! grep -q '^synth_timing: .* setup slack -' $$log || { echo "synth: negative setup slack" >&2; exit 1; }
+
+# Cells, flops and macros per unit of hnv_top, stopped before technology
+# mapping, so the cells are generic gates. Flops are mapped and exact.
+unit-stat:
+	@test -n "$${FLOW_HOME:-}" || { echo "unit-stat: FLOW_HOME is not set" >&2; exit 1; }
+	@$(call require,$(SYN_F) syn/unit_stat.tcl syn/keep_units.tcl)
+	mkdir -p build/syn
+	DESIGN_NAME=$(SYN_TOP) SYN_F=$(SYN_F) HNV_ROOT=$(CURDIR) \
+	  HNV_STAT=$(CURDIR)/build/syn/unit_stat.txt TMPDIR=/tmp \
+	  yosys -q -l build/syn/unit_stat.log -c syn/unit_stat.tcl
+	python3 syn/unit_table.py build/syn/unit_stat.txt
 
 pnr:
 	@test -n "$${FLOW_HOME:-}" -a -f "$${FLOW_HOME:-}/Makefile" || \
 	  { echo "pnr: FLOW_HOME does not point to the OpenROAD flow" >&2; exit 1; }
 	@$(call require,$(SYN_F) syn/config.mk syn/constraints.sdc)
 	$(FLOW) finish
+	$(FLOW) run RUN_SCRIPT=$(CURDIR)/syn/final_timing.tcl RUN_LOG_NAME_STEM=6_timing
+	@grep '^final_timing: .* slack' build/syn/logs/asap7/hnv/$(SYN_VARIANT)/6_timing.log
 	python3 scripts/check_pnr.py build/syn/logs/asap7/hnv/$(SYN_VARIANT)
+
+# GATE-LEVEL SIMULATION
+# Icarus runs dv/gate/tb_gate_<unit>.sv on the netlist that make synth wrote
+# for the same SYN_TOP and SYN_PARAMS.
+GATE_NETLIST ?= build/syn/results/asap7/hnv/$(SYN_VARIANT)/1_2_yosys.v
+
+gate:
+	@test -n "$${FLOW_HOME:-}" || { echo "gate: FLOW_HOME is not set" >&2; exit 1; }
+	python3 scripts/gate_sim.py $(SYN_TOP) $(GATE_NETLIST)
 
 clean:
 	rm -rf build

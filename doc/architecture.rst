@@ -110,9 +110,9 @@ Units
                          resume.
    ``hnv_sq_arbiter``    Round robin, or weighted round robin with strict admin and
                          urgent classes, per-queue bursts, context and staging
-                         reservations.
-   ``hnv_sq_fetch``      Host reads of up to eight SQEs, SQE staging RAM, SQ head
-                         advance and SQE fetch errors.
+                         reservations, and CQ slot credits (``hnv_cq_credit``).
+   ``hnv_sq_fetch``      Host reads of up to eight SQEs, SQ head advance, SQE fetch
+                         errors and the SQE staging ring (``hnv_sqe_stage``).
    ``hnv_cmd_parser``    Field decode and checks, namespace table, routing to
                          hardware, to firmware or to an immediate error completion.
    ``hnv_ctx_table``     Context fields and state RAMs, tag allocator
@@ -131,15 +131,18 @@ Units
    ``hnv_dma_h2c``       Host to device: host reads on 64 IDs, reassembly RAM
                          (``hnv_reasm_ram``), lane shift and buffer writes.
    ``hnv_host_port``     AR and AW arbitration, W order, R and B routing by ID.
-   ``hnv_cpl_engine``    Per-CQ pending lists, CQ tail and phase, CQE writes and
-                         the CQE-B FIFO.
+   ``hnv_cpl_engine``    Per-CQ pending lists (``hnv_cpl_list``), CQ tail and
+                         phase, CQE writes and the CQE-B FIFO.
    ``hnv_irq_coalesce``  Per-vector threshold and timer, MSI-X requests.
    ====================  ==========================================================
 
-Both DMA units share ``hnv_dma_split`` (segments to data requests),
-``hnv_dma_xfer`` (per-transfer counts and responses) and ``hnv_lane_shift``.
-Common blocks in ``rtl/common`` hold the FIFOs, the RAM wrappers, a
-round-robin arbiter and a register slice. RAMs are reached only through a
+Both DMA units take their segments through ``hnv_dma_front``, which holds
+``hnv_dma_split`` (segments to data requests) and ``hnv_dma_xfer``
+(per-transfer counts and responses), and both use ``hnv_lane_shift``.
+Common blocks in ``rtl/common`` hold the FIFOs, the RAM wrappers with their
+shape package ``hnv_ram_pkg``, a round-robin arbiter, a register slice and
+``hnv_slot_pool``, which hands out the lowest free slot of a small set (DMA
+staging slots, read IDs and write IDs). RAMs are reached only through a
 wrapper.
 
 Command flow
@@ -202,11 +205,12 @@ are listed below.
                         state one cycle after the write is taken.
    Doorbell check       Three stages: queue select, ring distances, compare and
                         write.
-   Arbiter              Four pick stages (eligible queues, class, first request in
-                        each group of 16 queues, combine groups) and a grant
-                        register. The candidate may be four cycles old, so the
-                        grant register checks readiness, the recent-grant mask and
-                        the pool again.
+   Arbiter              Five pick stages (eligible queues, class, first request in
+                        each group of 16 queues, combine groups, candidate pool,
+                        burst and CQ credit) and a grant register. The candidate
+                        may be five cycles old, so the grant register checks
+                        readiness, the recent-grant mask, the pool and the CQ
+                        credit again. A grant restarts the pick stages.
    SQ fetch             One grant at a time: lookup (answered two cycles later),
                         sizing, decision, AR issue.
    Parser               Four stages (capture, decode and namespace lookup, LBA
@@ -229,7 +233,8 @@ RAMs
 ASAP7 has single-port fakeram7 macros without a write mask and 1R1W
 fakeregfile macros. A wrapper keeps an array of up to 4,096 bits in flops and
 maps anything larger onto the macro shape with the smallest area, counting a
-50 um2 halo per macro. Simulation and ``make elab`` use a behavioral array of
+50 um2 halo per macro. Both wrappers take the shape from one function in
+``hnv_ram_pkg``, which holds the two macro tables. Simulation and ``make elab`` use a behavioral array of
 the same shape. RAM contents are not reset, and no unit reads a word that it
 has not written since reset.
 
@@ -238,7 +243,7 @@ has not written since reset.
    ============================  =============  ================  ========================
    RAM                           Words x bits   Wrapper           ASAP7 tiling
    ============================  =============  ================  ========================
-   Context fields                1,024 x 274    ``hnv_ram_sp``    4 x 9 fakeram7_256x32
+   Context fields                1,024 x 247    ``hnv_ram_sp``    4 fakeram7_256x256
    Context state                 1,024 x 128    ``hnv_ram_1r1w``  8 x 2 fakeregfile_128x64
    Free tags                     1,024 x 10     ``hnv_fifo_ram``  8 fakeregfile_128x64
    SQE staging (128 SQEs)        256 x 256      ``hnv_ram_sp``    1 fakeram7_256x256
@@ -303,6 +308,19 @@ by a command that has not started.
 * Contexts and staging slots are taken at the grant, before the SQE read
   issues. Eight of each are kept for the admin queue and 16 for the urgent
   class.
+* Each grant reserves one slot of the SQ's CQ per SQE, so a CQ that the host
+  does not service holds at most its own size in contexts. The arbiter keeps
+  a credit per CQ (entries minus one, less the reserved slots and the CQEs
+  the host has not released). A CQ head doorbell adds to it through one
+  port, the unused part of a grant and the SQEs of a dropped read through a
+  second, and the grant subtracts through a third. Ports that meet on one CQ
+  are summed, so the credit stays exact.
+* SQ eligibility does not look up each SQ's CQ. Each SQ keeps a credit flag,
+  and a CQ whose credit turns zero or nonzero is broadcast, one per cycle, to
+  every SQ, which compares it with its own CQID. The flag is only a hint. The
+  grant register checks the candidate's credit itself, and a candidate
+  refused for credit broadcasts its CQ at once. An SQ that is not ready keeps
+  its flag set, so an SQ created on another CQ starts eligible.
 * SQE reads are reserved as well. At most eight are outstanding, the normal
   classes use at most six and normal plus urgent at most seven. An admin or
   urgent fetch does not wait behind a host round trip of normal reads.

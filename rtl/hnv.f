@@ -3,7 +3,9 @@ rtl/hnv_pkg.sv
 rtl/hnv_regs.sv
 rtl/hnv_recovery.sv
 rtl/hnv_queue_state.sv
+rtl/hnv_cq_credit.sv
 rtl/hnv_sq_arbiter.sv
+rtl/hnv_sqe_stage.sv
 rtl/hnv_sq_fetch.sv
 rtl/hnv_cmd_parser.sv
 rtl/hnv_tag_alloc.sv
@@ -19,11 +21,13 @@ rtl/hnv_dispatch.sv
 rtl/hnv_lane_shift.sv
 rtl/hnv_dma_split.sv
 rtl/hnv_dma_xfer.sv
+rtl/hnv_dma_front.sv
 rtl/hnv_reasm_ram.sv
 rtl/hnv_dma_c2h.sv
 rtl/hnv_dma_h2c.sv
 rtl/hnv_host_port.sv
 rtl/hnv_rr_pick.sv
+rtl/hnv_cpl_list.sv
 rtl/hnv_cpl_engine.sv
 rtl/hnv_irq_coalesce.sv
 rtl/hnv_top.sv

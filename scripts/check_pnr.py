@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import json
+import re
 import sys
 from pathlib import Path
 
@@ -13,6 +14,11 @@ CHECKS = [
     ("detailedroute__antenna__violating__nets", lambda value: value == 0, "antenna violations"),
 ]
 
+# Slacks per corner on the routed design with extracted parasitics, from
+# syn/final_timing.tcl.
+CORNER_SLACK = re.compile(r"^final_timing: (\w+) (setup|hold) slack (-?[\d.]+)$", re.M)
+CORNER_CHECKS = [(corner, check) for corner in ("WC", "BC") for check in ("setup", "hold")]
+
 
 def main():
     log_dir = Path(sys.argv[1])
@@ -21,6 +27,31 @@ def main():
         metrics.update(json.loads(path.read_text()))
 
     failed = False
+    logs = sorted(log_dir.glob("*.log"))
+    refused = [path.name for path in logs if "STA-1140" in path.read_text(errors="replace")]
+    if not logs:
+        print(f"FAIL   Liberty read at every corner: no logs in {log_dir}")
+        failed = True
+    elif refused:
+        print(f"FAIL   Liberty read at every corner: STA-1140 in {', '.join(refused)}")
+        failed = True
+    else:
+        print(f"PASS   Liberty read at every corner: no STA-1140 in {len(logs)} logs")
+
+    timing_log = log_dir / "6_timing.log"
+    text = timing_log.read_text(errors="replace") if timing_log.is_file() else ""
+    slacks = {(corner, check): float(value) for corner, check, value in CORNER_SLACK.findall(text)}
+    for corner, check in CORNER_CHECKS:
+        meaning = f"{check} slack at {corner}, extracted parasitics"
+        if (corner, check) not in slacks or "final_timing: done" not in text:
+            print(f"FAIL   {meaning}: not found in {timing_log}")
+            failed = True
+        elif slacks[(corner, check)] >= 0:
+            print(f"PASS   {meaning}: {slacks[(corner, check)]}")
+        else:
+            print(f"FAIL   {meaning}: {slacks[(corner, check)]}")
+            failed = True
+
     for name, passes, meaning in CHECKS:
         if name not in metrics:
             print(f"FAIL   {meaning}: {name} not found in {log_dir}")

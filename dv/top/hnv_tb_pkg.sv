@@ -67,15 +67,26 @@ package hnv_tb_pkg;
   bit          be_buf_unaligned = 0;   // dword-aligned rather than line-aligned buffer addresses
   bit          be_reorder = 1;
   int          be_stray_tag = -1;      // transfer request for no command, offered through reset
+  int          be_breach_kind = -1;    // the next transfer request breaks this rule, then good ones follow
+  int          be_breach_tag = -1;     // tag that the breach named
 
   int unsigned msix_ready_pct = 100;
   int unsigned lite_ready_pct = 100;   // B and R ready on the register port
 
   int unsigned host_consume_delay = 0; // cycles between a CQE landing and its consumption
   bit          host_cq_hold = 0;       // host stops consuming CQEs
+  bit          host_cq_hold_one[NumQueuesMax];  // host stops consuming CQEs of one CQ
+  int unsigned host_sqe_rd_lat_extra = 0;  // added to the latency of SQE reads
+  int          host_sqe_slow_sq = -1;  // the only SQ whose reads get it, -1 for all
+  int unsigned host_desc_rd_lat_extra = 0;  // added to the latency of descriptor reads
+  bit          fw_rcmd_hold = 0;       // firmware leaves the routed-command FIFO alone
+  bit          fw_auto_resume = 0;     // firmware resumes an SQ after an SQE fetch error
+  bit          fw_tags_clear_hold = 0; // the test, not the firmware model, sets tags clear
+  int unsigned fw_drain_ack_delay = 0; // cycles from a quiet back end to the drain acknowledge
   int unsigned host_db_batch = 1;      // SQEs written per SQ tail doorbell
 
   int unsigned watchdog_cycles = 400000;
+  bit          check_dnr = 0;          // CQE DNR against the prediction
 
   // SPARSE MEMORIES
   // One associative array of 32-byte lines holds every memory of the bench.
@@ -298,6 +309,10 @@ package hnv_tb_pkg;
     longint unsigned cqe_cycle;
     hnv_cqe_t        cqe;
     bit              admin_cdw_valid;
+    bit              abort_ok;        // may complete as aborted by an SQ deletion
+    longint unsigned sqe_data_cycle;  // last R beat of its SQE read
+    longint unsigned cqe_b_cycle;     // B of its CQE write
+    bit              fw_moves_data;   // firmware transfers move its data
 
     function new();
       exp_status = '0;
@@ -487,6 +502,35 @@ package hnv_tb_pkg;
   int unsigned     msix_count[NumQueuesMax];
   longint unsigned msix_last[NumQueuesMax];
 
+  // Vector settings as firmware wrote them. A write is used from the next
+  // request decision, so until the next handshake the sink accepts the
+  // loosest of the old and new settings.
+  localparam int unsigned CyclesPer100us = 48000;
+
+  int unsigned     vec_thr[NumQueuesMax];
+  int unsigned     vec_time[NumQueuesMax];
+  bit              vec_cd[NumQueuesMax];
+  int unsigned     vec_thr_loose[NumQueuesMax];
+  int unsigned     vec_time_loose[NumQueuesMax];
+  bit              vec_cd_loose[NumQueuesMax];
+  int unsigned     msix_covered[NumQueuesMax];  // CQEs covered for certain, summed
+
+  function automatic void vec_settings_reset();
+    for (int v = 0; v < NumQueuesMax; v++) begin
+      vec_thr[v] = 0;
+      vec_time[v] = 0;
+      vec_cd[v] = 0;
+      vec_thr_loose[v] = 0;
+      vec_time_loose[v] = 0;
+      vec_cd_loose[v] = 0;
+    end
+  endfunction
+
+  // SQE FETCH COUNTS
+
+  int unsigned     sqe_fetched[NumQueuesMax];   // SQEs, counted at the AR handshake
+  int unsigned     sqe_reads[NumQueuesMax];     // SQE reads
+
   // HOST ERROR INJECTION
 
   typedef struct {
@@ -524,6 +568,20 @@ package hnv_tb_pkg;
 
   buf_region_t buf_regions[int unsigned];  // by transfer number
 
+  // TRANSFER TIMING
+  // Kept by the back-end model while xfer_log_on is set
+
+  typedef struct {
+    tb_cmd           cmd;
+    longint unsigned offset;
+    longint unsigned length;
+    longint unsigned offered;   // cycle in which the request valid rose
+    longint unsigned answered;  // cycle of its transfer response handshake
+  } xfer_time_t;
+
+  bit         xfer_log_on = 0;
+  xfer_time_t xfer_log[$];
+
   // A read fetches whole beats, so it need only touch a transfer. Returns the
   // transfer number, or -1.
   function automatic int buf_region_touch(longint unsigned lo, longint unsigned hi);
@@ -551,6 +609,49 @@ package hnv_tb_pkg;
 
   fw_event_t fw_events[$];
 
+  longint unsigned fw_delete_stamp[NumQueuesMax];  // B of the latest Delete SQ or CQ write
+  longint unsigned fw_resume_stamp[NumQueuesMax];  // B of the latest Resume SQ write
+  // FIRMWARE PLANS
+  // What the firmware model does with one routed command, by cmd_key
+
+  class tb_fw_xfer;
+    longint unsigned offset;
+    longint unsigned length;
+    longint unsigned buf_addr;
+    int unsigned     exp_status;   // in its EvtXferDone
+    bit              buf_error;    // the buffer answers SLVERR on its first dword
+  endclass
+
+  class tb_fw_plan;
+    tb_cmd           cmd;
+    hnv_status_t     status;       // written to FwCplCtrl
+    bit [31:0]       dw0;
+    longint unsigned fetch_len;    // 0 for no descriptor fetch
+    bit              to_device;
+    int              fetch_sc;     // -1 for EvtFetchDone, else the SC of EvtFetchError
+    tb_fw_xfer       early[$];     // sent before the fetch
+    tb_fw_xfer       xfers[$];     // sent after it
+    bit              second_cpl;   // complete twice
+    bit              done;
+    hnv_sqe_t        seen_sqe;
+    int unsigned     seen_sqid;
+    int unsigned     tag;
+
+    function new();
+      status = '0;
+      dw0 = '0;
+      fetch_len = 0;
+      to_device = 0;
+      fetch_sc = -1;
+      second_cpl = 0;
+      done = 0;
+    endfunction
+  endclass
+
+  tb_fw_plan       fw_plans[int unsigned];
+  longint unsigned fw_buf_next = 64'h9000_0000;  // above the back end's buffer range
+  int unsigned     fw_region_next = 32'h4000_0000;
+
   function automatic int unsigned fw_event_count(hnv_evt_code_e code);
     int unsigned n;
     n = 0;
@@ -575,6 +676,23 @@ package hnv_tb_pkg;
       tb_error($sformatf("%s issued %0d cycles after the disable", what, cycle - disable_stamp));
   endfunction
 
+  // Every request start from the disable on, for the N_stop rules. A start
+  // right after the handshake of the request before it is marked.
+  typedef struct {
+    string           port;
+    longint unsigned stamp;
+    bit              after_take;
+  } disable_start_t;
+
+  disable_start_t disable_starts[$];
+  longint unsigned request_starts = 0;  // every start seen, to show the monitor runs
+
+  function automatic void note_disable_start(string port, bit after_take);
+    request_starts++;
+    if (!disable_pending || cycle < disable_stamp) return;
+    disable_starts.push_back('{port: port, stamp: cycle, after_take: after_take});
+  endfunction
+
   int unsigned be_open_commands = 0;  // commands the back-end model holds
   bit          dump_request = 0;       // models print their state while it is set
   bit          be_abort_all = 0;       // abort_all as the back end last saw it
@@ -586,6 +704,13 @@ package hnv_tb_pkg;
   int unsigned     host_reads_open = 0;  // data reads at the host
   int unsigned     host_writes_open = 0; // data writes at the host, AW to B
   longint unsigned host_data_bytes = 0;  // data bytes at the host, R beats and W strobes
+  int unsigned     host_w_owed = 0;      // writes whose AW was taken and W is not all in
+  int unsigned     host_cqe_b_owed = 0;  // CQE writes whose B has not arrived
+  int unsigned     sqe_reads_open = 0;   // SQE reads at the host
+  int unsigned     desc_reads_open = 0;  // descriptor reads at the host
+  longint unsigned last_desc_rsp = 0;    // last R beat of a descriptor read
+  int unsigned     be_open_xfers = 0;    // transfers the back-end model holds open
+  int unsigned     fw_resume_reads_open; // SQE reads open when the latest resume was written
 
   // BACK-END COMMAND RESPONSES
   // Handshake cycles by back-end key. A CQE of a command that reached the
@@ -633,11 +758,16 @@ package hnv_tb_pkg;
       vec_grace[q].delete();
       msix_count[q] = 0;
       msix_last[q] = 0;
+      msix_covered[q] = 0;
+      sqe_fetched[q] = 0;
+      sqe_reads[q] = 0;
     end
+    vec_settings_reset();
     host_errs.delete();
     buf_errs.delete();
     buf_regions.delete();
     fw_events.delete();
+    fw_plans.delete();
     disable_pending = 0;
     pages_reset();
   endfunction

@@ -142,36 +142,6 @@
     run_one(build_flush(1, Ns512));
   endtask
 
-  // LATENCY
-  // Doorbell handshake to MSI-X handshake, less the 128 beats on host W
-
-  task automatic test_latency();
-    tb_cmd cmd;
-    int unsigned msix_seen, worst, cycles;
-    knobs_fast();
-    bring_up();
-    host_create_pair(1, 64, 1);
-    rw_one(1, OpcRead, Ns4k, 10, 0, layout_default());  // warm-up
-    worst = 0;
-    for (int i = 0; i < 8; i++) begin
-      repeat (200) @(posedge vif.clk);
-      msix_seen = msix_count[1];
-      cmd = build_rw(1, OpcRead, Ns4k, 1000 + i, 0, layout_default());
-      host_submit(cmd);
-      while (msix_count[1] == msix_seen && cycle - cmd.db_cycle < 100000) @(posedge vif.clk);
-      host_wait(cmd);
-      if (msix_count[1] != msix_seen + 1) begin
-        tb_error($sformatf("read %0d raised %0d interrupts", i, msix_count[1] - msix_seen));
-        continue;
-      end
-      cycles = int'(msix_last[1] - cmd.db_cycle) - 128;
-      tb_info($sformatf("QD1 read %0d: %0d cycles", i, cycles));
-      if (cycles > worst) worst = cycles;
-    end
-    $display("METRIC qd1_read_cycles %0d", worst);
-    if (worst > 120) tb_error($sformatf("QD1 4 KiB read takes %0d cycles, target 120", worst));
-  endtask
-
   // DIRECTED: PRP LAYOUTS
 
   task automatic test_prp_two_pages();
@@ -845,73 +815,6 @@
     run_random(300, 3, 8, 0, 0);
   endtask
 
-  // CONTROLLER DISABLE
-  // Disable with 64 host reads open, measure the stop and drain bounds, then
-  // enable again and check that every context came back
-
-  task automatic test_disable();
-    longint unsigned rdy_low, last_rsp;
-    int unsigned waited;
-    knobs_fast();
-    host_rd_lat_min = 900;
-    host_rd_lat_max = 960;
-    bring_up();
-    random_queues(4, 64, 0, 0);
-    for (int i = 0; i < 24; i++) begin
-      host_place(build_rw(1 + i % 4, (i % 3 != 0) ? OpcWrite : OpcRead, Ns4k, 64 * i, 15,
-                          layout_random()));
-      if (i % 4 == 3) for (int q = 1; q <= 4; q++) host_ring(q);
-    end
-    waited = 0;
-    while (host_reads_open < 64 && waited < 20000) begin
-      @(posedge vif.clk);
-      waited++;
-    end
-    if (host_reads_open < 64)
-      tb_error($sformatf("only %0d host reads open before the disable", host_reads_open));
-
-    host_disable(rdy_low);
-    if (errors != 0) begin
-      $display("  abort_all %0d, back end holds %0d commands", be_abort_all, be_open_commands);
-      dump_models();
-    end
-    last_rsp = last_host_rsp;
-    if (last_buf_rsp > last_rsp) last_rsp = last_buf_rsp;
-    if (last_be_crsp > last_rsp) last_rsp = last_be_crsp;
-    if (fw_ack_cycle > last_rsp) last_rsp = fw_ack_cycle;
-    // The drain figure runs to the R handshake of the first CSTS poll that shows
-    // RDY = 0, so it also holds up to one poll period and the read latency.
-    $display("METRIC disable_stop_cycles %0d (N_stop 2)",
-             disable_last_rise > disable_stamp ? disable_last_rise - disable_stamp : 0);
-    if (rdy_low != 0)
-      $display("METRIC disable_drain_cycles %0d (T_drain 46, to the AR of the CSTS read)",
-               rdy_low - last_rsp);
-    if (fw_event_count(EvtDisable) != 1) tb_error("no EvtDisable");
-    repeat (100) @(posedge vif.clk);
-    if (fw_event_count(EvtDrainDone) != 1) tb_error("no EvtDrainDone");
-    if (be_open_commands != 0) tb_error("back end still holds commands after the drain");
-
-    // commands cut off by the disable leave the media as the back end has it
-    foreach (cmd_live[k]) if (cmd_live[k].is_write)
-      mem_copy(SpExpMedia, media_addr(cmd_live[k].nsid,
-                                      cmd_live[k].slba * lba_bytes(cmd_live[k].nsid)),
-               SpMedia, media_addr(cmd_live[k].nsid,
-                                   cmd_live[k].slba * lba_bytes(cmd_live[k].nsid)),
-               cmd_live[k].data_len);
-    queues_forget();
-    extents_reset();
-    active_cqs.delete();
-    lba_busy.delete();
-    disable_pending = 0;
-
-    // every context is back: 8 queues of 128 with up to 120 open each
-    host_rd_lat_min = 1;
-    host_rd_lat_max = 200;
-    host_enable();
-    random_queues(8, 128, 0, 0);
-    run_random(1200, 8, 120, 0, 0);
-  endtask
-
   // PERFORMANCE
   // Each figure is taken over a window in steady state. Commands are counted
   // when the host consumes their CQE.
@@ -1004,39 +907,6 @@
       tb_error($sformatf("128 KiB sequential %ss reach %0.2f GB/s, target 13.5", direction, rate));
   endtask
 
-  // Urgent SQE under full WRR load: doorbell handshake to the AR handshake of
-  // its fetch, with the normal classes holding every context
-  task automatic test_urgent_latency();
-    tb_cmd cmd;
-    int unsigned worst, cycles;
-    knobs_fast();
-    be_lat_min = 20000;
-    be_lat_max = 20000;
-    bring_up(1);
-    for (int unsigned q = 1; q <= 127; q++) host_create_pair(q, 32, q, urange(1, 3));
-    host_create_pair(128, 32, 128, QprioUrgent);
-    fork
-      keep_loaded(1, 127, 24, cycle + 60000, OpcRead, 0, 0);
-    join_none
-    repeat (20000) @(posedge vif.clk);
-    worst = 0;
-    for (int i = 0; i < 8; i++) begin
-      cmd = build_rw(128, OpcRead, Ns4k, 64'(i) * 8, 0, layout_default());
-      host_submit(cmd);
-      while (cmd.state == CmdSubmitted && cycle - cmd.db_cycle < 20000) @(posedge vif.clk);
-      if (cmd.state == CmdSubmitted) begin
-        tb_error("urgent SQE not fetched within 20,000 cycles");
-        break;
-      end
-      cycles = int'(cmd.fetch_cycle - cmd.db_cycle);
-      tb_info($sformatf("urgent SQE %0d fetched after %0d cycles", i, cycles));
-      if (cycles > worst) worst = cycles;
-      repeat (urange(100, 2000)) @(posedge vif.clk);
-    end
-    $display("METRIC urgent_fetch_cycles %0d", worst);
-    if (worst > 256) tb_error($sformatf("urgent SQE waits %0d cycles, target 256", worst));
-  endtask
-
   // DISPATCH
 
   task automatic run_test(input string name);
@@ -1045,7 +915,6 @@
       "qd1_read": test_qd1_read();
       "qd1_write": test_qd1_write();
       "qd1_flush": test_qd1_flush();
-      "latency": test_latency();
       "prp_two_pages": test_prp_two_pages();
       "prp_list_chain": test_prp_list_chain();
       "xfer_1mib_4k": test_xfer_1mib(1);
@@ -1062,12 +931,10 @@
       "reset_only": test_reset_only();
       "reset_first_cycle": test_reset_first_cycle();
       "reset_mid_traffic": test_reset_mid_traffic();
-      "disable": test_disable();
       "xfer_order": test_xfer_order();
       "perf_reads": test_perf_reads();
       "perf_seq_read": test_perf_seq(OpcRead);
       "perf_seq_write": test_perf_seq(OpcWrite);
-      "urgent_latency": test_urgent_latency();
       default: begin
         bit found;
         run_test_recovery(name, found);

@@ -54,14 +54,15 @@ The design is described in `doc/architecture.rst`, the ports and registers in
 | Path | Contents |
 | --- | --- |
 | `rtl/` | RTL, file lists `hnv.f` and `hnv_common.f`, lint waivers |
-| `rtl/common/` | FIFOs, RAM wrappers, arbiter, register slice |
+| `rtl/common/` | FIFOs, RAM wrappers and their shape package, arbiter, register slice, slot pool |
 | `dv/unit/` | Unit testbenches, each with `files.f` and `tests.txt` |
 | `dv/top/` | Top-level testbench, behavioral models and reference model |
+| `dv/gate/` | Gate-level tests of unit netlists and models of the RAM macros |
 | `include/` | Register header for host and firmware software |
 | `doc/` | Architecture, interface, verification, design review, known issues |
 | `model/` | Murphi models of the completion ordering |
-| `syn/` | OpenROAD flow configuration and SDC |
-| `scripts/` | Test and mutation runners, layout check |
+| `syn/` | OpenROAD flow configuration, SDC and the timing and Liberty scripts it uses |
+| `scripts/` | Test, mutation and gate-level runners, layout check |
 | `formal/` | SymbiYosys proofs |
 
 ## Running
@@ -73,20 +74,27 @@ make coverage              # line, branch and cover-point coverage of the make t
 make acceptance JOBS=4     # 200,000 random commands in 16 jobs of fixed seed
 make model                 # needs rumur
 make synth                 # needs FLOW_HOME set to the OpenROAD flow scripts
-make pnr
+make pnr SYN_TOP=hnv_irq_coalesce
+make gate SYN_TOP=hnv_irq_coalesce   # after make synth of the same unit
 ```
 
 `make synth` and `make pnr` take the whole design by default. `SYN_TOP`,
 `SYN_F` and `SYN_PARAMS` select another block, file list or parameter set
-from the same configuration and SDC. The whole block is above 40,000 cells,
-so layout runs unit by unit. `doc/synthesis.rst` gives what was run.
+from the same configuration and SDC. The whole block is far above 40,000
+cells, so it is synthesized and timed whole, and laid out unit by unit at
+full size (`SYN_TOP` set to a unit of `hnv_top`). `make gate` runs a unit's
+netlist in Icarus against its test in `dv/gate`. `doc/synthesis.rst` gives
+what was run.
 
 ## Verification
 
 `make test` runs the unit testbenches in `dv/unit` and the top-level
 testbench in `dv/top`, which has its own reference model and was written from
-the specification. `make formal` proves the FIFOs, the arbiter and the context
-update pipeline unbounded with SymbiYosys, `make mutants` runs the 30 drawn
+the specification. `make formal` proves the FIFOs, the arbiter, the context
+update pipeline, the completion engine's pending lists, the tag allocator and
+the descriptor pool's free chunks unbounded with SymbiYosys, and checks the
+completion engine's CQE crediting to a bounded depth (`doc/formal.rst`).
+`make mutants` runs the 30 drawn
 faults of `dv/mutants.tsv`, and `make model` checks the completion protocol in
 Murphi. `make coverage` and `make acceptance` run outside CI, because each
 takes longer than the rest of CI together (see `doc/verification.rst`). Open
@@ -96,11 +104,13 @@ items are listed in `doc/known_issues.rst`.
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| QD1 4 KiB read, cycles added by the block | at most 120 | 115 | `make test`, `top_latency` |
-| Urgent SQE, doorbell to fetch, full WRR load | at most 256 cycles | 23 cycles | `make test`, `top_urgent_latency` |
+| QD1 4 KiB read, cycles added by the block, worst of five seeds | at most 120 | 115 (115 on each seed) | `make test`, `top_latency_s1` to `_s5` |
+| Urgent SQE, doorbell to fetch, full WRR load, worst of five seeds | at most 256 cycles | 18 cycles (18 on each seed) | `make test`, `top_urgent_latency_s1` to `_s5` |
 | 4 KiB random reads, 64 queues at QD 32, back end 60 us | 3.0 M/s | 3.71 M/s | `make test`, `top_perf_reads` |
 | 128 KiB sequential reads, host latency 1 us | 13.5 GB/s | 15.36 GB/s | `make test`, `top_perf_seq_read` |
 | 128 KiB sequential writes, host latency 1 us | 13.5 GB/s | 15.32 GB/s | `make test`, `top_perf_seq_write` |
+| Disable, last request start after the CC.EN = 0 B | at most 2 cycles (`N_stop`) | 0 cycles, worst of six tests | `make test`, `top_disable` and `top_disable_host`, `_buffer`, `_backend`, `_msix`, `_desc` |
+| Disable, last response owed to the last CSTS poll with RDY = 1 | under 46 cycles (`T_drain`) | 17 cycles, worst of six tests | `make test`, the same six tests |
 | Synthesis setup slack at WC, whole block | 0 or more | +255 ps | `make synth` (see `doc/synthesis.rst`) |
 | Acceptance, random commands completed with every check passing | 200,000 | 10,954, run cut short | `make acceptance` |
 | RTL line coverage, partial run | 90 % | 97.9 % | `make coverage` |
@@ -108,8 +118,8 @@ items are listed in `doc/known_issues.rst`.
 
 
 The definitions of the top-level figures are in `doc/verification.rst`. The
-disable bound is not measured, because `top_disable` fails (see
-`doc/known_issues.rst`). DMA throughput in data beats per cycle on the
+disable figures are taken before those tests fail on their capacity check
+after the re-enable (see `doc/known_issues.rst`). DMA throughput in data beats per cycle on the
 256-bit path, from the unit testbenches:
 
 | Figure | Result | Measured by |
