@@ -70,6 +70,8 @@ The design is described in `doc/architecture.rst`, the ports and registers in
 ```
 make lint elab formal mutants test   # the checks that CI runs, in its order
 make test-one T='dma_c2h_throughput dma_h2c_throughput'
+make coverage              # line, branch and cover-point coverage of the make test suite
+make acceptance JOBS=4     # 200,000 random commands in 16 jobs of fixed seed
 make model                 # needs rumur
 make synth                 # needs FLOW_HOME set to the OpenROAD flow scripts
 make pnr SYN_TOP=hnv_irq_coalesce
@@ -94,7 +96,9 @@ the descriptor pool's free chunks unbounded with SymbiYosys, and checks the
 completion engine's CQE crediting to a bounded depth (`doc/formal.rst`).
 `make mutants` runs the 30 drawn
 faults of `dv/mutants.tsv`, and `make model` checks the completion protocol in
-Murphi. Open items are listed in `doc/known_issues.rst`.
+Murphi. `make coverage` and `make acceptance` run outside CI, because each
+takes longer than the rest of CI together (see `doc/verification.rst`). Open
+items are listed in `doc/known_issues.rst`.
 
 ## Measured results
 
@@ -109,6 +113,9 @@ Murphi. Open items are listed in `doc/known_issues.rst`.
 | Disable, last response owed to the last CSTS poll with RDY = 1 | under 46 cycles (`T_drain`) | 17 cycles, worst of six tests | `make test`, the same six tests |
 | Synthesis setup slack at WC, whole block | 0 or more | +255 ps, on RTL before `71bd0b3`, not repeated since | `make synth` (see `doc/synthesis.rst`) |
 | Synthesis setup slack at WC and BC, units alone | 0 or more | WC +596 ps, BC +804 ps (`hnv_fw_queue`), WC +799 ps, BC +1,145 ps (`hnv_irq_coalesce`) | `make synth SYN_TOP=<unit>` |
+| Acceptance, random commands completed with every check passing | 200,000 | 10,954, run cut short | `make acceptance` |
+| RTL line coverage, partial run | 90 % | 97.9 % | `make coverage` |
+| RTL branch coverage, partial run | 90 % | 97.9 % | `make coverage` |
 
 
 The definitions of the top-level figures are in `doc/verification.rst`. The
