@@ -449,7 +449,8 @@ at full size, ``hnv_irq_coalesce`` on main ``20cd269`` with two cores and
 ``hnv_host_port`` was started on ``3125f48`` (RTL of main ``ca0a3ce``) with
 one core. The machine ran far above its core count during these runs, so
 every stage took several times its usual length, and none of the three had
-finished detail routing when this was written. The table gives the flow's
+finished detail routing when this was written (``hnv_host_port`` was in
+placement). The table gives the flow's
 figures up to the last finished stage. Its slacks are the worst of WC and
 BC, with the flow's parasitic estimates.
 
@@ -476,16 +477,16 @@ BC, with the flow's parasitic estimates.
      - 333.9, 0.0
    * - Global route, instances and utilization
      - 34,774, 44%
-     - not reached
+     - 18,397, 44%
    * - Global route, violations
      - 0
-     - not reached
+     - 0
    * - Global route, setup and hold slack
      - 245.7, 39.5
-     - not reached
+     - 312.1, 24.0
    * - Detail route and final checks
+     - running, first pass 40% done
      - running
-     - not reached
 
 The ``hnv_irq_coalesce`` run used the configuration of ``20cd269``, in which
 BC refused the macro Liberty, so ``scripts/check_pnr.py`` of this commit will
