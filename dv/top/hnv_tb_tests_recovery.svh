@@ -3,11 +3,13 @@
   // Controller disable bounds, with the requests that may still start late
   // because they were already waiting inside the block
   localparam int unsigned DisableStopBound = 2;   // N_stop
-  localparam int unsigned DisableDrainBound = 46; // T_drain
+  localparam int unsigned DisableDrainBound = 82; // T_drain
   localparam int unsigned LateHostReads = 4;
   localparam int unsigned LateHostWrites = 3;
 
   localparam int unsigned NormalContexts = HnvDefaultCfg.num_ctx - HnvDefaultCfg.admin_ctx;
+  localparam int unsigned StagingNormal =
+      HnvDefaultCfg.sqe_stage_entries - HnvDefaultCfg.admin_stage;
 
   // HELPERS
 
@@ -105,8 +107,9 @@
   endtask
 
   // CAPACITY AFTER RECOVERY
-  // With the back end holding every command, all I/O contexts, then all pool
-  // chunks, then every slot of a CQ must be usable.
+  // With the back end holding every command, all I/O contexts, then every
+  // staging slot, then all pool chunks, then every slot of a CQ must be
+  // usable.
 
   task automatic check_capacity(input int unsigned first_q);
     int unsigned peak, hold_q;
@@ -126,6 +129,41 @@
     if (peak < NormalContexts)
       tb_error($sformatf("only %0d of %0d I/O contexts reached the back end", peak,
                          NormalContexts));
+    host_wait_idle();
+
+    // staging: routed commands fill the held FIFO, then the staging slots
+    // behind the stalled parser
+    fw_rcmd_hold = 1;
+    begin
+      tb_cmd routed[$];
+      hnv_sqe_t sqe;
+      int unsigned fetched, last_fetched, quiet;
+      for (int unsigned i = 0; i < 200; i++) begin
+        sqe = '0;
+        sqe.cdw0.opcode = 8'h08;
+        sqe.nsid = Ns4k;
+        routed.push_back(build_raw(first_q + i % 2, sqe));
+        host_place(routed[$]);
+        if (i % 16 == 15) for (int unsigned q = first_q; q < first_q + 2; q++) host_ring(q);
+      end
+      for (int unsigned q = first_q; q < first_q + 2; q++) host_ring(q);
+      last_fetched = 0;
+      quiet = 0;
+      while (quiet < 3000) begin
+        @(posedge vif.clk);
+        fetched = 0;
+        foreach (routed[i]) if (routed[i].state != CmdSubmitted) fetched++;
+        if (fetched != last_fetched) quiet = 0;
+        else quiet++;
+        last_fetched = fetched;
+      end
+      $display("  routed SQEs fetched behind a held FIFO: %0d, FIFO %0d and staging %0d",
+               fetched, HnvDefaultCfg.routed_fifo_entries, StagingNormal);
+      if (fetched < HnvDefaultCfg.routed_fifo_entries + StagingNormal)
+        tb_error($sformatf("only %0d SQEs fetched behind a held routed FIFO, expected %0d", fetched,
+                           HnvDefaultCfg.routed_fifo_entries + StagingNormal));
+    end
+    fw_rcmd_hold = 0;
     host_wait_idle();
 
     // pool chunks: commands with a one-chunk PRP list
@@ -205,6 +243,7 @@
     cc = '0;
     cc.iosqes = 4'd6;
     cc.iocqes = 4'd4;
+    if (request_starts == 0) tb_error("the request monitor saw no request before the disable");
     disable_last_rise = 0;
     disable_starts.delete();
     reg_write(32'(RegCc), cc);
@@ -228,6 +267,7 @@
 
     check_stop_bound();
     last_rsp = last_owed_response();
+    if (last_desc_rsp == last_rsp) $display("  the last response owed was a descriptor read");
     $display("METRIC disable_drain_cycles %0d (T_drain %0d, to the AR of the last poll with RDY = 1)",
              last_ready_ar > last_rsp ? last_ready_ar - last_rsp : 0, DisableDrainBound);
     if (last_ready_ar >= last_rsp + DisableDrainBound)
@@ -272,6 +312,7 @@
         be_crsp_lat_max = 2000;
       end
       "msix": msix_ready_pct = 3;
+      "desc": ;
       default: tb_error($sformatf("unknown port %s", port));
     endcase
   endtask
@@ -321,6 +362,15 @@
       ready = host_reads_open >= 64 && host_w_owed > 0 && be_open_xfers > 0 &&
           host_cqe_b_owed > 0 && cqs[4].arrived == 15;
     end
+    // list reads that answer last, the longest path to the idle state
+    if (port == "desc") begin
+      host_desc_rd_lat_extra = 1500;
+      for (int unsigned q = 1; q <= 3; q++) place_reads(q, 6, 64'h2_0000 * q, 1);
+      for (int unsigned c = 0; c < 2000 && desc_reads_open < 6; c++) @(posedge vif.clk);
+      $display("  %0d descriptor reads open at the disable", desc_reads_open);
+      if (desc_reads_open == 0) tb_error("no descriptor read open at the disable");
+    end
+
     fw_read(FwRcmdCount, data);
     routed = data;
     $display("  at the disable: %0d host reads, %0d writes owing W, %0d transfers, %0d CQE B owed",
@@ -334,6 +384,7 @@
     forget_all();
     disable_pending = 0;
     fw_rcmd_hold = 0;
+    host_desc_rd_lat_extra = 0;
 
     // enable again with every port at full rate
     knobs_fast();

@@ -54,7 +54,7 @@ The design is described in `doc/architecture.rst`, the ports and registers in
 | Path | Contents |
 | --- | --- |
 | `rtl/` | RTL, file lists `hnv.f` and `hnv_common.f`, lint waivers |
-| `rtl/common/` | FIFOs, RAM wrappers, arbiter, register slice |
+| `rtl/common/` | FIFOs, RAM wrappers and their shape package, arbiter, register slice, slot pool |
 | `dv/unit/` | Unit testbenches, each with `files.f` and `tests.txt` |
 | `dv/top/` | Top-level testbench, behavioral models and reference model |
 | `dv/gate/` | Gate-level tests of unit netlists and models of the RAM macros |
@@ -88,8 +88,11 @@ what was run.
 
 `make test` runs the unit testbenches in `dv/unit` and the top-level
 testbench in `dv/top`, which has its own reference model and was written from
-the specification. `make formal` proves the FIFOs, the arbiter and the context
-update pipeline unbounded with SymbiYosys, `make mutants` runs the 30 drawn
+the specification. `make formal` proves the FIFOs, the arbiter, the context
+update pipeline, the completion engine's pending lists, the tag allocator and
+the descriptor pool's free chunks unbounded with SymbiYosys, and checks the
+completion engine's CQE crediting to a bounded depth (`doc/formal.rst`).
+`make mutants` runs the 30 drawn
 faults of `dv/mutants.tsv`, and `make model` checks the completion protocol in
 Murphi. Open items are listed in `doc/known_issues.rst`.
 
@@ -97,13 +100,13 @@ Murphi. Open items are listed in `doc/known_issues.rst`.
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| QD1 4 KiB read, cycles added by the block | at most 120 | 115 | `make test`, `top_latency` |
-| Urgent SQE, doorbell to fetch, full WRR load | at most 256 cycles | 23 cycles | `make test`, `top_urgent_latency` |
+| QD1 4 KiB read, cycles added by the block, worst of five seeds | at most 120 | 115 (115 on each seed) | `make test`, `top_latency_s1` to `_s5` |
+| Urgent SQE, doorbell to fetch, full WRR load, worst of five seeds | at most 256 cycles | 18 cycles (18 on each seed) | `make test`, `top_urgent_latency_s1` to `_s5` |
 | 4 KiB random reads, 64 queues at QD 32, back end 60 us | 3.0 M/s | 3.71 M/s | `make test`, `top_perf_reads` |
 | 128 KiB sequential reads, host latency 1 us | 13.5 GB/s | 15.36 GB/s | `make test`, `top_perf_seq_read` |
 | 128 KiB sequential writes, host latency 1 us | 13.5 GB/s | 15.32 GB/s | `make test`, `top_perf_seq_write` |
-| Disable, last request start after the CC.EN = 0 B | at most 2 cycles (`N_stop`) | 0 cycles, worst of five tests | `make test`, `top_disable` and `top_disable_host`, `_buffer`, `_backend`, `_msix` |
-| Disable, last response owed to the last CSTS poll with RDY = 1 | under 46 cycles (`T_drain`) | 16 cycles, worst of five tests | `make test`, the same five tests |
+| Disable, last request start after the CC.EN = 0 B | at most 2 cycles (`N_stop`) | 0 cycles, worst of six tests | `make test`, `top_disable` and `top_disable_host`, `_buffer`, `_backend`, `_msix`, `_desc` |
+| Disable, last response owed to the last CSTS poll with RDY = 1 | under 46 cycles (`T_drain`) | 17 cycles, worst of six tests | `make test`, the same six tests |
 | Synthesis setup slack at WC, whole block | 0 or more | +255 ps, on RTL before `71bd0b3`, not repeated since | `make synth` (see `doc/synthesis.rst`) |
 | Synthesis setup slack at WC and BC, units alone | 0 or more | WC +596 ps, BC +804 ps (`hnv_fw_queue`), WC +799 ps, BC +1,145 ps (`hnv_irq_coalesce`) | `make synth SYN_TOP=<unit>` |
 
