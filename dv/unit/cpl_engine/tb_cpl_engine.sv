@@ -508,11 +508,8 @@ module tb_cpl_engine
 
       // full CQ with other CQs still completing
       if (consume_stall[1]) begin
-        automatic
-        bit
-        full = (exp_tail[1] + 1) % entries(
-            1
-        ) == int'(cq_head[1]) && dut.u_list.count_q[1] != 0;
+        automatic bit full = (exp_tail[1] + 1) % entries(1) == int'(cq_head[1]);
+        full = full && pending_on(1) != 0;
         if (full) begin
           count_full_cycles++;
           if (aw_valid && aw_ready && cq_of_address(aw.addr) != 1) count_others_while_full++;
