@@ -88,6 +88,82 @@ module tb_dma_h2c;
     end
     for (longint unsigned k = 0; k < 64'(length); k += 32) host_owner[(sg.host_addr+k)>>5] = id;
     host_owner[(sg.host_addr+64'(length)-1)>>5] = id;
+    add_requests(sg.host_addr, sg.buf_addr, length);
+  endfunction
+
+  // EXPECTED DATA REQUESTS
+  // A segment is cut where the segment ends, at a 512-byte host block or at a
+  // 4 KiB buffer page, whichever comes first. Each request is one host read
+  // and one buffer write burst over the beats that hold its bytes.
+  typedef struct {
+    longint unsigned host_addr;
+    logic [31:0]     buf_addr;
+    int unsigned     length;
+  } request_t;
+
+  request_t        host_requests[longint unsigned][$];  // by host beat address
+  request_t        buf_requests [longint unsigned][$];  // by buffer beat address
+  logic     [31:0] failed_mask  [longint unsigned];  // buffer bytes of failed host reads
+  int unsigned     buf_writes_open;
+  int unsigned     count_host_requests;
+  int unsigned     count_buf_requests;
+  int unsigned     count_failed_reads;
+
+  function automatic void add_requests(input longint unsigned host_addr,
+                                       input logic [31:0] buf_addr, input int unsigned length);
+    longint unsigned done = 0;
+    while (done < 64'(length)) begin
+      request_t        request;
+      longint unsigned host_now = host_addr + done;
+      longint unsigned buf_now = 64'(buf_addr) + done;
+      longint unsigned block_end = (((host_now >> 9) + 1) << 9) - host_addr;
+      longint unsigned page_end = (((buf_now >> 12) + 1) << 12) - 64'(buf_addr);
+      longint unsigned stop = 64'(length);
+      if (block_end < stop) stop = block_end;
+      if (page_end < stop) stop = page_end;
+      request.host_addr = host_now;
+      request.buf_addr = 32'(buf_now);
+      request.length = int'(stop - done);
+      host_requests[host_now>>5].push_back(request);
+      buf_requests[buf_now>>5].push_back(request);
+      done = stop;
+    end
+  endfunction
+
+  function automatic int unsigned beats_of(input longint unsigned addr, input int unsigned length);
+    return int'(((addr + 64'(length) - 1) >> 5) - (addr >> 5)) + 1;
+  endfunction
+
+  // Takes the request that a host read or a buffer burst stands for, or
+  // reports that none does.
+  function automatic bit take_request(input bit host_side, input longint unsigned addr,
+                                      input int unsigned beats, output request_t request);
+    longint unsigned key = addr >> 5;
+    request_t candidates[$];
+    if (host_side && host_requests.exists(key)) candidates = host_requests[key];
+    if (!host_side && buf_requests.exists(key)) candidates = buf_requests[key];
+    foreach (candidates[i]) begin
+      longint unsigned start = host_side ? candidates[i].host_addr : 64'(candidates[i].buf_addr);
+      if (beats_of(start, candidates[i].length) == beats) begin
+        request = candidates[i];
+        candidates.delete(i);
+        if (host_side) count_host_requests++;
+        else count_buf_requests++;
+        if (host_side) host_requests[key] = candidates;
+        else buf_requests[key] = candidates;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void mark_failed(input request_t request);
+    count_failed_reads++;
+    for (int unsigned k = 0; k < request.length; k++) begin
+      longint unsigned byte_addr = 64'(request.buf_addr) + 64'(k);
+      if (!failed_mask.exists(byte_addr >> 5)) failed_mask[byte_addr>>5] = '0;
+      failed_mask[byte_addr>>5][byte_addr[4:0]] = 1'b1;
+    end
   endfunction
 
   // HOST READ MODEL
@@ -125,6 +201,10 @@ module tb_dma_h2c;
 
   task automatic clear_models();
     host_reads.delete();
+    host_requests.delete();
+    buf_requests.delete();
+    failed_mask.delete();
+    buf_writes_open = 0;
     buf_aws.delete();
     buf_bs.delete();
     buf_w_beat = 0;
@@ -144,6 +224,11 @@ module tb_dma_h2c;
       return;
     end
     head = buf_aws[0];
+    begin
+      longint unsigned line = (64'(head.ax.addr) >> 5) + 64'(buf_w_beat);
+      if (failed_mask.exists(line) && (failed_mask[line] & beat.strb) != '0)
+        fail($sformatf("buffer line %0h written with data of a failed host read", line));
+    end
     if (!check_w_bytes(beat.data, beat.strb, (64'(head.ax.addr) >> 5) + 64'(buf_w_beat))) return;
     if (beat.last != (buf_w_beat == int'(head.ax.len))) fail("buffer WLAST misplaced");
     if (buf_w_beat == int'(head.ax.len)) begin
@@ -180,6 +265,7 @@ module tb_dma_h2c;
       // Host reads
       if (ar_fire) begin
         host_read_t hr;
+        request_t   hr_request;
         if (ar.addr[4:0] != 0) fail("host AR not beat aligned");
         if (ar.size != AxiSizeBeat || ar.burst != AxiBurstIncr) fail("host AR type");
         if (ar.len > 15) fail("host AR longer than 16 beats");
@@ -194,7 +280,13 @@ module tb_dma_h2c;
         hr.sent = 0;
         hr.due = cycle + (fixed_delay ? host_delay : pick(0, host_delay));
         hr.err_beat = hr.beats;
+        if (!take_request(1'b1, ar.addr, hr.beats, hr_request)) begin
+          fail($sformatf("host AR %0h of %0d beats is not a request of any segment", ar.addr,
+                         hr.beats));
+          hr_request.length = 0;
+        end
         if (($urandom % 100) < host_err_pct) begin
+          if (hr_request.length != 0) mark_failed(hr_request);
           hr.err_beat = pick(0, hr.beats - 1);
           if (host_owner.exists(ar.addr >> 5)) xfers[host_owner[ar.addr>>5]].host_err = 1;
           else fail($sformatf("host AR to %0h outside every segment", ar.addr));
@@ -212,6 +304,7 @@ module tb_dma_h2c;
       // Buffer writes
       if (aw_fire) begin
         buf_aw_t ba;
+        request_t aw_request;
         longint unsigned line;
         if (buf_aw.addr[4:0] != 0) fail("buffer AW not beat aligned");
         if (buf_aw.size != AxiSizeBeat || buf_aw.burst != AxiBurstIncr) fail("buffer AW type");
@@ -219,6 +312,13 @@ module tb_dma_h2c;
         if ((buf_aw.addr >> 12) != ((buf_aw.addr + 32 * buf_aw.len) >> 12)) begin
           fail("buffer AW crosses 4 KiB");
         end
+        if (buf_aw.len > 16) fail("buffer AW longer than 17 beats");
+        if (!take_request(1'b0, 64'(buf_aw.addr), int'(buf_aw.len) + 1, aw_request)) begin
+          fail($sformatf("buffer AW %0h of %0d beats is not a request of any segment",
+                         buf_aw.addr, int'(buf_aw.len) + 1));
+        end
+        buf_writes_open++;
+        if (buf_writes_open > 16) fail("more than 16 buffer writes outstanding");
         line = 64'(buf_aw.addr) >> 5;
         ba.ax = buf_aw;
         ba.xfer = buf_owner.exists(line) ? buf_owner[line] : -1;
@@ -233,6 +333,7 @@ module tb_dma_h2c;
       if (b_fire) begin
         buf_b_t bb;
         bb = buf_bs.pop_front();
+        buf_writes_open--;
         if (bb.xfer >= 0) begin
           xfers[bb.xfer].writes_open--;
           if (bb.resp != 2'b00) xfers[bb.xfer].buf_err = 1;
@@ -291,6 +392,10 @@ module tb_dma_h2c;
     end
   end
 
+  final
+    $display("requests matched: %0d host reads, %0d buffer writes, %0d failed host reads",
+             count_host_requests, count_buf_requests, count_failed_reads);
+
   // SEQUENCE
   initial begin
     set_knobs();
@@ -301,6 +406,10 @@ module tb_dma_h2c;
     buf_w_ready = 0;
     buf_b_valid = 0;
     buf_b = '0;
+    buf_writes_open = 0;
+    count_host_requests = 0;
+    count_buf_requests = 0;
+    count_failed_reads = 0;
     rst_n = 0;
     repeat (5) @(posedge clk);
     rst_n <= 1;
