@@ -1098,11 +1098,23 @@ module tb_desc_walk;
   task automatic pass_by();
     int waiting_tag = 200;
     int done_before;
+    longint unsigned start = cycle;
     for (int k = 0; k < 8; k++) begin
       cmd_hold[100+k] = 1;
       build_prp(100 + k, 0, 1 << 20, 0, 4, 0, 0, PrpOk);
     end
-    while (ok_count < 8 + 0 || tag_state[107] == TagIssued) @(posedge clk);
+
+    // each list needs 4 of the 32 chunks, so all eight must become ready
+    for (int k = 0; k < 8; k++) begin
+      while (tag_state[100+k] == TagIssued) begin
+        @(posedge clk);
+        if (cycle - start > 200_000) begin
+          $display("TEST FAILED: eight 4-chunk lists did not all fit in the pool, tag %0d waits",
+                   100 + k);
+          $finish;
+        end
+      end
+    end
     repeat (50) @(posedge clk);
     build_prp(waiting_tag, 0, 3 * 4096, 0, 0, 0, 0, PrpOk);
     done_before = done_count;
@@ -1268,6 +1280,7 @@ module tb_desc_walk;
     end
     if (test_name == "all" || test_name == "recovery") begin
       stop_reinit();
+      pass_by();
       reset_mid_traffic();
     end
     if (test_name == "all" || test_name == "stress") begin
