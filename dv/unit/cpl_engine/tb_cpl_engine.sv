@@ -181,6 +181,7 @@ module tb_cpl_engine
   int unsigned exp_tail[NumQ];
   bit exp_phase[NumQ];
   bit halted[NumQ];
+  int unsigned pending_count[NumQ];  // completions taken whose CQE has not landed
   longint halted_at[NumQ];
   logic [HostAddrW-1:0] base[NumQ];
   logic [VecW-1:0] vector[NumQ];
@@ -308,6 +309,7 @@ module tb_cpl_engine
 
   function automatic void clear_model();
     for (int t = 0; t < NumTags; t++) tags[t].state = TagFree;
+    for (int q = 0; q < NumQ; q++) pending_count[q] = 0;
     aw_queue.delete();
     w_queue.delete();
     write_order.delete();
@@ -327,6 +329,7 @@ module tb_cpl_engine
       fail($sformatf("tag %0d offered twice (state %0d)", t, tags[t].state));
     if ($test$plusargs("trace")) $display("%0d cpl tag %0d sq %0d cq %0d", cycle, t, cpl.sqid, q);
     tags[t] = '{state: stopping ? TagDropped : TagPending, req: cpl, cq: q, taken: cycle};
+    if (!stopping) pending_count[q]++;
     count_cpl++;
   endfunction
 
@@ -380,6 +383,7 @@ module tb_cpl_engine
     if (!head_seen(int'(tags[t].req.sqid), int'(cqe.sqhd), tags[t].taken, cycle))
       fail($sformatf("tag %0d SQHD %0d was not the SQ head while the CQE was built", t, cqe.sqhd));
     tags[t].state = TagWritten;
+    pending_count[tags[t].cq]--;
     write_order.push_back(t);
     if (write_order.size() > written_max) written_max = write_order.size();
     if (write_order.size() > CqeWritesOut)
@@ -417,6 +421,15 @@ module tb_cpl_engine
       $finish;
     end
     if (rst_n && !ctrl.reinit) begin
+      // The exported tail covers every CQE that has landed and runs ahead of
+      // them by no more than the completions still waiting on that CQ.
+      for (int unsigned q = 0; q < NumQ; q++) begin
+        if (cq_valid[q] && !halted[q] && !stopping &&
+            (int'(cq_tail[q]) + entries(q) - exp_tail[q]) % entries(q) > pending_count[q])
+          fail($sformatf("CQ %0d exports tail %0d, CQEs landed up to %0d with %0d waiting", q,
+                         cq_tail[q], exp_tail[q], pending_count[q]));
+      end
+
       // coincidences the directed tests must reach
       if (dut.r0_fire && dut.add_valid_q && dut.add_cq_q == dut.r0_cq &&
           dut.u_list.count_q[dut.r0_cq] == 1)
@@ -477,6 +490,7 @@ module tb_cpl_engine
           if (cqe_done.sqid != tags[t].req.sqid || cqe_done.pool != tags[t].req.pool)
             fail($sformatf("tag %0d drained done fields", t));
           tags[t].state = TagFree;
+          pending_count[tags[t].cq]--;
           count_drained++;
         end else begin
           fail($sformatf("unexpected CQE done for tag %0d", t));
