@@ -246,11 +246,17 @@ module tb_desc_walk;
         if (ar.len > 15) fail("AR longer than 512 bytes");
         if ((first >> 12) != (last_beat >> 12)) fail($sformatf("AR crosses 4 KiB at %h", first));
         if ((first >> 9) != (last_beat >> 9)) fail($sformatf("AR crosses 512 B at %h", first));
+        if (first[2:0] != 0) fail($sformatf("AR at %h not a qword multiple", first));
         foreach (regions[i]) begin
           if (first >= regions[i].start && first < regions[i].stop &&
               last_beat < regions[i].stop) begin
             found = 1;
             err   = regions[i].err;
+
+            // a read starts at the list or segment address or at a 512-byte boundary
+            if (first != regions[i].start && first[8:0] != 0)
+              fail($sformatf("AR at %h starts inside a 512-byte block of the list at %h", first,
+                             regions[i].start));
           end
         end
         if (!found) fail($sformatf("AR outside every list region at %h len %0d", first, ar.len));
