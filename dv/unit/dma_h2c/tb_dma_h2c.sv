@@ -268,6 +268,7 @@ module tb_dma_h2c;
         request_t   hr_request;
         if (ar.addr[4:0] != 0) fail("host AR not beat aligned");
         if (ar.size != AxiSizeBeat || ar.burst != AxiBurstIncr) fail("host AR type");
+        if (ar.cache != 0 || ar.prot != 0) fail("host AR cache or prot not 0");
         if (ar.len > 15) fail("host AR longer than 16 beats");
         if ((ar.addr >> 9) != ((ar.addr + 32 * ar.len) >> 9)) fail("host AR leaves its block");
         if (int'(ar.id) >= ReadIds) fail("host AR ID out of range");
