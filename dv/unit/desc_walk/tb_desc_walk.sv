@@ -243,6 +243,7 @@ module tb_desc_walk;
         if (ar.id != HostIdDesc || ar.size != AxiSizeBeat || ar.burst != AxiBurstIncr) begin
           fail($sformatf("AR attributes id %0d size %0d burst %0d", ar.id, ar.size, ar.burst));
         end
+        if (ar.cache != 0 || ar.prot != 0) fail("AR cache or prot not 0");
         if (ar.len > 15) fail("AR longer than 512 bytes");
         if ((first >> 12) != (last_beat >> 12)) fail($sformatf("AR crosses 4 KiB at %h", first));
         if ((first >> 9) != (last_beat >> 9)) fail($sformatf("AR crosses 512 B at %h", first));
@@ -409,7 +410,8 @@ module tb_desc_walk;
     PrpBadListPtr,
     PrpBadEntry,
     PrpBadChain,
-    PrpReadError
+    PrpReadError,
+    PrpEntryReadError  // bad entry inside a failed read
   } prp_err_e;
 
   function automatic void build_prp(input int tag, input bit fw, input int len,
@@ -463,10 +465,12 @@ module tb_desc_walk;
         int count = (remaining > capacity) ? capacity - 1 : remaining;
         longint unsigned start = cursor;
         bit read_err = (err == PrpReadError) && (remaining <= capacity || $urandom_range(1) == 1);
+        if (err == PrpEntryReadError && next == 1) read_err = 1;
         if (read_err && sc == ScSuccess) sc = ScDataTransferError;
         else read_err = 0;
         for (int k = 0; k < count; k++) begin
           logic [63:0] entry = pages[next];
+          if (err == PrpEntryReadError && read_err && k == 0) entry = entry | 64'h10;
           if (err == PrpBadEntry && sc == ScSuccess && $urandom_range(3) == 0) begin
             entry = entry | (64'($urandom_range(1022)) + 1) * 4;
             sc = ScPrpOffsetInvalid;
@@ -513,7 +517,8 @@ module tb_desc_walk;
     SglSegAlign,
     SglBadChain,
     SglTooMany,
-    SglReadError
+    SglReadError,
+    SglTypeReadError  // unknown type inside a failed segment read
   } sgl_err_e;
 
   function automatic logic [127:0] sgl_desc(input logic [3:0] kind, input logic [63:0] addr,
@@ -609,11 +614,17 @@ module tb_desc_walk;
       end
     end
     if (err == SglBucketWrite && !to_device) sc = ScSuccess;
+    if (err == SglTypeReadError) begin
+      hnv_sgl_desc_t d = descs[0];
+      d.sgl_type = 4'h5;
+      descs[0] = d;
+      sc = direct ? ScSglTypeInvalid : ScDataTransferError;
+    end
 
     if (direct) begin
       f.dptr = descs[0];
       if (!(err inside {SglOk, SglBadType, SglBadSubtype, SglGranularity, SglBucketWrite,
-                        SglShort})) begin
+                        SglShort, SglTypeReadError})) begin
         sc = ScSuccess;
       end
       issue(tag, f, fw, len, to_device, sc);
@@ -641,7 +652,8 @@ module tb_desc_walk;
     for (int s = 0; s < segments; s++) begin
       longint unsigned cursor = seg_addr[s];
       bit last = s == segments - 1;
-      bit read_err = err == SglReadError && (last || coin());
+      bit read_err = (err == SglReadError && (last || coin())) ||
+          (err == SglTypeReadError && s == 0);
       for (int k = 0; k < per_seg[s]; k++) begin
         mem_write64(cursor, descs[index][63:0]);
         mem_write64(cursor + 8, descs[index][127:64]);
@@ -662,7 +674,7 @@ module tb_desc_walk;
           break;
         end
       end
-      if (read_err && err == SglReadError && sc == ScSuccess) begin
+      if (read_err && (err == SglTypeReadError || sc == ScSuccess)) begin
         sc = ScDataTransferError;
         add_region(seg_addr[s], cursor - seg_addr[s], 1);
         break;
@@ -1096,6 +1108,10 @@ module tb_desc_walk;
     build_prp(20, 1, 6000, 0, 1000, 0, 0, PrpOk);
     build_prp(21, 1, 20000, 0, 0, 0, 0, PrpReadError);
     build_prp(22, 0, 0, 0, 0, 0, 0, PrpOk);
+
+    // a failed list read ranks above a bad entry that it carries
+    build_prp(23, 0, 40 * 4096, 0, 0, 0, 0, PrpEntryReadError);
+    build_prp(24, 1, 40 * 4096, 1, 0, 0, 0, PrpEntryReadError);
     wait_all("prp errors");
   endtask
 
@@ -1153,6 +1169,10 @@ module tb_desc_walk;
     build_sgl(414, 0, 65536, 0, 40, 0, SglReadError);
     build_sgl(415, 1, 65536, 0, 40, 0, SglReadError);
     build_sgl(416, 0, 4096, 1, 1, 1, SglGranularity);
+
+    // a failed segment read ranks above a bad descriptor that it carries
+    build_sgl(417, 0, 65536, 0, 40, 0, SglTypeReadError);
+    build_sgl(418, 1, 65536, 0, 40, 0, SglTypeReadError);
     wait_all("sgl directed");
   endtask
 
