@@ -87,7 +87,17 @@ Weaknesses found by reasoning or review
   EvtCqeWriteError, so a CQE write whose AW was taken between the failed B
   and that read would not be caught.
 - The unit testbenches were written by the designers of their units. Only the
-  top-level testbench was written without reading the RTL.
+  top-level testbench was written without reading the RTL. The completion
+  engine, host-to-device DMA and descriptor walk benches have been gone
+  through for the source of their expected values (Unit testbenches in
+  ``doc/verification.rst``), and the others have not.
+- The completion engine bench takes three timings from the engine that the
+  documents do not state: CQE done and credit one cycle after the B, and CQE
+  writes no later than the cycle of the stop or one cycle after the B that
+  halts their CQ.
+- The descriptor walk bench checks that the pool is whole by reading its free
+  count inside the prefetch after every phase. Only the pass-by and recovery
+  tests also show it at the ports.
 - Mutant m28 is waived by argument, not by an ``eqy`` or ``mcy`` proof.
 - The formal check of the completion engine's CQE acknowledgement and
   crediting (``cpl_credit`` in ``make formal``) is bounded at 18 cycles and

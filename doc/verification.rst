@@ -11,7 +11,8 @@ specification decides which one is fixed.
 
 The bench is ``tb_top`` in ``dv/top``. It runs on Verilator with assertions on
 and random initial state, and every test prints ``TEST PASSED`` or
-``TEST FAILED``. Unit benches live in ``dv/unit`` and are not covered here.
+``TEST FAILED``. Unit benches live in ``dv/unit``, and the three that check
+the hardest units are described under Unit testbenches at the end.
 
 Structure
 ---------
@@ -466,3 +467,141 @@ These are counted by the bench and are planned as covergroups:
 * MSI-X covering one CQE and several CQEs
 * doorbell events of each kind
 * reset and disable with requests open on every port
+
+Unit testbenches
+----------------
+
+The completion engine, the descriptor prefetch with the segment walker, and
+the two DMA directions have benches of their own. They were written by the
+designers of those units. We went through three of them to find where each
+expected value comes from, reading the bench sources, the shared DMA bench
+code (``dv/unit/common/tb_dma_segments.svh``), ``doc/interface.rst``,
+``doc/architecture.rst`` and ``doc/model_check.rst``. Of ``rtl/`` we read only
+the list of functions in the package, to see that no bench computes an
+expected value with a design function. We did not read any RTL body of these
+units, and we did not go through the device-to-host bench
+(``dv/unit/dma_c2h``) beyond the code it shares.
+
+.. table::
+
+   ===================  ===============================  =========================================
+   Bench                Tests                            Source of the expected values
+   ===================  ===============================  =========================================
+   ``tb_cpl_engine``    ``cpl_*``, and ``cpl_large_*``   A host model of every CQ (slot states,
+                        at 129 queues and 1,024 tags     expected tail and phase), a table of the
+                                                         completions taken, and the SQ heads that
+                                                         the bench drives
+   ``tb_dma_h2c``       ``dma_h2c_*``                    Host memory that holds a hash of each
+                                                         byte address, the segment map of every
+                                                         transfer and the errors the bench injects
+   ``tb_desc_walk``     ``desc_walk_*``                  A builder that writes PRP lists and SGL
+                                                         segments into host memory and predicts
+                                                         the status and the byte-to-host map of
+                                                         each command
+   ===================  ===============================  =========================================
+
+Completion engine
+~~~~~~~~~~~~~~~~~
+
+Every CQE is matched to its completion by CID and checked for CQ, slot,
+phase, status, DW0, DW1 = 0 and an SQHD that the SQ head held while the CQE
+was built. A slot must be free by the last head doorbell, one slot stays
+empty, and a credit follows only the OKAY B of a CQE on a CQ with interrupts
+on that has not halted. All of this comes from the bench model.
+
+* The count of cycles in which CQ 1 is full used the engine's own list
+  count. It now takes the pending count from the model.
+* We added a check of the exported CQ tail in every cycle. It must cover
+  every CQE that has landed and may run ahead of them by no more than the
+  completions still waiting on that CQ. Before, the tail was compared only
+  when the bench had drained.
+* Some directed tests must reach a coincidence a number of times, such as an
+  add meeting the removal of the last entry, a head doorbell in the cycle of
+  a removal, or a stale proposal dropped at R0. These counts read the
+  picker, R0 and add stages inside the engine. The rules they observe are
+  stated in the cycle model of the completion ordering model check, and the
+  counts give no expected value.
+* Three timings are not stated in the documents and are taken as the engine
+  has them. The CQE-done and credit outputs follow the B by exactly one
+  cycle, a CQE write may not start later than the cycle of the stop, and none
+  may start more than one cycle after the B that halts its CQ. The checks
+  stay this strict, so a change of the engine timing will need the bench
+  changed too.
+
+Host-to-device DMA
+~~~~~~~~~~~~~~~~~~
+
+Each buffer byte is checked against the hash of the host byte that the
+segment map gives. A byte outside every segment or written twice fails, and
+an OK response needs every byte of the transfer written and every buffer B
+returned. A response status must match the injected errors. The bench
+probes nothing inside the DMA.
+
+We added checks taken from the Host memory port and Data buffer port
+sections:
+
+* The bench cuts every segment where it ends, at a 512-byte host block or at
+  a 4 KiB buffer page. Each host read and each buffer write burst must be
+  exactly one of those requests, over the beats that hold its bytes.
+* A buffer burst is at most 17 beats, and at most 16 buffer writes are
+  outstanding. Host reads have AxCACHE and AxPROT 0.
+* No buffer byte of a host read that was answered with an error may be
+  written.
+
+The 0.88 beats per cycle floor of the throughput tests is the data-rate
+budget of the architecture. The stop check in the shared code lets a request
+whose valid rises in the first cycle of the stop pass. That one-cycle
+allowance follows the DMA and is not stated in the documents.
+
+Descriptor prefetch and segment walker
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The builder predicts the status of each command and its DNR from the
+descriptor checks and the status table, and a map from command bytes to host
+addresses and bit buckets. Segments must follow that map, stay in one host
+page and one descriptor, and carry the transfer's buffer address, tag,
+direction and flags. The bench also expects segments to end only at a
+transfer end, a descriptor end or a page boundary. That is stricter than the
+interface text, which only bounds a segment, and matches the request example
+there.
+
+* A descriptor read must start at a qword multiple, and at the list or
+  segment address or a 512-byte boundary, with AxCACHE and AxPROT 0 (Host
+  memory port). Before, any start inside the list was taken.
+* Two PRP commands carry a bad list entry, and two SGL commands an unknown
+  descriptor type, inside a list or segment read that fails. One of each
+  comes from firmware. The status must be Data Transfer Error, because a
+  failed read ranks above the first failing entry. Before, every command carried
+  only one kind of error, so the order of the descriptor errors was not
+  checked.
+* The pool test took the eight 4-chunk lists as ready after any eight
+  commands had succeeded. It now waits for each of the eight, with a bound.
+* The recovery test now runs the same pool test after the reinitialization,
+  so the ports show that all 32 chunks came back.
+* ``wait_all`` and the stop test still read the pool's free count and free
+  map inside the prefetch. The rule they check, that chunks return at the
+  end of a fetch, at the end of the data phase, on a descriptor error and at
+  the reinitialization, is stated under Flow control and reservations in the
+  architecture. The ``+trace`` printout also reads internal signals, and it
+  checks nothing.
+
+Results
+~~~~~~~
+
+Each bench was run with ``make test-one`` on its whole ``tests.txt`` after
+the changes above.
+
+.. table::
+
+   ==================  =====  ======  ==========================================
+   Bench               Tests  Passed  Notes
+   ==================  =====  ======  ==========================================
+   ``tb_cpl_engine``   19     19      Includes the three ``cpl_large_*`` tests
+   ``tb_dma_h2c``      9      9       In ``dma_h2c_random_1`` to ``_3``, 92 to
+                                      108 host reads per test fail, and none of
+                                      their bytes reaches the buffer
+   ``tb_desc_walk``    4      4
+   ==================  =====  ======  ==========================================
+
+The device-to-host tests (``dma_c2h_*``) were not run, because the shared
+code did not change.
