@@ -14,12 +14,6 @@ Failing tests
   the difference (687 high and 197 low reads in 150,000 cycles, where the
   stated shares give 707 and 177 with an error below 4 and 1). With every
   class loaded the shares are exact. This is a fault in the arbiter.
-- ``top_disable_buffer``: with the buffer slowed from the start, the host
-  reads of Writes never reach 64 open, so the test's own disable conditions
-  are not met. This is a fault in the bench, which now slows the buffer only
-  once the conditions hold.
-- ``top_disable_desc``: listed until it is run again on the round-robin pool
-  fix, before which it failed only on the capacity check.
 
 Targets not yet measured or met
 -------------------------------

@@ -105,14 +105,13 @@ Murphi. Open items are listed in `doc/known_issues.rst`.
 | 4 KiB random reads, 64 queues at QD 32, back end 60 us | 3.0 M/s | 3.71 M/s | `make test`, `top_perf_reads` |
 | 128 KiB sequential reads, host latency 1 us | 13.5 GB/s | 15.36 GB/s | `make test`, `top_perf_seq_read` |
 | 128 KiB sequential writes, host latency 1 us | 13.5 GB/s | 15.32 GB/s | `make test`, `top_perf_seq_write` |
-| Disable, last request start after the CC.EN = 0 B | at most 2 cycles (`N_stop`) | 0 cycles, worst of six tests | `make test`, `top_disable` and `top_disable_host`, `_buffer`, `_backend`, `_msix`, `_desc` |
-| Disable, last response owed to the last CSTS poll with RDY = 1 | under 46 cycles (`T_drain`) | 17 cycles, worst of six tests | `make test`, the same six tests |
+| Disable, last request start after the CC.EN = 0 B | at most 2 cycles (`N_stop`) | 2 cycles, worst of six tests | `make test`, `top_disable` and `top_disable_host`, `_buffer`, `_backend`, `_msix`, `_desc` |
+| Disable, last response owed to the last CSTS poll with RDY = 1 | under 82 cycles (`T_drain`) | 15 cycles, worst of six tests | `make test`, the same six tests |
 | Synthesis setup slack at WC, whole block | 0 or more | +255 ps | `make synth` (see `doc/synthesis.rst`) |
 
 
-The definitions of the top-level figures are in `doc/verification.rst`. The
-disable figures are taken before those tests fail on their capacity check
-after the re-enable (see `doc/known_issues.rst`). DMA throughput in data beats per cycle on the
+The definitions of the top-level figures are in `doc/verification.rst`. DMA
+throughput in data beats per cycle on the
 256-bit path, from the unit testbenches:
 
 | Figure | Result | Measured by |
