@@ -70,6 +70,8 @@ Weaknesses found by reasoning or review
   drain-window assertion in ``hnv_top`` fires on it. The device-to-host lane
   shift takes no input in the cycle in which it ends a job whose output is
   one beat longer than its input. No test has hit this case.
+- The reference model can predict DNR, and its check stays off until the
+  verification side turns it on against the DNR column of the status table.
 - ``top_cqe_write_error_delete`` takes the CQ tail when firmware reads
   EvtCqeWriteError, so a CQE write whose AW was taken between the failed B
   and that read would not be caught.
