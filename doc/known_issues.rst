@@ -9,11 +9,7 @@ hang entries.
 Failing tests
 -------------
 
-- ``top_wrr_weights``: with the medium class empty, the high class gets
-  about 3.5 grants per turn instead of HPW + 1 = 4, and the low class takes
-  the difference (687 high and 197 low reads in 150,000 cycles, where the
-  stated shares give 707 and 177 with an error below 4 and 1). With every
-  class loaded the shares are exact. This is a fault in the arbiter.
+No test of ``make test`` is listed as failing.
 
 Targets not yet measured or met
 -------------------------------
