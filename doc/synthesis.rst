@@ -95,10 +95,10 @@ Full design by unit
 as a module and stops before technology mapping. The cells are therefore
 generic gates (AND, OR, XOR, NOT and MUX of Yosys), which do not map one to
 one onto ASAP7 cells. The flops are mapped to ASAP7 cells, so their count and
-area are exact. The run took 21 minutes and 1.9 GB, while the mapped run
+area are exact. The run took 11 minutes and 1.6 GB, while the mapped run
 below did not finish in 58 minutes.
 
-.. list-table:: ``make unit-stat`` (its script, run on ``3304535``, RTL of main ``ca0a3ce``)
+.. list-table:: ``make unit-stat`` (its script, run on main ``2f621c7``)
    :header-rows: 1
 
    * - Unit
@@ -107,37 +107,37 @@ below did not finish in 58 minutes.
      - Macros
      - Flop area
    * - ``hnv_cmd_parser``
-     - 14,619
-     - 4,447
+     - 14,626
+     - 4,448
      - 0
      - 1,652
    * - ``hnv_cpl_engine``
-     - 85,157
+     - 85,161
      - 10,620
      - 24
      - 3,966
    * - ``hnv_ctx_table``
-     - 31,881
-     - 3,550
-     - 60
-     - 1,316
+     - 31,711
+     - 3,523
+     - 28
+     - 1,307
    * - ``hnv_desc_fetch``
-     - 36,463
-     - 5,962
+     - 36,599
+     - 5,979
      - 10
-     - 2,223
+     - 2,229
    * - ``hnv_dispatch``
-     - 11,219
+     - 11,217
      - 2,878
      - 0
      - 1,050
    * - ``hnv_dma_c2h``
-     - 23,736
+     - 23,677
      - 4,968
      - 4
      - 1,829
    * - ``hnv_dma_h2c``
-     - 44,068
+     - 44,085
      - 10,447
      - 4
      - 3,841
@@ -157,7 +157,7 @@ below did not finish in 58 minutes.
      - 0
      - 1,911
    * - ``hnv_queue_state``
-     - 89,557
+     - 89,559
      - 12,581
      - 8
      - 4,767
@@ -167,8 +167,8 @@ below did not finish in 58 minutes.
      - 0
      - 40
    * - ``hnv_regs``
-     - 8,848
-     - 1,870
+     - 8,853
+     - 1,871
      - 0
      - 694
    * - ``hnv_seg_walk``
@@ -177,10 +177,10 @@ below did not finish in 58 minutes.
      - 8
      - 756
    * - ``hnv_sq_arbiter``
-     - 142,700
-     - 2,367
+     - 63,419
+     - 2,809
      - 0
-     - 897
+     - 1,065
    * - ``hnv_sq_fetch``
      - 19,334
      - 4,144
@@ -192,16 +192,17 @@ below did not finish in 58 minutes.
      - 0
      - 0
    * - Total
-     - 579,503
-     - 75,307
-     - 131
-     - 28,027
+     - 500,162
+     - 75,741
+     - 99
+     - 28,191
 
-``hnv_sq_arbiter`` is mostly multiplexers (142,700 generic cells against
-2,367 flops), from its per-queue lookup of per-CQ credit.
-``hnv_queue_state`` and ``hnv_cpl_engine`` follow it. The total of 131 macros
-includes the four ``fakeram7_256x32`` of the context fields RAM that the flat
-synthesis below removes.
+Main ``2f621c7`` holds the arbiter restructure, which keeps the SQ credit
+flags by CQ broadcast. On ``3304535`` (RTL of main ``ca0a3ce``), before it,
+``hnv_sq_arbiter`` had 142,700 generic cells and 2,367 flops,
+``hnv_ctx_table`` had 60 macros, and the block had 579,503 generic cells,
+75,307 flops and 131 macros. ``hnv_queue_state`` and ``hnv_cpl_engine`` are
+now the largest units.
 
 Whole-block synthesis
 ---------------------
@@ -432,8 +433,9 @@ We lay out unit by unit at full size, with ``SYN_TOP`` set to one unit of
   much smaller queue and context counts, which change the tables and the
   macro shapes that the RAM wrappers pick, so it would not be the netlist
   that is taped out.
-- ``hnv_sq_arbiter`` alone is 90,298 cells at full size, so it cannot be
-  laid out whole until its per-queue credit lookup is restructured.
+- ``hnv_sq_arbiter`` alone was 90,298 cells at full size before its
+  restructure. Its generic cells have since fallen from 142,700 to 63,419,
+  and it has not been synthesized alone again.
 - A unit alone is small enough for two cores and a few hours.
 
 A unit alone sees the port budgets at its own ports, which is tighter than
@@ -447,10 +449,10 @@ Two units whose RTL was not under change were laid out with ``make pnr``
 at full size, ``hnv_irq_coalesce`` on main ``20cd269`` with two cores and
 ``hnv_fw_queue`` on ``0069c03`` (RTL of main ``8412eba``) with one core.
 ``hnv_host_port`` was started on ``3125f48`` (RTL of main ``ca0a3ce``) with
-one core. The machine ran far above its core count during these runs, so
-every stage took several times its usual length, and none of the three had
-finished detail routing when this was written (``hnv_host_port`` was in
-placement). The table gives the flow's
+one core and stopped in placement, to free its core for the per-unit
+statistics above. The machine ran far above its core count during these runs, so
+every stage took several times its usual length, and neither of the two had
+finished detail routing when this was written. The table gives the flow's
 figures up to the last finished stage. Its slacks are the worst of WC and
 BC, with the flow's parasitic estimates.
 
@@ -601,19 +603,19 @@ Not run
 - ASAP7 cells and area per unit for the whole block. The hierarchical
   ``make synth`` did not finish (see above), so the per-unit table gives
   generic cells.
-- Whole-block synthesis and timing on the current RTL. The last figures are
-  from the earlier flat run. The arbiter restructure was not in main when
-  this was written, so the rerun that it calls for has not been made either.
+- Whole-block synthesis and timing on the current RTL, including the arbiter
+  restructure of main ``2f621c7``. The last figures are from the earlier
+  flat run.
 - A reduced-size ``hnv_top``, which we decided against (see the layout plan).
-- Layout of ``hnv_seg_walk`` and ``hnv_cpl_engine``, whose RTL was not
-  under change, for lack of time and cores.
+- Layout of ``hnv_seg_walk``, ``hnv_cpl_engine`` and ``hnv_host_port``
+  (stopped in placement), whose RTL was not under change, for lack of time
+  and cores.
 - Layout of the units whose RTL was under change: ``hnv_regs``,
   ``hnv_recovery``, ``hnv_queue_state``, ``hnv_cmd_parser``,
   ``hnv_dispatch`` and ``hnv_desc_fetch``, ``hnv_sq_arbiter``,
   ``hnv_sq_fetch`` and ``hnv_ctx_table``, and ``hnv_dma_c2h`` and
-  ``hnv_dma_h2c``. ``hnv_sq_arbiter``, ``hnv_queue_state`` and
-  ``hnv_cpl_engine`` are the largest units and may not fit one layout at
-  full size.
+  ``hnv_dma_h2c``. ``hnv_queue_state`` and ``hnv_cpl_engine`` are the
+  largest units and may not fit one layout at full size.
 - Gate-level simulation of a routed netlist (``6_final.v``).
 - ``syn/final_timing.tcl`` and the per-corner checks of
   ``scripts/check_pnr.py`` on a finished layout, since none finished.
