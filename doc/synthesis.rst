@@ -445,7 +445,7 @@ timed only in the whole-block synthesis.
 Unit layouts
 ------------
 
-Two units whose RTL was not under change were laid out with ``make pnr``
+Two units whose RTL was not under change were started with ``make pnr``
 at full size, ``hnv_irq_coalesce`` on main ``20cd269`` with two cores and
 ``hnv_fw_queue`` on ``0069c03`` (RTL of main ``8412eba``) with one core.
 ``hnv_host_port`` was started on ``3125f48`` (RTL of main ``ca0a3ce``) with
