@@ -336,7 +336,10 @@
     bring_up();
     for (int unsigned q = 1; q <= 3; q++) host_create_pair(q, 64, q);
     host_create_pair(4, 64, 4, 0, 16);
-    apply_port_backpressure(port);
+
+    // A slow buffer keeps the host reads of Writes from ever reaching 64, so
+    // it slows down only once the other conditions are met.
+    if (port != "buffer") apply_port_backpressure(port);
 
     // routed commands stay in the FIFO
     fw_rcmd_hold = 1;
@@ -362,6 +365,11 @@
       ready = host_reads_open >= 64 && host_w_owed > 0 && be_open_xfers > 0 &&
           host_cqe_b_owed > 0 && cqs[4].arrived == 15;
     end
+    if (port == "buffer") begin
+      apply_port_backpressure(port);
+      repeat (200) @(posedge vif.clk);
+    end
+
     // list reads that answer last, the longest path to the idle state
     if (port == "desc") begin
       host_desc_rd_lat_extra = 1500;
@@ -509,6 +517,11 @@
     cc.en = 1'b1;
     reg_write(32'(RegCc), cc);
     if (fw_event_count(EvtDrainDone) != 0) tb_error("drain ended before CC.EN = 1 was written");
+    repeat (100) @(posedge vif.clk);
+    fw_read(FwStatus, status);
+    if (fw_status_state(status) != 4)
+      tb_error($sformatf("recovery state %0d after CC.EN = 1 during the drain, expected 4",
+                         fw_status_state(status)));
 
     wait_event(EvtDrainDone, 0, 20000, seen);
     if (!seen) tb_error("no EvtDrainDone after a CC.EN = 1 written during the drain");
@@ -973,14 +986,17 @@
         run_with_error(1, OpcWrite, 400 + 8 * (2 * kind + sgl), 7, layout, kind == 1);
       end
 
-    // data buffer on both directions
-    for (int unsigned sgl = 0; sgl < 2; sgl++) begin
-      layout = layout_default();
-      layout.sgl = (sgl == 1);
-      layout.inject = InjBuffer;
-      run_with_error(1, OpcRead, 500 + 8 * sgl, 3, layout, 0);
-      run_with_error(1, OpcWrite, 600 + 8 * sgl, 3, layout, 0);
-    end
+    // data buffer on both directions, SLVERR then DECERR
+    for (int unsigned kind = 0; kind < 2; kind++)
+      for (int unsigned sgl = 0; sgl < 2; sgl++) begin
+        buf_err_resp = (kind == 1) ? AxiRespDecerr : AxiRespSlverr;
+        layout = layout_default();
+        layout.sgl = (sgl == 1);
+        layout.inject = InjBuffer;
+        run_with_error(1, OpcRead, 500 + 8 * (2 * kind + sgl), 3, layout, 0);
+        run_with_error(1, OpcWrite, 600 + 8 * (2 * kind + sgl), 3, layout, 0);
+      end
+    buf_err_resp = AxiRespSlverr;
 
     // SQE reads of SQ 2, SLVERR then DECERR
     fw_auto_resume = 1;

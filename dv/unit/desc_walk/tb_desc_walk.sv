@@ -243,14 +243,21 @@ module tb_desc_walk;
         if (ar.id != HostIdDesc || ar.size != AxiSizeBeat || ar.burst != AxiBurstIncr) begin
           fail($sformatf("AR attributes id %0d size %0d burst %0d", ar.id, ar.size, ar.burst));
         end
+        if (ar.cache != 0 || ar.prot != 0) fail("AR cache or prot not 0");
         if (ar.len > 15) fail("AR longer than 512 bytes");
         if ((first >> 12) != (last_beat >> 12)) fail($sformatf("AR crosses 4 KiB at %h", first));
         if ((first >> 9) != (last_beat >> 9)) fail($sformatf("AR crosses 512 B at %h", first));
+        if (first[2:0] != 0) fail($sformatf("AR at %h not a qword multiple", first));
         foreach (regions[i]) begin
           if (first >= regions[i].start && first < regions[i].stop &&
               last_beat < regions[i].stop) begin
             found = 1;
             err   = regions[i].err;
+
+            // a read starts at the list or segment address or at a 512-byte boundary
+            if (first != regions[i].start && first[8:0] != 0)
+              fail($sformatf("AR at %h starts inside a 512-byte block of the list at %h", first,
+                             regions[i].start));
           end
         end
         if (!found) fail($sformatf("AR outside every list region at %h len %0d", first, ar.len));
@@ -403,7 +410,8 @@ module tb_desc_walk;
     PrpBadListPtr,
     PrpBadEntry,
     PrpBadChain,
-    PrpReadError
+    PrpReadError,
+    PrpEntryReadError  // bad entry inside a failed read
   } prp_err_e;
 
   function automatic void build_prp(input int tag, input bit fw, input int len,
@@ -457,10 +465,12 @@ module tb_desc_walk;
         int count = (remaining > capacity) ? capacity - 1 : remaining;
         longint unsigned start = cursor;
         bit read_err = (err == PrpReadError) && (remaining <= capacity || $urandom_range(1) == 1);
+        if (err == PrpEntryReadError && next == 1) read_err = 1;
         if (read_err && sc == ScSuccess) sc = ScDataTransferError;
         else read_err = 0;
         for (int k = 0; k < count; k++) begin
           logic [63:0] entry = pages[next];
+          if (err == PrpEntryReadError && read_err && k == 0) entry = entry | 64'h10;
           if (err == PrpBadEntry && sc == ScSuccess && $urandom_range(3) == 0) begin
             entry = entry | (64'($urandom_range(1022)) + 1) * 4;
             sc = ScPrpOffsetInvalid;
@@ -507,7 +517,8 @@ module tb_desc_walk;
     SglSegAlign,
     SglBadChain,
     SglTooMany,
-    SglReadError
+    SglReadError,
+    SglTypeReadError  // unknown type inside a failed segment read
   } sgl_err_e;
 
   function automatic logic [127:0] sgl_desc(input logic [3:0] kind, input logic [63:0] addr,
@@ -603,11 +614,17 @@ module tb_desc_walk;
       end
     end
     if (err == SglBucketWrite && !to_device) sc = ScSuccess;
+    if (err == SglTypeReadError) begin
+      hnv_sgl_desc_t d = descs[0];
+      d.sgl_type = 4'h5;
+      descs[0] = d;
+      sc = direct ? ScSglTypeInvalid : ScDataTransferError;
+    end
 
     if (direct) begin
       f.dptr = descs[0];
       if (!(err inside {SglOk, SglBadType, SglBadSubtype, SglGranularity, SglBucketWrite,
-                        SglShort})) begin
+                        SglShort, SglTypeReadError})) begin
         sc = ScSuccess;
       end
       issue(tag, f, fw, len, to_device, sc);
@@ -635,7 +652,8 @@ module tb_desc_walk;
     for (int s = 0; s < segments; s++) begin
       longint unsigned cursor = seg_addr[s];
       bit last = s == segments - 1;
-      bit read_err = err == SglReadError && (last || coin());
+      bit read_err = (err == SglReadError && (last || coin())) ||
+          (err == SglTypeReadError && s == 0);
       for (int k = 0; k < per_seg[s]; k++) begin
         mem_write64(cursor, descs[index][63:0]);
         mem_write64(cursor + 8, descs[index][127:64]);
@@ -656,7 +674,7 @@ module tb_desc_walk;
           break;
         end
       end
-      if (read_err && err == SglReadError && sc == ScSuccess) begin
+      if (read_err && (err == SglTypeReadError || sc == ScSuccess)) begin
         sc = ScDataTransferError;
         add_region(seg_addr[s], cursor - seg_addr[s], 1);
         break;
@@ -1090,6 +1108,10 @@ module tb_desc_walk;
     build_prp(20, 1, 6000, 0, 1000, 0, 0, PrpOk);
     build_prp(21, 1, 20000, 0, 0, 0, 0, PrpReadError);
     build_prp(22, 0, 0, 0, 0, 0, 0, PrpOk);
+
+    // a failed list read ranks above a bad entry that it carries
+    build_prp(23, 0, 40 * 4096, 0, 0, 0, 0, PrpEntryReadError);
+    build_prp(24, 1, 40 * 4096, 1, 0, 0, 0, PrpEntryReadError);
     wait_all("prp errors");
   endtask
 
@@ -1098,11 +1120,23 @@ module tb_desc_walk;
   task automatic pass_by();
     int waiting_tag = 200;
     int done_before;
+    longint unsigned start = cycle;
     for (int k = 0; k < 8; k++) begin
       cmd_hold[100+k] = 1;
       build_prp(100 + k, 0, 1 << 20, 0, 4, 0, 0, PrpOk);
     end
-    while (ok_count < 8 + 0 || tag_state[107] == TagIssued) @(posedge clk);
+
+    // each list needs 4 of the 32 chunks, so all eight must become ready
+    for (int k = 0; k < 8; k++) begin
+      while (tag_state[100+k] == TagIssued) begin
+        @(posedge clk);
+        if (cycle - start > 200_000) begin
+          $display("TEST FAILED: eight 4-chunk lists did not all fit in the pool, tag %0d waits",
+                   100 + k);
+          $finish;
+        end
+      end
+    end
     repeat (50) @(posedge clk);
     build_prp(waiting_tag, 0, 3 * 4096, 0, 0, 0, 0, PrpOk);
     done_before = done_count;
@@ -1135,6 +1169,10 @@ module tb_desc_walk;
     build_sgl(414, 0, 65536, 0, 40, 0, SglReadError);
     build_sgl(415, 1, 65536, 0, 40, 0, SglReadError);
     build_sgl(416, 0, 4096, 1, 1, 1, SglGranularity);
+
+    // a failed segment read ranks above a bad descriptor that it carries
+    build_sgl(417, 0, 65536, 0, 40, 0, SglTypeReadError);
+    build_sgl(418, 1, 65536, 0, 40, 0, SglTypeReadError);
     wait_all("sgl directed");
   endtask
 
@@ -1268,6 +1306,7 @@ module tb_desc_walk;
     end
     if (test_name == "all" || test_name == "recovery") begin
       stop_reinit();
+      pass_by();
       reset_mid_traffic();
     end
     if (test_name == "all" || test_name == "stress") begin
