@@ -9,21 +9,7 @@ hang entries.
 Failing tests
 -------------
 
-- ``top_disable_host``, ``top_disable_buffer``, ``top_disable_backend``
-  and ``top_disable_msix``: with the back end holding every command, only 1,000 commands reached it at
-  once in round robin, and behind a held routed-command FIFO only 139 SQEs
-  were fetched. The specification gives the urgent class its own contexts
-  and staging slots only in weighted round robin, so 1,016 commands and at
-  least 152 SQEs (32 in the FIFO and 120 staged) are expected. Round robin
-  now lends the urgent reserve to I/O SQs, and ``top_cqe_write_error_delete``,
-  ``top_disable`` and ``top_disable_desc`` pass with it, but these four tests
-  have not been run again. The drain
-  itself meets ``N_stop`` and ``T_drain`` in all six disable tests. This
-  costs capacity and is not a hang.
-- ``top_disable_enable_during_drain``: an assertion in the dispatcher fires
-  when a command that had no transfer gets its command response while
-  ``abort_all`` is high, which the back-end rules allow. The drain does not
-  reach EvtDrainDone in that test.
+No test of ``make test`` is listed as failing.
 
 Targets not yet measured or met
 -------------------------------
@@ -35,9 +21,12 @@ Targets not yet measured or met
   its five variants on one fixed seed each. ``top_disable_desc`` makes a
   descriptor list read the last response owed, but the six results waiting
   ahead of it that set T_drain are not forced.
-- The 200,000-command acceptance run of the first use case is not in
-  ``make test``. The random tests run 600 to 800 commands each, and no run of
-  200,000 commands has been made.
+- The 200,000-command acceptance run (``make acceptance``) has not been
+  completed. The one run made was cut short at 10,954 commands with no check
+  failing, and its end-of-test checks did not run (see
+  ``doc/verification.rst``). The machine was shared, and each job got about
+  a tenth of a core. A job completes about 25 commands per second of its own
+  CPU time, so the full run needs about two CPU hours.
 - ``make pnr`` has been run on two units only, and the whole-block synthesis
   has no area by unit (see ``doc/synthesis.rst``). The gate-level test of the
   synthesized netlist from unknown state has not been run.
@@ -46,8 +35,19 @@ Targets not yet measured or met
   arbiter, mostly the per-SQ lookup of its CQ's slot credit. That lookup has
   since been replaced by per-SQ credit flags, and ``make synth`` has not been
   run again since then.
-- ``make coverage`` does not exist yet, so the 90 % line and branch target is
-  unmeasured.
+- ``make coverage`` has been run once, on the design and tests of the
+  ``accept`` branch before it merged the recovery and firmware tests (main at
+  the disable drain fix), and it was stopped after the unit tests and 20 of
+  the 31 top-level tests. Its line and branch figures (97.9 % each) cover
+  only those tests, and the target has not passed as a whole.
+- No test reads back most of the firmware window registers that firmware
+  writes, so those read paths in ``hnv_regs`` are not covered.
+- The cover point counts of that run are not valid. ``hnv_tb_cover`` then
+  counted random initial values as hits in the first cycles of every test,
+  about one false hit per test and point, so no point can be shown hit from
+  them. The fault is fixed, but ``make coverage`` has not been run since.
+- The ``status_sgl_count`` point (more than 256 SGL descriptors) is driven by
+  no test.
 
 Features not yet built or not yet verified at the top level
 -----------------------------------------------------------
@@ -84,7 +84,17 @@ Weaknesses found by reasoning or review
   EvtCqeWriteError, so a CQE write whose AW was taken between the failed B
   and that read would not be caught.
 - The unit testbenches were written by the designers of their units. Only the
-  top-level testbench was written without reading the RTL.
+  top-level testbench was written without reading the RTL. The completion
+  engine, host-to-device DMA and descriptor walk benches have been gone
+  through for the source of their expected values (Unit testbenches in
+  ``doc/verification.rst``), and the others have not.
+- The completion engine bench takes three timings from the engine that the
+  documents do not state: CQE done and credit one cycle after the B, and CQE
+  writes no later than the cycle of the stop or one cycle after the B that
+  halts their CQ.
+- The descriptor walk bench checks that the pool is whole by reading its free
+  count inside the prefetch after every phase. Only the pass-by and recovery
+  tests also show it at the ports.
 - Mutant m28 is waived by argument, not by an ``eqy`` or ``mcy`` proof.
 - The formal check of the completion engine's CQE acknowledgement and
   crediting (``cpl_credit`` in ``make formal``) is bounded at 18 cycles and

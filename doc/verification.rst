@@ -130,7 +130,11 @@ Every check below fails the test at once with a line that names the command.
 * Exactly one CQE per command: a CQE for no command in flight, a second CQE,
   and a command without CQE at the end all fail.
 * A CQE comes after its data: every data write of the command must have its B
-  before the CQE's AW, and a Read's data must be complete in host memory.
+  before the CQE's AW, and a Read's data must be complete in host memory. For
+  a command that reached the back end, the CQE's AW must also follow a
+  back-end command response of that command, so a Write is complete on the
+  media before its CQE. Commands with equal back-end fields are told apart
+  only by count, and each CQE takes the oldest response of its key.
 * An MSI-X comes after a CQE: each request needs the B (OKAY) of a CQE of an
   interrupt-enabled CQ of that vector, from an earlier cycle and not yet
   covered. The block counts a B a few cycles after it arrives, so a request
@@ -285,6 +289,7 @@ Each test is a ``+TEST`` name of ``tb_top``. The runner gives every entry of
    random_one            Mixed Read, Write and Flush on one queue with random sizes, offsets,
                          SGLs and errors, reordering host, backpressure on every port
    random_many           The same on 4 to 16 queues that partly share CQs, RR or WRR
+   acceptance            The acceptance mix (see below), 2,000 commands in ``make test``
    reset_only            Reset after bring-up, register values after reset, bring-up again
    reset_first_cycle     Register accesses and a back-end transfer request offered through
                          reset and in the first cycle after it
@@ -306,8 +311,9 @@ Each test is a ``+TEST`` name of ``tb_top``. The runner gives every entry of
    disable_full_cq       A full CQ holding PRP list commands at the disable, then list
                          commands on four queues with coalescing vectors
    disable_enable\_      New admin queues and CC.EN = 1 written while the drain waits for
-   during_drain          the firmware acknowledge. The block must finish the drain and
-                         then create the new admin queues from scratch
+   during_drain          the firmware acknowledge. The recovery state must stay draining,
+                         and the block must finish the drain and then create the new
+                         admin queues from scratch
    reset_stale_tag       ``rst_ni`` alone while the back end and firmware hold tags, a CSTS
                          read presented as reset ends, a stale transfer request, and CC.EN
                          = 1 before the tags-clear bit, which must not set RDY until
@@ -322,8 +328,8 @@ Each test is a ``+TEST`` name of ``tb_top``. The runner gives every entry of
                          with slow SQE data, and a firmware resume written at once
    full_cq_lists         A CQ of ten entries fills with 1 MiB PRP list reads while list
                          commands of three other CQs complete
-   errors_directed       SLVERR and DECERR on data reads, data writes, PRP list reads and SGL
-                         segment reads, buffer errors on both directions, and SQE read errors
+   errors_directed       SLVERR and DECERR on data reads, data writes, PRP list reads, SGL
+                         segment reads, buffer reads and writes, and SQE reads
    errors_random_a, _b   Random traffic in which a quarter of the commands meet an error and
                          about one SQE in 50 fails to read, with firmware resuming
    xfer_order            SGL Reads whose second transfer lies in a bit bucket while the
@@ -400,7 +406,8 @@ tests.
    EvtDrainDone          disable and its variants
    ====================  ==============================================================
 
-Planned: the 200,000-command acceptance run.
+Coalescing thresholds and timers are only exercised at random in
+random_many and acceptance.
 
 Recovery checks
 ---------------
@@ -442,27 +449,288 @@ Corner cases of the requirements
 
 .. table::
 
-   ===================================================  ================================
+   ===================================================  ==========================================
    Case                                                 Test
-   ===================================================  ================================
-   A PRP list whose last entry chains at the page end   prp_list_chain
-   PRP1 with an offset and exactly two pages            prp_two_pages
+   ===================================================  ==========================================
+   A PRP list whose last entry chains at the page end   prp_list_chain, acceptance
+   PRP1 with an offset and exactly two pages            prp_two_pages, acceptance
    A doorbell that wraps past the queue size            doorbell_wrap, doorbell_invalid
    A full CQ with 1,024 commands completing             cq_full
-   SGL bit buckets on reads                             sgl, random_one, random_many
-   ===================================================  ================================
+   SGL bit buckets on reads                             sgl, random_one, random_many, acceptance
+   ===================================================  ==========================================
+
+Acceptance run
+--------------
+
+The first use case is accepted on 200,000 commands of one random mix, the
+``acceptance`` test. ``make acceptance`` runs it outside CI in 16 jobs of
+12,500 commands, each with its own fixed seed, ``JOBS`` at a time. Each job
+prints the commands it completed, and the target fails when a job fails or
+when the jobs together completed fewer than 200,000. Two slices of 2,000
+commands each run in ``make test`` as ``top_acceptance_a`` and
+``top_acceptance_b``.
+
+The mix runs every check of this bench. Each job draws once:
+
+* RR or WRR arbitration with random weights and SQ bursts,
+* 4 to 12 queue pairs of 16 to 256 entries, created through the admin queue
+  and the firmware model, some sharing CQ 1 or 2, some with interrupts off,
+* coalescing with a threshold of up to 7 and the shortest timer on about
+  40 % of the vectors.
+
+The commands come in rounds of 400 to 1,500. Every round draws new host,
+buffer and back-end settings (the ``random_one`` set, with reordering always
+on and host read and write latencies up to 960 cycles, 2 us, in half of the
+rounds), a queue depth of 8 to 64 and a doorbell batch of 1 to 8. Between
+rounds the host may create one more queue pair, up to 24, while the earlier
+queues still have commands open. Every 20,000 to 100,000 cycles the host
+stops taking CQEs for 1,000 to 8,000 cycles, so CQs fill and their commands
+wait on CQ-full backpressure.
+
+.. table::
+
+   ===========  ========================================================================
+   Share        Commands
+   ===========  ========================================================================
+   80 %         The random builder: 8 % Flush, then Read or Write on 4 KiB or 512-byte
+                LBAs with random PRP1 and list offsets and 15 % SGL (chained segments
+                and bit buckets in 30 % of those). 8 % of them carry one error from the
+                ``random_one`` list: namespace, range, MDTS, PRP offsets, list and
+                chain pointers, host SLVERR and DECERR, descriptor read error, buffer
+                error, back-end media error, or a routed Write Zeroes.
+   10 %         Corner layouts: a PRP list placed 1 to 3 entries before its page end,
+                so that it chains there, PRP1 at an offset with data over exactly two
+                pages, and SGL Reads with bit buckets.
+   2 %          SGL faults in the SQE descriptor: a Bit Bucket on a Write, a Data
+                Block 4 bytes short, a length that is not a dword multiple, and a Last
+                Segment of 24 bytes.
+   ===========  ========================================================================
+
+Transfer sizes are kept small, so that the simulator completes many
+commands per second. About three quarters of the Reads and Writes move 4 KiB
+or less, and one in a thousand moves up to 1 MiB. The long transfers are run
+by the directed tests.
+
+Coverage
+--------
+
+``make coverage`` builds every bench of ``make test`` with Verilator line and
+branch coverage (``--coverage-line``) and cover points (``--coverage-user``),
+runs every test of ``make test``, merges the data with ``verilator_coverage``
+and counts only the files under ``rtl/``. A line counts once whatever the
+number of instances or benches that hold it. A branch is one arm of an
+``if`` or ``case``. The target fails below 90 % of lines or of branches,
+when a test fails, and when a cover point is not hit. ``build/coverage/annotate``
+holds the annotated sources.
+
+A line that cannot be reached is excluded in ``dv/coverage_exclusions.txt``,
+one line or range with its reason per entry. The target fails when an
+excluded line is hit or is no longer a coverage point, so an entry never
+outlives its line.
+
+Both targets run outside CI. ``make coverage`` repeats every build and test of
+``make test`` with instrumented models, so it would take CI past its half
+hour. On the shared machine of this session its builds alone took 48 minutes
+with ``JOBS=2``.
 
 Cover points
 ------------
 
-These are counted by the bench and are planned as covergroups:
+The cover points are cover properties in ``hnv_tb_cover``. The models count
+the transaction-level ones when a CQE is written, and the module samples the
+ones seen on the ports. A point counts the cycles in which it was seen, and
+the points are off while ``rst_ni`` is low.
 
-* each parser and descriptor status, and each injected error kind
-* PRP page counts 1, 2, 3 and more, list chains, SGL descriptor types
-* PRP1 offset 0, dword unaligned to a beat, and at the last dword of a page
-* transfers per command 1, several, and more than the open limit
-* host R interleaving across IDs and B out of order across IDs
-* CQ full, CQ and SQ wrap, phase flip
-* MSI-X covering one CQE and several CQEs
-* doorbell events of each kind
-* reset and disable with requests open on every port
+.. table::
+
+   ==============================  ===========================================================
+   Point                           Counted when
+   ==============================  ===========================================================
+   ``prp_chain_page_end``          A successful PRP command used more than one list page, so
+                                   its list chained in the last slot of a page
+   ``prp1_offset_two_pages``       A successful PRP command had PRP1 at an offset and data
+                                   over exactly two pages
+   ``sgl_bucket_read``             A successful SGL Read had a Bit Bucket descriptor
+   ``sq_tail_doorbell_wrap``       A legal SQ tail doorbell was below the one before it
+   ``cq_head_doorbell_wrap``       A legal CQ head doorbell was below the one before it
+   ``cq_full``                     A CQE write left its CQ full by the head doorbells taken
+   ``cq_full_1024_open``           The same while 1,024 or more commands were open
+   ``cq_phase_wrap``               A CQE went to the last slot of its CQ, so the phase flips
+   ``host_r_interleave``           An R beat of another ID arrived inside a read burst
+   ``host_b_reorder``              A data write B arrived ahead of an older open data write
+   ``status_*``                    A CQE carried that status, one point for each status of
+                                   the status table in ``doc/interface.rst``, one for
+                                   Invalid Command Opcode from firmware and one for a
+                                   back-end media status (SCT 2)
+   ``event_*``                     The firmware model read an event of that code, one point
+                                   for each of the 15 event codes
+   ==============================  ===========================================================
+
+Results
+-------
+
+.. table::
+
+   ==============================  ===============================  ====================
+   Figure                          Result                           Measured by
+   ==============================  ===============================  ====================
+   Acceptance commands completed   10,954 of 200,000, cut     ``make acceptance``
+                                   short (see below)
+   RTL lines                       97.9 % (3,658 of 3,738)          ``make coverage``
+   RTL branches                    97.9 % (4,243 of 4,333)          ``make coverage``
+   ==============================  ===============================  ====================
+
+The acceptance run was made on the design of the ``accept`` branch that
+merged the disable drain fix. Jobs 2 and 3 were stopped before their first
+round ended to free the machine for coverage, jobs 4 to 15 never started,
+and jobs 0 and 1 were stopped at the deadline. The figure is the sum of the
+last progress lines of jobs 0 and 1. No check failed in them. The end-of-test
+checks (missing CQEs, interrupts and the media compare) ran only in the
+jobs that finished.
+
+The coverage figures come from one run on the same design. It merged the
+unit tests and 20 of the 31 top-level tests of that time, and was
+stopped before the rest had run. No line is excluded. The lowest files are
+the RAM wrappers (``hnv_ram_sp`` 31 % of lines, ``hnv_ram_1r1w`` 37 %). Their
+macro shape choice is a constant function that runs at elaboration and never
+in simulation, so these lines are candidates for exclusion. Next come
+``hnv_regs`` (96 %), where no test reads back most firmware window registers
+that firmware writes, and ``hnv_sq_arbiter`` (96 %).
+
+Unit testbenches
+----------------
+
+The completion engine, the descriptor prefetch with the segment walker, and
+the two DMA directions have benches of their own. They were written by the
+designers of those units. We went through three of them to find where each
+expected value comes from, reading the bench sources, the shared DMA bench
+code (``dv/unit/common/tb_dma_segments.svh``), ``doc/interface.rst``,
+``doc/architecture.rst`` and ``doc/model_check.rst``. Of ``rtl/`` we read only
+the list of functions in the package, to see that no bench computes an
+expected value with a design function. We did not read any RTL body of these
+units, and we did not go through the device-to-host bench
+(``dv/unit/dma_c2h``) beyond the code it shares.
+
+.. table::
+
+   ===================  ===============================  =========================================
+   Bench                Tests                            Source of the expected values
+   ===================  ===============================  =========================================
+   ``tb_cpl_engine``    ``cpl_*``, and ``cpl_large_*``   A host model of every CQ (slot states,
+                        at 129 queues and 1,024 tags     expected tail and phase), a table of the
+                                                         completions taken, and the SQ heads that
+                                                         the bench drives
+   ``tb_dma_h2c``       ``dma_h2c_*``                    Host memory that holds a hash of each
+                                                         byte address, the segment map of every
+                                                         transfer and the errors the bench injects
+   ``tb_desc_walk``     ``desc_walk_*``                  A builder that writes PRP lists and SGL
+                                                         segments into host memory and predicts
+                                                         the status and the byte-to-host map of
+                                                         each command
+   ===================  ===============================  =========================================
+
+Completion engine
+~~~~~~~~~~~~~~~~~
+
+Every CQE is matched to its completion by CID and checked for CQ, slot,
+phase, status, DW0, DW1 = 0 and an SQHD that the SQ head held while the CQE
+was built. A slot must be free by the last head doorbell, one slot stays
+empty, and a credit follows only the OKAY B of a CQE on a CQ with interrupts
+on that has not halted. All of this comes from the bench model.
+
+* The count of cycles in which CQ 1 is full used the engine's own list
+  count. It now takes the pending count from the model.
+* We added a check of the exported CQ tail in every cycle. It must cover
+  every CQE that has landed and may run ahead of them by no more than the
+  completions still waiting on that CQ. Before, the tail was compared only
+  when the bench had drained.
+* Some directed tests must reach a coincidence a number of times, such as an
+  add meeting the removal of the last entry, a head doorbell in the cycle of
+  a removal, or a stale proposal dropped at R0. These counts read the
+  picker, R0 and add stages inside the engine. The rules they observe are
+  stated in the cycle model of the completion ordering model check, and the
+  counts give no expected value.
+* Three timings are not stated in the documents and are taken as the engine
+  has them. The CQE-done and credit outputs follow the B by exactly one
+  cycle, a CQE write may not start later than the cycle of the stop, and none
+  may start more than one cycle after the B that halts its CQ. The checks
+  stay this strict, so a change of the engine timing will need the bench
+  changed too.
+
+Host-to-device DMA
+~~~~~~~~~~~~~~~~~~
+
+Each buffer byte is checked against the hash of the host byte that the
+segment map gives. A byte outside every segment or written twice fails, and
+an OK response needs every byte of the transfer written and every buffer B
+returned. A response status must match the injected errors. The bench
+probes nothing inside the DMA.
+
+We added checks taken from the Host memory port and Data buffer port
+sections:
+
+* The bench cuts every segment where it ends, at a 512-byte host block or at
+  a 4 KiB buffer page. Each host read and each buffer write burst must be
+  exactly one of those requests, over the beats that hold its bytes.
+* A buffer burst is at most 17 beats, and at most 16 buffer writes are
+  outstanding. Host reads have AxCACHE and AxPROT 0.
+* No buffer byte of a host read that was answered with an error may be
+  written.
+
+The 0.88 beats per cycle floor of the throughput tests is the data-rate
+budget of the architecture. The stop check in the shared code lets a request
+whose valid rises in the first cycle of the stop pass. That one-cycle
+allowance follows the DMA and is not stated in the documents.
+
+Descriptor prefetch and segment walker
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The builder predicts the status of each command and its DNR from the
+descriptor checks and the status table, and a map from command bytes to host
+addresses and bit buckets. Segments must follow that map, stay in one host
+page and one descriptor, and carry the transfer's buffer address, tag,
+direction and flags. The bench also expects segments to end only at a
+transfer end, a descriptor end or a page boundary. That is stricter than the
+interface text, which only bounds a segment, and matches the request example
+there.
+
+* A descriptor read must start at a qword multiple, and at the list or
+  segment address or a 512-byte boundary, with AxCACHE and AxPROT 0 (Host
+  memory port). Before, any start inside the list was taken.
+* Two PRP commands carry a bad list entry, and two SGL commands an unknown
+  descriptor type, inside a list or segment read that fails. One of each
+  comes from firmware. The status must be Data Transfer Error, because a
+  failed read ranks above the first failing entry. Before, every command carried
+  only one kind of error, so the order of the descriptor errors was not
+  checked.
+* The pool test took the eight 4-chunk lists as ready after any eight
+  commands had succeeded. It now waits for each of the eight, with a bound.
+* The recovery test now runs the same pool test after the reinitialization,
+  so the ports show that all 32 chunks came back.
+* ``wait_all`` and the stop test still read the pool's free count and free
+  map inside the prefetch. The rule they check, that chunks return at the
+  end of a fetch, at the end of the data phase, on a descriptor error and at
+  the reinitialization, is stated under Flow control and reservations in the
+  architecture. The ``+trace`` printout also reads internal signals, and it
+  checks nothing.
+
+Results
+~~~~~~~
+
+Each bench was run with ``make test-one`` on its whole ``tests.txt`` after
+the changes above.
+
+.. table::
+
+   ==================  =====  ======  ==========================================
+   Bench               Tests  Passed  Notes
+   ==================  =====  ======  ==========================================
+   ``tb_cpl_engine``   19     19      Includes the three ``cpl_large_*`` tests
+   ``tb_dma_h2c``      9      9       In ``dma_h2c_random_1`` to ``_3``, 92 to
+                                      108 host reads per test fail, and none of
+                                      their bytes reaches the buffer
+   ``tb_desc_walk``    4      4
+   ==================  =====  ======  ==========================================
+
+The device-to-host tests (``dma_c2h_*``) were not run, because the shared
+code did not change.
