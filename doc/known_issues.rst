@@ -39,7 +39,7 @@ Targets not yet measured or met
   descriptor list read the last response owed, but the six results waiting
   ahead of it that set T_drain are not forced.
 - The 200,000-command acceptance run (``make acceptance``) has not been
-  completed. The one run made was cut short at 10,954 commands with no check
+  completed. The one run made was cut short at 15,514 commands with no check
   failing, and its end-of-test checks did not run (see
   ``doc/verification.rst``). The machine was shared, and each job got about
   a tenth of a core. A job completes about 25 commands per second of its own
@@ -54,8 +54,8 @@ Targets not yet measured or met
   run again since then.
 - ``make coverage`` has been run once, on the design and tests of the
   ``accept`` branch before it merged the recovery and firmware tests (main at
-  the disable drain fix), and it was stopped after the unit tests and 20 of
-  the 31 top-level tests. Its line and branch figures (97.9 % each) cover
+  the disable drain fix), and it was stopped after the unit tests and 26 of
+  the 31 top-level tests. Its line (97.9 %) and branch (97.9 %) figures cover
   only those tests, and the target has not passed as a whole.
 - No test reads back most of the firmware window registers that firmware
   writes, so those read paths in ``hnv_regs`` are not covered.

@@ -573,23 +573,25 @@ Results
    ==============================  ===============================  ====================
    Figure                          Result                           Measured by
    ==============================  ===============================  ====================
-   Acceptance commands completed   10,954 of 200,000, cut     ``make acceptance``
-                                   short (see below)
+   Acceptance commands completed   15,514 of 200,000, cut short     ``make acceptance``
+                                   (see below)
    RTL lines                       97.9 % (3,658 of 3,738)          ``make coverage``
-   RTL branches                    97.9 % (4,243 of 4,333)          ``make coverage``
+   RTL branches                    97.9 % (4,244 of 4,333)          ``make coverage``
    ==============================  ===============================  ====================
 
 The acceptance run was made on the design of the ``accept`` branch that
 merged the disable drain fix. Jobs 2 and 3 were stopped before their first
 round ended to free the machine for coverage, jobs 4 to 15 never started,
 and jobs 0 and 1 were stopped at the deadline. The figure is the sum of the
-last progress lines of jobs 0 and 1. No check failed in them. The end-of-test
-checks (missing CQEs, interrupts and the media compare) ran only in the
-jobs that finished.
+last progress lines of jobs 0 and 1. No check failed in them. No job
+finished, so the end-of-test checks (missing CQEs, interrupts and the media
+compare) did not run in this run.
 
 The coverage figures come from one run on the same design. It merged the
-unit tests and 20 of the 31 top-level tests of that time, and was
-stopped before the rest had run. No line is excluded. The lowest files are
+unit tests and 26 of the 31 top-level tests of that time, all of which
+passed, and was stopped before the rest had finished. ``top_random_many_a``
+and ``top_random_many_b`` ran into the 1,800-second limit on the loaded
+machine. No line is excluded. The lowest files are
 the RAM wrappers (``hnv_ram_sp`` 31 % of lines, ``hnv_ram_1r1w`` 37 %). Their
 macro shape choice is a constant function that runs at elaboration and never
 in simulation, so these lines are candidates for exclusion. Next come

@@ -96,9 +96,9 @@ the descriptor pool's free chunks unbounded with SymbiYosys, and checks the
 completion engine's CQE crediting to a bounded depth (`doc/formal.rst`).
 `make mutants` runs the 30 drawn
 faults of `dv/mutants.tsv`, and `make model` checks the completion protocol in
-Murphi. `make coverage` and `make acceptance` run outside CI, because each
-takes longer than the rest of CI together (see `doc/verification.rst`). Open
-items are listed in `doc/known_issues.rst`.
+Murphi. `make coverage` and `make acceptance` run outside CI because of their
+run time (see `doc/verification.rst`). Open items are listed in
+`doc/known_issues.rst`.
 
 ## Measured results
 
@@ -112,7 +112,7 @@ items are listed in `doc/known_issues.rst`.
 | Disable, last request start after the CC.EN = 0 B | at most 2 cycles (`N_stop`) | 0 cycles, worst of six tests | `make test`, `top_disable` and `top_disable_host`, `_buffer`, `_backend`, `_msix`, `_desc` |
 | Disable, last response owed to the last CSTS poll with RDY = 1 | under 46 cycles (`T_drain`) | 17 cycles, worst of six tests | `make test`, the same six tests |
 | Synthesis setup slack at WC, whole block | 0 or more | +255 ps | `make synth` (see `doc/synthesis.rst`) |
-| Acceptance, random commands completed with every check passing | 200,000 | 10,954, run cut short | `make acceptance` |
+| Acceptance, random commands completed with no check failing | 200,000 | 15,514, run cut short before its end checks | `make acceptance` |
 | RTL line coverage, partial run | 90 % | 97.9 % | `make coverage` |
 | RTL branch coverage, partial run | 90 % | 97.9 % | `make coverage` |
 
