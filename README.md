@@ -96,9 +96,9 @@ the descriptor pool's free chunks unbounded with SymbiYosys, and checks the
 completion engine's CQE crediting to a bounded depth (`doc/formal.rst`).
 `make mutants` runs the 30 drawn
 faults of `dv/mutants.tsv`, and `make model` checks the completion protocol in
-Murphi. `make coverage` and `make acceptance` run outside CI, because each
-takes longer than the rest of CI together (see `doc/verification.rst`). Open
-items are listed in `doc/known_issues.rst`.
+Murphi. `make coverage` and `make acceptance` run outside CI because of their
+run time (see `doc/verification.rst`). Open items are listed in
+`doc/known_issues.rst`.
 
 ## Measured results
 
@@ -113,7 +113,7 @@ items are listed in `doc/known_issues.rst`.
 | Disable, last response owed to the last CSTS poll with RDY = 1 | under 82 cycles (`T_drain`) | 15 cycles, worst of six tests | `make test`, the same six tests |
 | Synthesis setup slack at WC, whole block | 0 or more | +255 ps, on RTL before `71bd0b3`, not repeated since | `make synth` (see `doc/synthesis.rst`) |
 | Synthesis setup slack at WC and BC, units alone | 0 or more | WC +596 ps, BC +804 ps (`hnv_fw_queue`), WC +799 ps, BC +1,145 ps (`hnv_irq_coalesce`) | `make synth SYN_TOP=<unit>` |
-| Acceptance, random commands completed with every check passing | 200,000 | 10,954, run cut short | `make acceptance` |
+| Acceptance, random commands completed with no check failing | 200,000 | 15,514, run cut short before its end checks | `make acceptance` |
 | RTL line coverage, partial run | 90 % | 97.9 % | `make coverage` |
 | RTL branch coverage, partial run | 90 % | 97.9 % | `make coverage` |
 
