@@ -43,23 +43,6 @@ module hnv_cq_credit
     PortCharge = 2
   } port_e;
 
-  // Indexed reads are AND-OR over a decoded select, because a variable index
-  // into a packed array synthesizes as a wide shifter.
-  function automatic logic [NumQ-1:0] select_of(input logic [QidW-1:0] index);
-    logic [NumQ-1:0] select;
-    for (int q = 0; q < NumQ; q++) select[q] = index == QidW'(q);
-    return select;
-  endfunction
-
-  function automatic logic [QidW-1:0] cq_of(input logic [QidW-1:0] sqid);
-    logic [NumQ-1:0] select;
-    logic [QidW-1:0] result;
-    select = select_of(sqid);
-    result = '0;
-    for (int q = 0; q < NumQ; q++) result = result | (sq_cqid_i[q] & {QidW{select[q]}});
-    return result;
-  endfunction
-
   function automatic logic [NumQ-1:0] prefix_or(input logic [NumQ-1:0] value);
     logic [NumQ-1:0] result;
     result = value;
@@ -112,7 +95,7 @@ module hnv_cq_credit
   function automatic logic [QPtrW-1:0] credit_at(input logic [QidW-1:0] cqid);
     logic [ NumQ-1:0] select;
     logic [QPtrW-1:0] result;
-    select = select_of(cqid);
+    select = NumQ'(hnv_qid_select(cqid));
     result = '0;
     for (int c = 0; c < NumQ; c++) result = result | (credit_q[c] & {QPtrW{select[c]}});
     return result;
@@ -142,7 +125,7 @@ module hnv_cq_credit
       if (drop_ret_valid_i) held_q <= drop_ret_i;
 
       return_valid_q <= size_ret_valid_i || held_valid_q || drop_ret_valid_i;
-      return_cqid_q  <= cq_of(return_next.qid);
+      return_cqid_q  <= hnv_qid_lookup(sq_cqid_i, return_next.qid);
       return_count_q <= return_next.count;
     end
   end
@@ -216,14 +199,14 @@ module hnv_cq_credit
       lookup_cap_o <= '0;
     end else begin
       lookup_cap_o <= '0;
-      if ((select_of(lookup_cqid_i) & live_q) != '0) begin
+      if ((NumQ'(hnv_qid_select(lookup_cqid_i)) & live_q) != '0) begin
         lookup_cap_o <= (credit_at(lookup_cqid_i) >= QPtrW'(Cfg.sqe_per_fetch)) ?
             SqeBurstW'(Cfg.sqe_per_fetch) : SqeBurstW'(credit_at(lookup_cqid_i));
       end
     end
   end
 
-  assign charge_live_o = (select_of(charge_cqid_i) & NumQ'(cq_valid_i) & live_q) != '0;
+  assign charge_live_o = (NumQ'(hnv_qid_select(charge_cqid_i)) & NumQ'(cq_valid_i) & live_q) != '0;
 
   // CREDIT FLAGS
   // A CQ whose credit becomes zero or nonzero is queued, and one queued CQ per
@@ -241,7 +224,7 @@ module hnv_cq_credit
       pending_q
   ) << 1);
 
-  assign miss_onehot = select_of(miss_cqid_q);
+  assign miss_onehot = NumQ'(hnv_qid_select(miss_cqid_q));
   assign send = miss_q ? miss_onehot : pick;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -937,4 +937,24 @@ package hnv_pkg;
     return status;
   endfunction
 
+  // QUEUE TABLE LOOKUP
+  // Indexed reads of per-queue tables are AND-OR over a decoded select,
+  // because a variable index into a packed array synthesizes as a wide shifter.
+
+  function automatic logic [NumQueuesMax-1:0] hnv_qid_select(input logic [QidW-1:0] qid);
+    logic [NumQueuesMax-1:0] select;
+    for (int q = 0; q < NumQueuesMax; q++) select[q] = qid == QidW'(q);
+    return select;
+  endfunction
+
+  function automatic logic [QidW-1:0] hnv_qid_lookup(
+      input logic [NumQueuesMax-1:0][QidW-1:0] table_i, input logic [QidW-1:0] qid);
+    logic [NumQueuesMax-1:0] select;
+    logic [QidW-1:0] result;
+    select = hnv_qid_select(qid);
+    result = '0;
+    for (int q = 0; q < NumQueuesMax; q++) result = result | (table_i[q] & {QidW{select[q]}});
+    return result;
+  endfunction
+
 endpackage

@@ -165,23 +165,6 @@ module hnv_sq_arbiter
     return PoolNormal;
   endfunction
 
-  // Indexed reads are AND-OR over a decoded select, because a variable index
-  // into a packed array synthesizes as a wide shifter.
-  function automatic logic [NumQ-1:0] select_of(input logic [QIdxW-1:0] index);
-    logic [NumQ-1:0] select;
-    for (int q = 0; q < NumQ; q++) select[q] = index == QIdxW'(q);
-    return select;
-  endfunction
-
-  function automatic logic [QidW-1:0] cq_of(input logic [QIdxW-1:0] qid);
-    logic [NumQ-1:0] select;
-    logic [QidW-1:0] result;
-    select = select_of(qid);
-    result = '0;
-    for (int q = 0; q < NumQ; q++) result = result | (sq_cqid_i[q] & {QidW{select[q]}});
-    return result;
-  endfunction
-
   function automatic class_e next_weighted(input class_e cls);
     unique case (cls)
       ClsHigh:   return ClsMedium;
@@ -412,7 +395,7 @@ module hnv_sq_arbiter
       d_valid_q <= c_valid_q && d_found;
       d_cls_q   <= c_cls_q;
       d_qid_q   <= d_qid;
-      d_cqid_q  <= cq_of(d_qid);
+      d_cqid_q  <= hnv_qid_lookup(sq_cqid_i, QidW'(d_qid));
     end
   end
 
@@ -439,7 +422,7 @@ module hnv_sq_arbiter
       logic       [NumQ-1:0] select;
       logic       [     2:0] burst_log;
       hnv_qprio_e            prio;
-      select = select_of(d_qid_q);
+      select = NumQ'(hnv_qid_select(QidW'(d_qid_q)));
       burst_log = '0;
       prio = QprioUrgent;
       for (int q = 0; q < NumQ; q++) begin
@@ -478,7 +461,8 @@ module hnv_sq_arbiter
     if (stage_cap < cand_count) cand_count = stage_cap;
     if (e_cap < cand_count) cand_count = e_cap;
 
-    cand_ok = e_valid_q && run && (select_of(e_qid_q) & NumQ'(sq_ready_i) & ~recent_mask) != '0 &&
+    cand_ok = e_valid_q && run &&
+        (NumQ'(hnv_qid_select(QidW'(e_qid_q))) & NumQ'(sq_ready_i) & ~recent_mask) != '0 &&
         pool_ok[cand_pool] && e_live && e_cap != '0;
   end
 
@@ -638,7 +622,9 @@ module hnv_sq_arbiter
   assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> e_qid_q < QIdxW'(NumQ));
 
   a_load_cq :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> e_cqid_q == cq_of(e_qid_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> e_cqid_q == hnv_qid_lookup(
+      sq_cqid_i, QidW'(e_qid_q)
+  ));
 
   a_load_within_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> cand_count <= e_cap);
