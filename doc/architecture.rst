@@ -253,15 +253,15 @@ has not written since reset.
    Reassembly (64 slots)         4 x 256 x 256  ``hnv_ram_sp``    4 fakeram7_256x256
    Host write staging (8 slots)  128 x 256      ``hnv_ram_1r1w``  4 fakeregfile_128x64
    Routed-command FIFO           32 x 530       ``hnv_fifo_ram``  12 fakeregfile_32x46
+   Completion entries            1,024 x 73     ``hnv_ram_1r1w``  8 x 2 fakeregfile_128x64
+   Pending-list links            1,024 x 10     ``hnv_ram_1r1w``  8 fakeregfile_128x64
    SQ base address               129 x 52       ``hnv_ram_sp``    3 x 2 fakeram7_64x28
    CQ base, vector and IEN       129 x 61       ``hnv_ram_sp``    2 fakeram7_256x32
    Host read request table       64 x 51        ``hnv_ram_1r1w``  flops
    ============================  =============  ================  ========================
 
-The completion engine's pending-list RAMs (a link and an entry per tag) are
-not in the table because that engine is not written yet. Queue pointers,
-sizes, valid bits and the ready vector stay in flops, since several units read
-them in each cycle.
+Queue pointers, sizes, valid bits and the ready vector stay in flops, since
+several units read them in each cycle.
 
 Filling and draining a staging RAM do not share a port. The host write staging
 is a 1R1W RAM. The reassembly RAM is banked by row (row modulo 4) with a

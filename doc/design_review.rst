@@ -111,14 +111,13 @@ First review
      - target missed
      - Fill and drain never share a RAM port.
      - ``dma_c2h_throughput`` and ``dma_c2h_latency``, and ``top_perf_seq_read``
-       (*planned*)
    * - 11
      - Write IDs tied to staging slots allow 8 writes in flight, about
        3.8 GB/s at 2 us.
      - target missed
      - A staging slot is freed at WLAST. The 64 write IDs are tracked in
        flops until their B.
-     - ``dma_c2h_latency`` and ``top_perf_seq_read`` (*planned*)
+     - ``dma_c2h_latency`` and ``top_perf_seq_read``
    * - 12
      - The arbiter grants a normal queue that has no context, and the fetcher
        waits up to 28,800 cycles while an urgent doorbell waits behind it.
@@ -145,7 +144,6 @@ First review
      - target missed
      - Banks by row (row modulo 4) with a landing buffer of a few beats.
      - ``dma_h2c_throughput`` and ``dma_h2c_latency``, and ``top_perf_seq_write``
-       (*planned*)
 
 Second review
 -------------
