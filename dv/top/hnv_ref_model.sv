@@ -126,6 +126,9 @@ package hnv_ref_pkg;
       if (sqe.cdw0.fuse != 0) return 1;
       if (!is_hw_opcode(sqe.cdw0.opcode)) return 1;
       if (sqe.cdw0.opcode == OpcFlush && sqe.nsid == NsidBroadcast) return 1;
+      if (sqe.nsid != 0 && sqe.nsid <= HnvDefaultCfg.num_ns && ns_table[sqe.nsid-1].active &&
+          ns_route[sqe.nsid-1])
+        return 1;
       return 0;
     endfunction
 

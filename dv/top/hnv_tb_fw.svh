@@ -2,6 +2,7 @@
   // Serves the routed-command FIFO and the event queue when fw_irq is high.
 
   localparam int unsigned FwCtrlTagsClearBit = 9;
+  localparam int unsigned FwNsRouteBit = 10;
 
   int unsigned     fw_sq_burst = 3;  // log2 of SQEs per grant for created SQs
   longint unsigned fw_ack_cycle;     // B of the latest drain acknowledge
@@ -54,8 +55,21 @@
       ctrl.index = i[4:0];
       ctrl.active = ns_table[i].active;
       ctrl.lba_4k = ns_table[i].lba_4k;
-      fw_write(FwNsCtrl, ctrl);
+      fw_write(FwNsCtrl, 32'(ctrl) | (32'(ns_route[i]) << FwNsRouteBit));
     end
+  endtask
+
+  // Commands built after this call are predicted with the new mark
+  task automatic fw_route_namespace(input int unsigned nsid, input bit route);
+    hnv_fw_ns_ctrl_reg_t ctrl;
+    ns_route[nsid-1] = route;
+    fw_write(FwNsSizeLo, ns_table[nsid-1].nsze[31:0]);
+    fw_write(FwNsSizeHi, ns_table[nsid-1].nsze[63:32]);
+    ctrl = '0;
+    ctrl.index = 5'(nsid - 1);
+    ctrl.active = ns_table[nsid-1].active;
+    ctrl.lba_4k = ns_table[nsid-1].lba_4k;
+    fw_write(FwNsCtrl, 32'(ctrl) | (32'(route) << FwNsRouteBit));
   endtask
 
   task automatic fw_program_arbitration(input int unsigned hpw, input int unsigned mpw,

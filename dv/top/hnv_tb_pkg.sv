@@ -238,6 +238,7 @@ package hnv_tb_pkg;
   } ns_model_t;
 
   ns_model_t ns_table[HnvDefaultCfg.num_ns];
+  bit        ns_route[HnvDefaultCfg.num_ns];  // route to firmware, FwNsCtrl bit 10
 
   function automatic int unsigned lba_bytes(int unsigned nsid);
     if (nsid == 0 || nsid > HnvDefaultCfg.num_ns) return 512;
