@@ -357,6 +357,16 @@ Each test is a ``+TEST`` name of ``tb_top``. The runner gives every entry of
                          and the CQE carries the firmware status (DNR included) and DW0. 40
                          routed commands beside hardware Reads fill the routed FIFO. A second
                          completion and completions for free tags write no CQE.
+   fw_ns_route           Namespace 2 marked for routing in FwNsCtrl and read back. Reads
+                         and Writes on it reach firmware, which moves their data after a
+                         descriptor fetch, and a Flush and a Read get a firmware status and
+                         DW0, while Reads, Writes and Flushes on namespaces 1 and 32 run in
+                         hardware on the same queues. An out-of-range Read and a PSDT 11b
+                         Write on the marked namespace also reach firmware. The mark on an
+                         inactive namespace still gives Invalid Namespace. Three commands
+                         held in the routed FIFO while the mark is cleared stay with
+                         firmware, and later commands on namespace 2 run in hardware and
+                         read what firmware wrote.
    fw_events             Back-end transfer requests of zero length, of a length or address
                          that is not a dword multiple, with a gap and past the data length,
                          each answered aborted with EvtBackendBreach while the command

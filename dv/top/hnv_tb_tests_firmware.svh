@@ -408,6 +408,136 @@
     rw_one(1, OpcRead, Ns4k, 80, 1, layout_default());
   endtask
 
+  // NAMESPACE ROUTING
+
+  // Read or Write on a marked namespace, with its data moved by firmware
+  function automatic tb_cmd route_rw(int unsigned sqid, bit [7:0] opcode, int unsigned nsid,
+                                     longint unsigned slba, int unsigned nlb, layout_t layout);
+    tb_cmd cmd;
+    cmd = build_rw(sqid, opcode, nsid, slba, nlb, layout);
+    if (!cmd.routed) tb_error($sformatf("%s: model does not route it", cmd.describe()));
+    cmd.exp_data = 1;
+    if (cmd.is_write)
+      foreach (cmd.segs[i])
+        if (!cmd.segs[i].bit_bucket)
+          mem_fill_random(SpHost, cmd.segs[i].addr, cmd.segs[i].len, mix32({cmd.id, 32'(i)}));
+    return cmd;
+  endfunction
+
+  task automatic route_submit(input tb_cmd cmd, input tb_fw_plan plan, input bit ring,
+                              inout tb_cmd cmds[$], inout tb_fw_plan plans[$]);
+    fw_submit(cmd, plan, plan.status, ring);
+    cmds.push_back(cmd);
+    plans.push_back(plan);
+  endtask
+
+  task automatic route_hw(input tb_cmd cmd, inout tb_cmd cmds[$], inout tb_fw_plan plans[$]);
+    if (cmd.routed) tb_error($sformatf("%s: model routes it", cmd.describe()));
+    host_place(cmd);
+    cmds.push_back(cmd);
+    plans.push_back(null);
+  endtask
+
+  task automatic route_wait(inout tb_cmd cmds[$], inout tb_fw_plan plans[$]);
+    foreach (cmds[i])
+      if (plans[i] != null) fw_check_done(cmds[i], plans[i]);
+      else host_wait(cmds[i]);
+    cmds.delete();
+    plans.delete();
+  endtask
+
+  task automatic test_fw_ns_route();
+    tb_cmd cmds[$];
+    tb_fw_plan plans[$];
+    tb_cmd cmd;
+    tb_fw_plan plan;
+    hnv_sqe_t sqe;
+    hnv_status_t status;
+    layout_t layout;
+    bit [31:0] data;
+    int unsigned routed_before;
+
+    bring_up();
+    host_create_pair(1, 64, 1);
+    host_create_pair(2, 64, 2);
+
+    // mark the 512-byte namespace and read the entry back
+    fw_route_namespace(Ns512, 1);
+    fw_read(FwNsCtrl, data);
+    if (data[FwNsRouteBit] != 1'b1 || data[4:0] != 5'(Ns512 - 1) || data[8] != 1'b1)
+      tb_error($sformatf("FwNsCtrl reads %h after marking namespace %0d", data, Ns512));
+
+    // data moved by firmware, beside hardware commands on other namespaces
+    cmd = route_rw(1, OpcWrite, Ns512, 4096, 15, layout_default());
+    route_submit(cmd, fw_plan_data(cmd, 4096, 0), 0, cmds, plans);
+    route_hw(build_rw(1, OpcRead, Ns4k, 300, 3, layout_random()), cmds, plans);
+    layout = layout_default();
+    layout.sgl = 1;
+    layout.sgl_blocks = 3;
+    cmd = route_rw(1, OpcRead, Ns512, 8192, 23, layout);
+    route_submit(cmd, fw_plan_data(cmd, 3000, 1), 0, cmds, plans);
+    route_hw(build_rw(1, OpcWrite, 32, 77, 7, layout_random()), cmds, plans);
+    route_hw(build_flush(1, Ns4k), cmds, plans);
+    host_ring(1);
+    cmd = build_flush(2, Ns512);
+    route_submit(cmd, fw_plan_status(cmd, status_of(SctGeneric, ScSuccess), 32'h00f1_5a5e), 0,
+                 cmds, plans);
+    cmd = route_rw(2, OpcRead, Ns512, 64, 0, layout_default());
+    status = status_of(SctMedia, ScReadError);
+    status.dnr = 1;
+    route_submit(cmd, fw_plan_status(cmd, status, 32'hbad0_0001), 0, cmds, plans);
+    route_hw(build_rw(2, OpcRead, Ns4k, 900, 0, layout_default()), cmds, plans);
+    host_ring(2);
+    route_wait(cmds, plans);
+
+    // the hardware checks none of the fields of a routed command
+    cmd = route_rw(2, OpcRead, Ns512, ns_table[Ns512-1].nsze, 7, layout_default());
+    route_submit(cmd, fw_plan_status(cmd, status_of(SctGeneric, ScSuccess), 32'h0000_0e0a), 0,
+                 cmds, plans);
+    sqe = '0;
+    sqe.cdw0.opcode = OpcWrite;
+    sqe.cdw0.psdt = PsdtReserved;
+    sqe.nsid = Ns512;
+    cmd = build_raw(2, sqe);
+    route_submit(cmd, fw_plan_status(cmd, status_of(SctGeneric, ScInvalidField), 32'h0000_0e0b),
+                 1, cmds, plans);
+    route_wait(cmds, plans);
+
+    // the mark has no effect on an inactive namespace
+    fw_route_namespace(NsInactive, 1);
+    run_status(build_rw(1, OpcRead, NsInactive, 0, 0, layout_default()),
+               status_of(SctGeneric, ScInvalidNamespace), "read of a marked inactive namespace");
+    fw_route_namespace(NsInactive, 0);
+
+    // commands routed while the mark was set stay with firmware after it is cleared
+    fw_rcmd_hold = 1;
+    fw_read(FwRcmdCount, data);
+    routed_before = data;
+    for (int i = 0; i < 3; i++) begin
+      cmd = route_rw(1, OpcRead, Ns512, 4096 + 8 * i, 7, layout_default());
+      route_submit(cmd, fw_plan_data(cmd, 4096, 0), 0, cmds, plans);
+    end
+    host_ring(1);
+    for (int i = 0; i < 20000 && data < routed_before + 3; i++) begin
+      repeat (10) @(posedge vif.clk);
+      fw_read(FwRcmdCount, data);
+    end
+    if (data != routed_before + 3)
+      tb_error($sformatf("%0d routed commands queued, expected %0d", data, routed_before + 3));
+    fw_route_namespace(Ns512, 0);
+    fw_rcmd_hold = 0;
+    route_wait(cmds, plans);
+
+    // cleared, the namespace runs in hardware and reads what firmware wrote
+    route_hw(build_rw(1, OpcRead, Ns512, 4096, 15, layout_default()), cmds, plans);
+    route_hw(build_rw(1, OpcWrite, Ns512, 20000, 3, layout_random()), cmds, plans);
+    route_hw(build_flush(1, Ns512), cmds, plans);
+    route_hw(build_rw(1, OpcRead, Ns512, ns_table[Ns512-1].nsze, 0, layout_default()), cmds,
+             plans);
+    host_ring(1);
+    route_wait(cmds, plans);
+  endtask
+
   // INTERRUPT COALESCING
   // Commands run one at a time, so each CQE is counted before the next one
   // and the model predicts the request count after every CQE.
@@ -1037,6 +1167,7 @@
       "fw_routed_list": test_fw_routed_list();
       "fw_xfer_errors": test_fw_xfer_errors();
       "fw_routing": test_fw_routing();
+      "fw_ns_route": test_fw_ns_route();
       "fw_events": test_fw_events();
       "coalesce": test_coalesce();
       "shared_vectors": test_shared_vectors();
