@@ -204,9 +204,9 @@ read-write registers are stored and read back, and firmware writes them as 0.
                                       4 delete CQ, 5 resume SQ.
    0x0C0       FwNsSizeLo     RW      Namespace size in LBAs, bits 31:0.
    0x0C4       FwNsSizeHi     RW      Namespace size in LBAs, bits 63:32.
-   0x0C8       FwNsCtrl       RW      Index, NSID minus one (4:0). Active (8). 4 KiB LBAs (9). A
-                                      write loads the namespace table entry, which a controller
-                                      disable keeps.
+   0x0C8       FwNsCtrl       RW      Index, NSID minus one (4:0). Active (8). 4 KiB LBAs (9).
+                                      Route to firmware (10). A write loads the namespace table
+                                      entry, which a controller disable keeps.
    0x0D0       FwArbWeights   RW      LPW (15:8), MPW (23:16), HPW (31:24), each 0's based. Bits
                                       7:0 are unused. Used from the next grant.
    0x0E0       FwVectorCtrl   RW      Vector (7:0, at most 128), THR (15:8, 0's based), TIME
@@ -273,11 +273,22 @@ buffer error and 3 aborted.
 Commands and status
 -------------------
 
-The parser routes each SQE. Commands of the admin SQ (SQID 0), fused commands
-(FUSE not 0), opcodes other than Flush (00h), Write (01h) and Read (02h), and
-Flush with NSID FFFFFFFFh go to the routed-command FIFO. The rest run in
-hardware and are checked in this order, the first failing check giving the
-status:
+The parser routes each SQE. These commands go to the routed-command FIFO,
+and the hardware checks none of their fields:
+
+* commands of the admin SQ (SQID 0),
+* fused commands (FUSE not 0),
+* opcodes other than Flush (00h), Write (01h) and Read (02h),
+* Flush with NSID FFFFFFFFh,
+* any command whose NSID names an active namespace with the route bit
+  (FwNsCtrl bit 10) set.
+
+The route bit lets firmware take over one namespace, for example while it is
+formatted or after a media fault. It has no effect on an inactive namespace,
+whose commands still end with Invalid Namespace or Format.
+
+All other commands run in hardware and are checked in this order, the first
+failing check giving the status:
 
 #. The SQ is being deleted.
 #. NSID is 0, above 32, or names an inactive namespace.
@@ -758,7 +769,8 @@ Requests that meet
    Doorbell to an SQ being     Checked and applied as usual, but nothing is fetched. After
    deleted                     EvtSqDeleted the SQ does not exist.
    Namespace or vector write   Order free. Each command or request decision uses the setting
-   and commands in flight      it meets.
+   and commands in flight      it meets. A change of the route bit does not move a command
+                               that was already routed.
    Disable and a doorbell      Doorbells are still checked and applied while the drain runs,
                                since CSTS.RDY is still 1, and nothing is fetched. The queue
                                state is cleared when RDY falls.
