@@ -92,6 +92,7 @@
 #define HNV_FW_NS_INDEX_SHIFT     0
 #define HNV_FW_NS_ACTIVE          (1u << 8)
 #define HNV_FW_NS_LBA_4K          (1u << 9)
+#define HNV_FW_NS_ROUTE_FW        (1u << 10)
 
 /* FwArbWeights, laid out as the Arbitration feature */
 #define HNV_FW_ARB_LPW_SHIFT      8

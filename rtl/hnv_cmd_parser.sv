@@ -47,6 +47,7 @@ module hnv_cmd_parser
     logic [63:0] nsze;
     logic        active;
     logic        lba_4k;
+    logic        route_fw;
   } ns_row_t;
 
   // Decoded command carried down the pipeline
@@ -97,7 +98,12 @@ module hnv_cmd_parser
     if (!rst_ni) begin
       ns_table_q <= '0;
     end else if (ns_valid_i && 32'(ns_i.index) < NumNs) begin
-      ns_table_q[ns_i.index] <= '{nsze: ns_i.nsze, active: ns_i.active, lba_4k: ns_i.lba_4k};
+      ns_table_q[ns_i.index] <= '{
+          nsze: ns_i.nsze,
+          active: ns_i.active,
+          lba_4k: ns_i.lba_4k,
+          route_fw: ns_i.route_fw
+      };
     end
   end
 
@@ -145,11 +151,12 @@ module hnv_cmd_parser
     s1_decode.pool = s1_sqe_q.pool;
     s1_decode.deleting = s1_deleting_q;
     s1_decode.is_rw = opcode inside {OpcRead, OpcWrite};
-    s1_decode.route_fw = s1_sqe_q.sqid == '0 || s1_sqe_q.sqe.cdw0.fuse != '0 ||
-        !(opcode inside {OpcRead, OpcWrite, OpcFlush}) ||
-        (opcode == OpcFlush && s1_sqe_q.sqe.nsid == NsidBroadcast);
     s1_decode.ns_ok    = s1_sqe_q.sqe.nsid != '0 && s1_sqe_q.sqe.nsid <= NumNs &&
         ns_table_q[ns_index].active;
+    s1_decode.route_fw = s1_sqe_q.sqid == '0 || s1_sqe_q.sqe.cdw0.fuse != '0 ||
+        !(opcode inside {OpcRead, OpcWrite, OpcFlush}) ||
+        (opcode == OpcFlush && s1_sqe_q.sqe.nsid == NsidBroadcast) ||
+        (s1_decode.ns_ok && ns_table_q[ns_index].route_fw);
     s1_decode.psdt_bad = s1_sqe_q.sqe.cdw0.psdt == PsdtReserved;
     s1_decode.nsze = ns_table_q[ns_index].nsze;
     s1_decode.lba_4k = ns_table_q[ns_index].lba_4k;

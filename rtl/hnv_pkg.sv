@@ -447,7 +447,8 @@ package hnv_pkg;
   } hnv_fw_queue_cmd_reg_t;
 
   typedef struct packed {
-    logic [21:0] reserved;
+    logic [20:0] reserved;
+    logic        route_fw;
     logic        lba_4k;
     logic        active;
     logic [2:0]  reserved_low;
@@ -635,6 +636,7 @@ package hnv_pkg;
     logic [63:0]       nsze;
     logic              active;
     logic              lba_4k;
+    logic              route_fw;
   } hnv_ns_entry_t;
 
   typedef struct packed {

@@ -600,6 +600,7 @@ module hnv_regs
     ns_o.nsze                = {ns_size_hi_q, ns_size_lo_q};
     ns_o.active              = ns_ctrl_q.active;
     ns_o.lba_4k              = ns_ctrl_q.lba_4k;
+    ns_o.route_fw            = ns_ctrl_q.route_fw;
 
     vec_o.vector             = vector_q.vector;
     vec_o.threshold          = vector_q.threshold;

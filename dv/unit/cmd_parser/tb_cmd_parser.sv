@@ -10,6 +10,7 @@ module tb_cmd_parser;
     logic [63:0] nsze;
     bit          active;
     bit          lba_4k;
+    bit          route_fw;
   } ns_model_t;
 
   logic                               clk;
@@ -32,16 +33,17 @@ module tb_cmd_parser;
   logic                               rcmd_ready;
   logic                               idle;
 
-  ns_model_t                          ns_model      [Cfg.num_ns];
-  hnv_ctx_new_t                       expected      [         $];
-  hnv_sqe_t                           expected_sqe  [         $];
-  logic            [        TagW-1:0] rcmd_tags     [         $];
-  hnv_sqe_t                           rcmd_sqes     [         $];
-  logic            [        TagW-1:0] tags_given    [         $];
+  ns_model_t                          ns_model       [Cfg.num_ns];
+  hnv_ctx_new_t                       expected       [         $];
+  hnv_sqe_t                           expected_sqe   [         $];
+  logic            [        TagW-1:0] rcmd_tags      [         $];
+  hnv_sqe_t                           rcmd_sqes      [         $];
+  logic            [        TagW-1:0] tags_given     [         $];
   int                                 errors;
   int                                 checked;
-  int                                 status_seen   [string];
+  int                                 status_seen    [string];
   int                                 stall_pct;
+  int                                 ns_routed_sent;
   bit                                 drop_outputs;
 
   // CLOCK AND DUT
@@ -109,6 +111,15 @@ module tb_cmd_parser;
     end
 
     ns_ok = nsid >= 1 && nsid <= Cfg.num_ns && ns_model[nsid-1].active;
+
+    // a routed namespace skips every field check, SQ deletion included
+    if (ns_ok && ns_model[nsid-1].route_fw) begin
+      r.route = RouteFw;
+      r.fields.routed = 1'b1;
+      r.fields.to_device = opcode[1:0] == 2'b01;
+      return r;
+    end
+
     lba_4k = (nsid >= 1 && nsid <= Cfg.num_ns) ? ns_model[nsid-1].lba_4k : 1'b0;
     length = (longint'(s.sqe.cdw12[15:0]) + 1) * (lba_4k ? 4096 : 512);
     r.fields.lba_4k = lba_4k;
@@ -239,17 +250,29 @@ module tb_cmd_parser;
   // DRIVER
 
   task automatic program_ns(input int index, input logic [63:0] nsze, input bit active,
-                            input bit lba_4k);
-    ns_model[index] = '{nsze: nsze, active: active, lba_4k: lba_4k};
+                            input bit lba_4k, input bit route_fw = 1'b0);
+    ns_model[index] = '{nsze: nsze, active: active, lba_4k: lba_4k, route_fw: route_fw};
     @(negedge clk);
     ns_valid = 1'b1;
-    ns_entry = '{index: NsIdxW'(index), nsze: nsze, active: active, lba_4k: lba_4k};
+    ns_entry = '{
+        index: NsIdxW'(index),
+        nsze: nsze,
+        active: active,
+        lba_4k: lba_4k,
+        route_fw: route_fw
+    };
     @(negedge clk);
     ns_valid = 1'b0;
   endtask
 
   task automatic send(input hnv_staged_sqe_t s);
-    expected.push_back(reference(s, sq_deleting[s.sqid]));
+    hnv_ctx_new_t exp;
+    exp = reference(s, sq_deleting[s.sqid]);
+    if (exp.route == RouteFw && s.sqid != 0 && s.sqe.cdw0.fuse == 0 &&
+        s.sqe.cdw0.opcode inside {OpcRead, OpcWrite} && s.sqe.nsid != 32'hffff_ffff) begin
+      ns_routed_sent++;
+    end
+    expected.push_back(exp);
     expected_sqe.push_back(s.sqe);
     @(negedge clk);
     while ($urandom_range(99) < stall_pct) @(negedge clk);
@@ -417,6 +440,39 @@ module tb_cmd_parser;
     send(s);
     wait_drained();
     sq_deleting[77] = 1'b0;
+
+    // routed namespace 5: ahead of range, MDTS, PSDT and deletion checks
+    send(base_sqe(OpcRead, 5, 0, 7));
+    send(base_sqe(OpcWrite, 5, ns_model[4].nsze, 7));
+    send(base_sqe(OpcRead, 5, 0, 65535));
+    send(base_sqe(OpcFlush, 5, 0, 0));
+    send(base_sqe(8'h81, 5, 0, 0));
+    s = base_sqe(OpcWrite, 5, 0, 0);
+    s.sqe.cdw0.psdt = 2'b11;
+    send(s);
+    s = base_sqe(OpcRead, 5, 0, 7);
+    s.sqe.dptr.prp1[1:0] = 2'b01;
+    send(s);
+    sq_deleting[77] = 1'b1;
+    s = base_sqe(OpcRead, 5, 0, 0);
+    s.sqid = 77;
+    send(s);
+    wait_drained();
+    sq_deleting[77] = 1'b0;
+
+    // route bit on an inactive namespace 6 is ignored
+    send(base_sqe(OpcRead, 6, 0, 0));
+    send(base_sqe(OpcFlush, 6, 0, 0));
+
+    // clearing the bit returns namespace 5 to the hardware path, then set it again
+    wait_drained();
+    program_ns(4, ns_model[4].nsze, 1'b1, ns_model[4].lba_4k, 1'b0);
+    send(base_sqe(OpcRead, 5, 0, 0));
+    send(base_sqe(OpcRead, 5, ns_model[4].nsze, 0));
+    wait_drained();
+    program_ns(4, ns_model[4].nsze, 1'b1, ns_model[4].lba_4k, 1'b1);
+    send(base_sqe(OpcRead, 5, ns_model[4].nsze, 0));
+    wait_drained();
   endtask
 
   // MAIN
@@ -424,6 +480,7 @@ module tb_cmd_parser;
   initial begin
     errors = 0;
     checked = 0;
+    ns_routed_sent = 0;
     stall_pct = 30;
     drop_outputs = 1'b0;
     rst_n = 1'b0;
@@ -444,8 +501,11 @@ module tb_cmd_parser;
     program_ns(2, 64'd100000, 1'b0, 1'b0);
     program_ns(3, 64'h0000_0002_0000_0000, 1'b1, 1'b0);
     for (int i = 4; i < Cfg.num_ns; i++) begin
-      program_ns(i, {32'($urandom_range(3)), 32'($urandom)}, $urandom_range(7) != 0, 1'($urandom));
+      program_ns(i, {32'($urandom_range(3)), 32'($urandom)}, $urandom_range(7) != 0, 1'($urandom),
+                 $urandom_range(7) == 0);
     end
+    program_ns(4, 64'd100000, 1'b1, 1'b0, 1'b1);
+    program_ns(5, 64'd100000, 1'b0, 1'b0, 1'b1);
 
     directed();
 
@@ -527,7 +587,7 @@ module tb_cmd_parser;
     drop_outputs = 1'b1;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
-    foreach (ns_model[i]) ns_model[i] = '{nsze: 0, active: 0, lba_4k: 0};
+    foreach (ns_model[i]) ns_model[i] = '{nsze: 0, active: 0, lba_4k: 0, route_fw: 0};
     expected.delete();
     expected_sqe.delete();
     rcmd_tags.delete();
@@ -546,6 +606,8 @@ module tb_cmd_parser;
       if (status_seen[name] == 0) fail($sformatf("no %s", name));
     end
     if (status_seen.size() < 7) fail("an outcome was never produced");
+    $display("%0d Read or Write commands routed by their namespace", ns_routed_sent);
+    if (ns_routed_sent == 0) fail("no command routed by its namespace");
     $display("%0d commands checked", checked);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

@@ -630,7 +630,7 @@ module tb_regs;
         @(posedge clk);
         if (seen_ns != ns_before + 1) fail("FwNsCtrl pulse count");
         if (ns.index !== ns_reg.index || ns.nsze !== {hi, lo} || ns.active !== ns_reg.active ||
-            ns.lba_4k !== ns_reg.lba_4k) begin
+            ns.lba_4k !== ns_reg.lba_4k || ns.route_fw !== ns_reg.route_fw) begin
           fail("namespace entry differs from the registers");
         end
         write_ok(FwBase + 32'(FwVectorCtrl), 32'(vec_reg));

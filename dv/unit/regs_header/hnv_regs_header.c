@@ -66,6 +66,7 @@ static const struct header_entry entries[] = {
     {"QOP_RESUME_SQ", HNV_FW_QOP_RESUME_SQ},
     {"NS_ACTIVE", HNV_FW_NS_ACTIVE},
     {"NS_LBA_4K", HNV_FW_NS_LBA_4K},
+    {"NS_ROUTE_FW", HNV_FW_NS_ROUTE_FW},
     {"ARB_LPW_SHIFT", HNV_FW_ARB_LPW_SHIFT},
     {"ARB_MPW_SHIFT", HNV_FW_ARB_MPW_SHIFT},
     {"ARB_HPW_SHIFT", HNV_FW_ARB_HPW_SHIFT},

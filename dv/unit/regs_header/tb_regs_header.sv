@@ -13,10 +13,10 @@ module tb_regs_header;
     hnv_fw_queue_cfg_reg_t reg_value;
     reg_value = '0;
     case (field)
-      "size": reg_value.size = 12'd1;
-      "prio": reg_value.prio = 2'd1;
+      "size":  reg_value.size = 12'd1;
+      "prio":  reg_value.prio = 2'd1;
       "burst": reg_value.burst = 3'd1;
-      "ien": reg_value.ien = 1'b1;
+      "ien":   reg_value.ien = 1'b1;
       default: reg_value.id = 8'd1;
     endcase
     return $clog2(32'(reg_value));
@@ -97,6 +97,9 @@ module tb_regs_header;
     ns_ctrl = '0;
     ns_ctrl.lba_4k = 1'b1;
     expected["NS_LBA_4K"] = 32'(ns_ctrl);
+    ns_ctrl = '0;
+    ns_ctrl.route_fw = 1'b1;
+    expected["NS_ROUTE_FW"] = 32'(ns_ctrl);
     arb = '0;
     arb.lpw = 8'd1;
     expected["ARB_LPW_SHIFT"] = $clog2(32'(arb));
@@ -148,7 +151,8 @@ module tb_regs_header;
         $display("FAIL header entry %s has no package counterpart", name);
         errors++;
       end else if (hnv_header_value(name) != expected[name]) begin
-        $display("FAIL %s header 0x%0h package 0x%0h", name, hnv_header_value(name), expected[name]);
+        $display("FAIL %s header 0x%0h package 0x%0h", name, hnv_header_value(name),
+                 expected[name]);
         errors++;
       end
     end
