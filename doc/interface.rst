@@ -443,7 +443,9 @@ timer has run TIME units of 100 us (48,000 cycles, from a prescaler shared by
 all vectors, so the first unit may be short), or when the count is above 0 and
 CD is set or the vector is 0. TIME = 0 lets each credited CQE raise a request.
 The count and the timer are cleared at the handshake, and all CQEs credited
-before the handshake are covered by that request.
+before the handshake are covered by that request. The timer runs only while
+the count is above 0, so it starts at the first CQE credited after the
+handshake (or in the handshake cycle), not at the handshake itself.
 
 Back-end port
 -------------
@@ -510,6 +512,15 @@ What the block does when a rule is broken:
   one, is ignored.
 * A command response that arrives while transfers are open is kept, and the
   CQE waits until the last of them has been answered.
+
+The descriptor check comes after the zero-length and dword checks and ahead of
+the order, length, command-response and open-count checks. A request that
+names a tag not yet sent to the back end therefore raises EvtDescNotReady
+while the tag's descriptors are not ready, and EvtBackendBreach once they are.
+A hardware command is sent to the back end only with its descriptors ready, so
+only a request that comes before its command request can raise
+EvtDescNotReady. A firmware transfer refused for the same reason raises
+EvtXferDone with status 3 instead.
 
 Transfer requests that arrive while ``abort_all`` is high are answered as
 aborted without an event.

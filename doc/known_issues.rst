@@ -52,22 +52,19 @@ Targets not yet measured or met
 Features not yet built or not yet verified at the top level
 -----------------------------------------------------------
 
-- No test raises EvtDescNotReady. A hardware command reaches the back end
-  only with its descriptors ready, and a back-end transfer for any other tag
-  also arrives before its command request, for which the specification gives
-  EvtBackendBreach. Which of the two events such a transfer raises is not
-  specified. A firmware transfer sent before the fetch is answered status 3
-  without EvtDescNotReady, which the specification allows.
+- No test raises EvtDescNotReady. Only a back-end transfer that comes before
+  its command request, while the tag's descriptors are not ready, can raise
+  it. A firmware transfer sent before the fetch is answered status 3 without
+  EvtDescNotReady, as specified.
 - A firmware transfer past the length given to the descriptor fetch has no
   specified outcome, because the block does not bound a routed command's
   transfers, so no test sends one.
-- The specification has no way for firmware to mark a namespace for routing,
-  so ``top_fw_routing`` covers only the routing rules it lists (admin SQ,
-  FUSE, opcode, broadcast Flush).
-- The specification does not say whether a vector's timer starts at the
-  previous request or at the first CQE after it. ``top_coalesce`` raises a
-  request just before each timer case so that both readings agree, and the
-  MSI-X sink takes the earlier start.
+- ``top_fw_routing`` covers only the routing rules it lists (admin SQ, FUSE,
+  opcode, broadcast Flush). The route bit of FwNsCtrl is tested by the
+  ``cmd_parser`` and ``regs`` unit tests, and no top-level test sets it.
+- ``top_coalesce`` raises a request just before each timer case, so it does
+  not tell a timer that starts at the handshake from one that starts at the
+  first credited CQE, and the MSI-X sink takes the earlier start.
 
 Weaknesses found by reasoning or review
 ---------------------------------------
