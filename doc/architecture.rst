@@ -6,9 +6,9 @@ controller. It fetches submission queue entries (SQEs) from host memory,
 checks them, hands Read, Write and Flush on I/O queues to the flash back end,
 moves their data between host memory and the drive's data buffer, writes the
 completion queue entry (CQE) and then asks the PCIe controller for the MSI-X
-interrupt. Admin commands, fused commands and the opcodes we do not run in
-hardware are routed to firmware, which completes them through the same
-completion path.
+interrupt. Admin commands, fused commands, the opcodes we do not run in
+hardware and every command on a namespace that firmware has marked for routing
+are routed to firmware, which completes them through the same completion path.
 
 The block runs on one 480 MHz clock (``clk_i``, 2.083 ns) that it shares with
 the PCIe controller's user interface and the back end, so there is no clock

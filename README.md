@@ -27,8 +27,8 @@ firmware, which completes them through the same path.
   and per-queue bursts, fetching up to eight SQEs per host read. Contexts,
   staging and SQE read slots are reserved at the grant.
 - 1,024 commands in flight, with field checks (namespace, MDTS, LBA range,
-  PSDT, PRP offsets) and routing of admin, fused and other commands to a
-  firmware FIFO.
+  PSDT, PRP offsets) and routing of admin, fused and other commands, and of
+  namespaces marked by firmware, to a firmware FIFO.
 - PRP lists that chain at page ends, and SGL Data Block, Bit Bucket, Segment
   and Last Segment descriptors, prefetched into a descriptor pool before a
   command reaches the back end.
