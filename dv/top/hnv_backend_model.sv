@@ -314,6 +314,11 @@ module hnv_backend_model
       end
 
       // transfer request for the next cycle
+      if (xreq_pending == null && be_stray_now && be_stray_tag >= 0 &&
+          !live.exists(be_stray_tag)) begin
+        be_stray_now = 0;
+        offer_stray();
+      end
       if (xreq_pending == null) begin
         entry = next_xfer_owner();
         if (entry != null) begin

@@ -67,6 +67,7 @@ package hnv_tb_pkg;
   bit          be_buf_unaligned = 0;   // dword-aligned rather than line-aligned buffer addresses
   bit          be_reorder = 1;
   int          be_stray_tag = -1;      // transfer request for no command, offered through reset
+  bit          be_stray_now = 0;       // offer the stray request once, outside reset
   int          be_breach_kind = -1;    // the next transfer request breaks this rule, then good ones follow
   int          be_breach_tag = -1;     // tag that the breach named
 
