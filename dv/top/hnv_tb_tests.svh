@@ -776,11 +776,13 @@
     host_enable();
     host_create_pair(1, 64, 1);
 
-    // the transfer request that the back end offered through reset names no
-    // command, so it is refused with an abort and a breach event
+    // the transfer request that the back end offered through reset names a
+    // tag whose descriptors are not ready, so it is refused with an abort and
+    // EvtDescNotReady
     if (be_stray_tag >= 0) tb_error("stray transfer request never answered");
-    if (fw_event_count(EvtBackendBreach) + fw_event_count(EvtDescNotReady) == 0)
-      tb_error("no event for the stray transfer request");
+    if (fw_find_event(EvtDescNotReady, 5, 0) < 0 || fw_event_count(EvtBackendBreach) != 0)
+      tb_error($sformatf("stray request raised %0d EvtDescNotReady and %0d EvtBackendBreach",
+                         fw_event_count(EvtDescNotReady), fw_event_count(EvtBackendBreach)));
     rw_one(1, OpcRead, Ns4k, 1, 0, layout_default());
   endtask
 
