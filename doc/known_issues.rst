@@ -9,7 +9,12 @@ hang entries.
 Failing tests
 -------------
 
-No test of ``make test`` is listed as failing.
+- ``top_fw_backend_tag``: a back-end transfer request for the tag of a routed
+  command, sent after the firmware descriptor fetch of that tag is done, is
+  accepted and moves data between the buffer and host memory. The Back-end
+  port section of ``doc/interface.rst`` gives an abort with EvtBackendBreach,
+  because the tag never had a command request. The same request before the
+  fetch is refused with EvtDescNotReady as specified.
 
 Targets not yet measured or met
 -------------------------------
@@ -52,19 +57,9 @@ Targets not yet measured or met
 Features not yet built or not yet verified at the top level
 -----------------------------------------------------------
 
-- No test raises EvtDescNotReady. Only a back-end transfer that comes before
-  its command request, while the tag's descriptors are not ready, can raise
-  it. A firmware transfer sent before the fetch is answered status 3 without
-  EvtDescNotReady, as specified.
 - A firmware transfer past the length given to the descriptor fetch has no
   specified outcome, because the block does not bound a routed command's
   transfers, so no test sends one.
-- ``top_fw_routing`` covers only the routing rules it lists (admin SQ, FUSE,
-  opcode, broadcast Flush). The route bit of FwNsCtrl is tested by the
-  ``cmd_parser`` and ``regs`` unit tests, and no top-level test sets it.
-- ``top_coalesce`` raises a request just before each timer case, so it does
-  not tell a timer that starts at the handshake from one that starts at the
-  first credited CQE, and the MSI-X sink takes the earlier start.
 
 Weaknesses found by reasoning or review
 ---------------------------------------
@@ -77,6 +72,13 @@ Weaknesses found by reasoning or review
   drain-window assertion in ``hnv_top`` fires on it. The device-to-host lane
   shift takes no input in the cycle in which it ends a job whose output is
   one beat longer than its input. No test has hit this case.
+- The MSI-X sink still times a request that covers at most THR CQEs from the
+  previous request, not from the first CQE credited after it, so in the
+  random tests it allows a timer that fires early. Only ``top_coalesce``
+  checks the later start.
+- ``top_reset_stale_tag`` still takes either EvtBackendBreach or
+  EvtDescNotReady for its stale transfer request, while the specification
+  now gives one outcome for a tag whose descriptors are not ready.
 - ``top_cqe_write_error_delete`` takes the CQ tail when firmware reads
   EvtCqeWriteError, so a CQE write whose AW was taken between the failed B
   and that read would not be caught.

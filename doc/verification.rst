@@ -292,7 +292,8 @@ Each test is a ``+TEST`` name of ``tb_top``. The runner gives every entry of
    acceptance            The acceptance mix (see below), 2,000 commands in ``make test``
    reset_only            Reset after bring-up, register values after reset, bring-up again
    reset_first_cycle     Register accesses and a back-end transfer request offered through
-                         reset and in the first cycle after it
+                         reset and in the first cycle after it. The request must raise
+                         EvtDescNotReady and no EvtBackendBreach
    reset_mid_traffic     Reset in the middle of random traffic, then bring-up and traffic
    disable               Disable with 64 host reads open, host writes owing W beats, open
                          transfers, CQE writes in flight, three routed commands queued and a
@@ -372,11 +373,15 @@ Each test is a ``+TEST`` name of ``tb_top``. The runner gives every entry of
                          each answered aborted with EvtBackendBreach while the command
                          finishes with good data. CC.SHN 1 and 2 raise EvtShutdown, SHST and
                          CFS written in FwCtrl show in CSTS, and CC.SHN = 0 raises nothing.
+   fw_backend_tag        A back-end transfer request for the tag of a routed command must
+                         be answered aborted, with EvtDescNotReady before the descriptor
+                         fetch of that tag and EvtBackendBreach after it
    coalesce              One vector per case, commands one at a time, request count after
                          each CQE against the model: THR 3, a CD write that sends the
                          leftover CQEs, a burst of 24 after which at most THR CQEs wait,
-                         timers of 1 and 2 units below the threshold, CD, TIME 0, and a CQ
-                         with interrupts off on a vector with CD set
+                         timers of 1 and 2 units below the threshold, started a full TIME
+                         after the previous request and timed from the first CQE B, CD,
+                         TIME 0, and a CQ with interrupts off on a vector with CD set
    shared_vectors        Four CQs and a second SQ on one vector with THR 3, one CQ with
                          interrupts off, and the admin CQ on vector 0 with THR 7 and TIME 255,
                          which must still raise one request per admin CQE
@@ -402,9 +407,9 @@ tests.
    EvtDoorbellReg        doorbell_invalid
    EvtSqeFetchError      sqe_fetch_error
    EvtCqeWriteError      cqe_write_error_delete
-   EvtBackendBreach      fw_events, and reset_stale_tag, which takes either this event
-                         or EvtDescNotReady
-   EvtDescNotReady       none alone, see the known issues
+   EvtBackendBreach      fw_events, fw_backend_tag, and reset_stale_tag, which takes
+                         either this event or EvtDescNotReady
+   EvtDescNotReady       fw_backend_tag, reset_first_cycle
    EvtDisable            disable and its variants
    EvtShutdown           fw_events
    EvtSqDeleted          delete_sq_in_flight, cqe_write_error_delete

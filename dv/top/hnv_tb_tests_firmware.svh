@@ -242,6 +242,11 @@
 
   // EVENTS FROM THE BACK END AND THE HOST
 
+  task automatic wait_stray(input int unsigned tag);
+    for (int i = 0; i < 5000 && be_stray_tag >= 0; i++) @(posedge vif.clk);
+    if (be_stray_tag >= 0) tb_error($sformatf("request for tag %0d was never answered", tag));
+  endtask
+
   task automatic test_fw_events();
     string rules[5] = '{"zero length", "length not dwords", "buffer address not dwords",
                         "offset gap", "past the data length"};
@@ -290,6 +295,63 @@
     reg_read(32'(RegCsts), csts);
     if (csts[3:0] != 4'b0001) tb_error($sformatf("CSTS %h after FwCtrl was cleared", csts));
     rw_one(1, OpcRead, Ns4k, 700, 0, layout_default());
+  endtask
+
+  // A back-end request for the tag of a routed command, which never reaches
+  // the back end, before and after its descriptor fetch
+  task automatic test_fw_backend_tag();
+    tb_cmd cmd;
+    hnv_sqe_t sqe;
+    bit found;
+    int unsigned tag, sqid, events, breaches;
+    int index;
+    bring_up();
+    host_create_pair(1, 64, 1);
+
+    sqe = '0;
+    sqe.cdw0.opcode = 8'h80;
+    sqe.dptr.prp1 = 64'h7000_0000;
+    cmd = build_raw(1, sqe);
+
+    // firmware holds the command without a fetch
+    fw_rcmd_hold = 1;
+    host_submit(cmd);
+    found = 0;
+    for (int i = 0; i < 200 && !found; i++) begin
+      repeat (20) @(posedge vif.clk);
+      fw_pop_rcmd(found, tag, sqid, sqe);
+    end
+    fw_rcmd_hold = 0;
+    if (!found) tb_error("vendor command never reached the routed-command FIFO");
+
+    // descriptors not ready
+    events = fw_event_count(EvtDescNotReady);
+    breaches = fw_event_count(EvtBackendBreach);
+    be_stray_tag = tag;
+    be_stray_now = 1;
+    expect_event(EvtDescNotReady, tag, events);
+    if (fw_event_count(EvtBackendBreach) != breaches)
+      tb_error("request for a tag without descriptors raised EvtBackendBreach");
+    wait_stray(tag);
+
+    // descriptors ready, command never sent to the back end
+    events = fw_events.size();
+    fw_fetch(tag, 512, 0);
+    fw_wait_event(EvtFetchDone, EvtFetchError, tag, events, index);
+    if (index < 0 || fw_events[index].event_word.code != EvtFetchDone)
+      tb_error($sformatf("descriptor fetch of tag %0d did not succeed", tag));
+    events = fw_event_count(EvtDescNotReady);
+    be_stray_tag = tag;
+    be_stray_now = 1;
+    expect_event(EvtBackendBreach, tag, breaches);
+    if (fw_event_count(EvtDescNotReady) != events)
+      tb_error("request for a tag with ready descriptors raised EvtDescNotReady");
+    wait_stray(tag);
+
+    fw_complete(tag, cmd.exp_status, cmd.exp_dw0);
+    host_wait(cmd);
+
+    rw_one(1, OpcRead, Ns4k, 40, 3, layout_default());
   endtask
 
   // ROUTING
@@ -482,7 +544,7 @@
     cmd = build_flush(2, Ns512);
     route_submit(cmd, fw_plan_status(cmd, status_of(SctGeneric, ScSuccess), 32'h00f1_5a5e), 0,
                  cmds, plans);
-    cmd = route_rw(2, OpcRead, Ns512, 64, 0, layout_default());
+    cmd = build_rw(2, OpcRead, Ns512, 64, 0, layout_default());
     status = status_of(SctMedia, ScReadError);
     status.dnr = 1;
     route_submit(cmd, fw_plan_status(cmd, status, 32'hbad0_0001), 0, cmds, plans);
@@ -491,7 +553,7 @@
     route_wait(cmds, plans);
 
     // the hardware checks none of the fields of a routed command
-    cmd = route_rw(2, OpcRead, Ns512, ns_table[Ns512-1].nsze, 7, layout_default());
+    cmd = build_rw(2, OpcRead, Ns512, ns_table[Ns512-1].nsze, 7, layout_default());
     route_submit(cmd, fw_plan_status(cmd, status_of(SctGeneric, ScSuccess), 32'h0000_0e0a), 0,
                  cmds, plans);
     sqe = '0;
@@ -567,8 +629,7 @@
     expect_msix(vector, base + coalesce_requests(vector, credited[vector]), what);
   endtask
 
-  // A request on the vector just before, so that every reading of when the
-  // timer starts agrees
+  // A request on the vector with CD set, which leaves its count at 0
   task automatic coalesce_rearm(input int unsigned q, input int unsigned threshold,
                                 input int unsigned time_100us);
     int unsigned vector, count_was;
@@ -581,16 +642,19 @@
     credited[vector] = 0;
   endtask
 
+  // The timer starts at the first CQE credited after the previous request.
+  // The commands wait a full TIME past that request, so a timer started at
+  // the request would fire on the first CQE.
   task automatic coalesce_timer(input int unsigned q, input int unsigned time_100us,
                                 input int unsigned count);
     int unsigned vector, count_was, covered;
-    longint unsigned armed, low, high;
+    longint unsigned first_b, low, high;
     tb_cmd cmds[$];
     vector = cqs[sqs[q].cqid].vector;
     coalesce_rearm(q, 7, time_100us);
-    armed = msix_last[vector];
     count_was = msix_count[vector];
     covered = msix_covered[vector];
+    repeat ((time_100us + 1) * CyclesPer100us) @(posedge vif.clk);
     for (int i = 0; i < count; i++) begin
       cmds.push_back(build_rw(q, OpcRead, Ns512, 64'(q) * 4096 + 64'(i) * 8, 0,
                               layout_default()));
@@ -598,18 +662,30 @@
     end
     host_ring(q);
     foreach (cmds[i]) host_wait(cmds[i]);
-    low = armed + longint'(time_100us - 1) * CyclesPer100us;
-    high = cycle + longint'(time_100us) * CyclesPer100us + TimerSlack;
+
+    // the host sees a CQE a cycle or more before its B
+    foreach (cmds[i])
+      for (int wait_cycles = 0; wait_cycles < 1000 && cmds[i].cqe_b_cycle == 0; wait_cycles++)
+        @(posedge vif.clk);
+    foreach (cmds[i])
+      if (cmds[i].cqe_b_cycle == 0) begin
+        tb_error($sformatf("%s: no CQE B seen", cmds[i].describe()));
+        return;
+      end
+    first_b = cmds[0].cqe_b_cycle;
+    foreach (cmds[i]) if (cmds[i].cqe_b_cycle < first_b) first_b = cmds[i].cqe_b_cycle;
+    low = first_b + longint'(time_100us - 1) * CyclesPer100us;
+    high = first_b + longint'(time_100us) * CyclesPer100us + TimerSlack;
     while (msix_count[vector] == count_was && cycle < high) @(posedge vif.clk);
     if (msix_count[vector] == count_was) begin
       tb_error($sformatf("timer of %0d units raised no MSI-X on vector %0d", time_100us, vector));
       return;
     end
-    $display("  timer %0d units: MSI-X %0d cycles after the previous request", time_100us,
-             msix_last[vector] - armed);
+    $display("  timer %0d units: MSI-X %0d cycles after the first CQE B", time_100us,
+             msix_last[vector] - first_b);
     if (msix_last[vector] < low)
-      tb_error($sformatf("timer of %0d units fired %0d cycles after the previous request",
-                         time_100us, msix_last[vector] - armed));
+      tb_error($sformatf("timer of %0d units fired %0d cycles after the first CQE B",
+                         time_100us, msix_last[vector] - first_b));
     repeat (500) @(posedge vif.clk);
     if (msix_count[vector] != count_was + 1 || msix_covered[vector] != covered + count)
       tb_error($sformatf("timer on vector %0d: %0d requests covering %0d CQEs, expected 1 and %0d",
@@ -1169,6 +1245,7 @@
       "fw_routing": test_fw_routing();
       "fw_ns_route": test_fw_ns_route();
       "fw_events": test_fw_events();
+      "fw_backend_tag": test_fw_backend_tag();
       "coalesce": test_coalesce();
       "shared_vectors": test_shared_vectors();
       "wrr_weights": test_wrr_weights();
