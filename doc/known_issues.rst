@@ -93,6 +93,14 @@ Weaknesses found by reasoning or review
   count inside the prefetch after every phase. Only the pass-by and recovery
   tests also show it at the ports.
 - Mutant m28 is waived by argument, not by an ``eqy`` or ``mcy`` proof.
+- A back-end transfer request that names a routed command is served once
+  firmware has fetched that command's descriptors, because the context
+  table's transfer check does not look at where a request came from. The
+  back-end rules allow transfers only after a command request, which a
+  routed command never has, while the "Firmware and back end on one tag" row
+  of the interface specification checks both sources on one tag, so the
+  outcome is not settled. Routing whole namespaces makes such tags more
+  common. No test sends one.
 - The formal check of the completion engine's CQE acknowledgement and
   crediting (``cpl_credit`` in ``make formal``) is bounded at 18 cycles and
   does not reach a full CQE-B FIFO. The DMA's share of the CQE ordering has
