@@ -102,7 +102,8 @@ Weaknesses found by reasoning or review
   routed command never has, while the "Firmware and back end on one tag" row
   of the interface specification checks both sources on one tag, so the
   outcome is not settled. Routing whole namespaces makes such tags more
-  common. No test sends one.
+  common. ``top_fw_backend_tag`` sends one and expects EvtBackendBreach (see
+  Failing tests).
 - The formal check of the completion engine's CQE acknowledgement and
   crediting (``cpl_credit`` in ``make formal``) is bounded at 18 cycles and
   does not reach a full CQE-B FIFO. The DMA's share of the CQE ordering has
