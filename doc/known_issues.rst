@@ -115,6 +115,12 @@ Weaknesses found by reasoning or review
   flops and compares every vector in each cycle (about 28,800 generic gates
   in a flattened Yosys synthesis). Moving them behind a RAM wrapper needs a
   serial timer scan and has not been done.
+- The back-end model matches a command request to a waiting command by its
+  fields, so two commands in flight with equal fields are told apart only by
+  FUA. When such twins differ in an injected fault (a data buffer error or a
+  back-end status), the fault can go to the other command and the test fails
+  although the block is right. The acceptance and random tests can draw such
+  twins, because Reads may overlap.
 - Transfers are served in the order the block takes them, with no share per
   tag, so a short Read behind a long one waits as long as the back end's own
   transfer order makes it. The block bounds only the wait once a transfer is

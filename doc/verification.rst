@@ -175,7 +175,12 @@ Every check below fails the test at once with a line that names the command.
   ``N_stop`` and print both.
 * Back end: every command request matches a fetched command with the same
   opcode, NSID, SLBA and NLB, with FUA and the LBA size of its namespace. A
-  Flush is matched by the SQE dwords 10 and 11 that it carries.
+  Flush is matched by the SQE dwords 10 and 11 that it carries. Two commands
+  in flight can have equal fields (for example Reads of one block from two
+  SQs), and the block can send them in either order. A request therefore takes
+  the first waiting command of its key, preferring one with the same FUA. A
+  command that completes while still waiting had its request matched to a
+  twin, and that twin then waits in its place for its own request.
 * A cycle limit and a stall watchdog (no completion for 400,000 cycles while
   commands are open) end a hung test with a dump of every queue.
 

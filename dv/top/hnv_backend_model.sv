@@ -63,12 +63,22 @@ module hnv_backend_model
     key = be_key(request.opcode, request.nsid, request.slba, request.nlb);
     cmd = null;
     if (be_expect.exists(key)) begin
-      foreach (be_expect[key].q[i])
-        if (be_expect[key].q[i].state == CmdFetched) begin
-          cmd = be_expect[key].q[i];
-          be_expect[key].q.delete(i);
+      int pick;
+      pick = -1;
+      // FUA is the one field that can tell twins apart, so a twin with the
+      // request's FUA is taken first.
+      foreach (be_expect[key].q[i]) begin
+        if (be_expect[key].q[i].state != CmdFetched) continue;
+        if (pick < 0) pick = i;
+        if (!is_rw || be_expect[key].q[i].sqe.cdw12[30] == request.fua) begin
+          pick = i;
           break;
         end
+      end
+      if (pick >= 0) begin
+        cmd = be_expect[key].q[pick];
+        be_expect[key].q.delete(pick);
+      end
       if (be_expect[key].q.size() == 0) be_expect.delete(key);
     end
     if (cmd == null) begin

@@ -693,14 +693,7 @@ package hnv_ref_pkg;
           if (be_credit[cmd.be_hash] == 0) be_credit.delete(cmd.be_hash);
         end
         // a twin may have been matched at the back end in its place
-        if (be_expect.exists(cmd.be_hash)) begin
-          foreach (be_expect[cmd.be_hash].q[i])
-            if (be_expect[cmd.be_hash].q[i] == cmd) begin
-              be_expect[cmd.be_hash].q.delete(i);
-              break;
-            end
-          if (be_expect[cmd.be_hash].q.size() == 0) be_expect.delete(cmd.be_hash);
-        end
+        be_expect_release(cmd);
       end
 
       // data

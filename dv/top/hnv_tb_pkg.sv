@@ -354,6 +354,36 @@ package hnv_tb_pkg;
     return be_credit.exists(cmd.be_hash) && be_credit[cmd.be_hash] > 0;
   endfunction
 
+  function automatic bit be_expected(tb_cmd cmd);
+    if (!be_expect.exists(cmd.be_hash)) return 0;
+    foreach (be_expect[cmd.be_hash].q[i]) if (be_expect[cmd.be_hash].q[i] == cmd) return 1;
+    return 0;
+  endfunction
+
+  // A command that completes while still queued here had its request matched
+  // to a twin, and that twin's own request is still to come. The twin takes
+  // the queue place to avoid rejecting that request.
+  function automatic void be_expect_release(tb_cmd cmd);
+    tb_cmd twin;
+    if (!be_expected(cmd)) return;
+    twin = null;
+    foreach (cmd_live[k]) begin
+      if (cmd_live[k] != cmd && cmd_live[k].exp_backend && cmd_live[k].be_seen &&
+          cmd_live[k].be_hash == cmd.be_hash && cmd_live[k].state == CmdFetched &&
+          !be_expected(cmd_live[k])) begin
+        twin = cmd_live[k];
+        break;
+      end
+    end
+    foreach (be_expect[cmd.be_hash].q[i])
+      if (be_expect[cmd.be_hash].q[i] == cmd) begin
+        if (twin != null) be_expect[cmd.be_hash].q[i] = twin;
+        else be_expect[cmd.be_hash].q.delete(i);
+        break;
+      end
+    if (be_expect[cmd.be_hash].q.size() == 0) be_expect.delete(cmd.be_hash);
+  endfunction
+
   function automatic longint unsigned be_key(bit [7:0] opcode, int unsigned nsid,
                                              longint unsigned slba, int unsigned nlb);
     return {32'(mix32({opcode, nsid[23:0]}) ^ mix32(slba)), 16'(nlb), opcode, nsid[7:0]};
