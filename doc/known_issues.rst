@@ -27,24 +27,33 @@ Targets not yet measured or met
   descriptor list read the last response owed, but the six results waiting
   ahead of it that set T_drain are not forced.
 - The 200,000-command acceptance run (``make acceptance``) has not been
-  completed. The one run made was cut short at 15,514 commands with no check
-  failing, and its end-of-test checks did not run (see
-  ``doc/verification.rst``). The machine was shared, and each job got about
-  a tenth of a core. A job completes about 25 commands per second of its own
-  CPU time, so the full run needs about two CPU hours.
-- ``make pnr`` has been run on two units only, and the whole-block synthesis
-  has no area by unit (see ``doc/synthesis.rst``). The gate-level test of the
-  synthesized netlist from unknown state has not been run.
-- The whole block synthesizes to about 563,000 cells, far more than the
-  RAM-based plan suggests. About 29 % of the generic gates were in the SQ
-  arbiter, mostly the per-SQ lookup of its CQ's slot credit. That lookup has
-  since been replaced by per-SQ credit flags, and ``make synth`` has not been
-  run again since then.
-- ``make coverage`` has been run once, on the design and tests of the
-  ``accept`` branch before it merged the recovery and firmware tests (main at
-  the disable drain fix), and it was stopped after the unit tests and 26 of
-  the 31 top-level tests. Its line (97.9 %) and branch (97.9 %) figures cover
-  only those tests, and the target has not passed as a whole.
+  completed. In the one run made, 6 of the 16 jobs ended before this was
+  written, and three of them failed (see Acceptance run in
+  ``doc/verification.rst``). Two failures were bench faults, fixed since.
+  The third is two admin commands that took more than 200,000 cycles to
+  complete during queue creation, which has not been analysed.
+- In the acceptance run, commands reached the context table at least 5,900
+  and 11,300 cycles after the bench saw their SQE fetched, with only 38 and
+  72 of the 1,024 contexts in use. The cause has not been analysed.
+- ``make pnr`` has passed on ``hnv_cmd_parser`` and ``hnv_dispatch`` only,
+  on older RTL. The layouts of ``hnv_irq_coalesce`` and ``hnv_fw_queue`` were
+  started and ended in detail routing without a result, and no other unit
+  has been laid out (see ``doc/synthesis.rst``). No routed netlist has been
+  simulated.
+- The whole-block ``make synth`` has not been run on the current RTL. The run
+  with the units kept as modules was stopped after 58 minutes in ABC, and the
+  only whole-block timing figures are from an older flat run. ``make
+  unit-stat`` gives 500,162 generic cells and 75,741 flops for the block
+  before technology mapping.
+- The interrupt coalescer (about 28,800 generic gates) and the per-SQ
+  pointers of the queue state (about 6,200 bits) stay in flops and are read
+  at one index per cycle in places. Neither has been moved behind a RAM
+  wrapper.
+- ``make coverage`` has not completed. One run on the design of ``12d2f3a``
+  was stopped after the unit tests and 26 of the then 31 top-level tests,
+  with 97.9 % of lines and 97.9 % of branches hit by those tests and no
+  exclusion. A later run was stopped during its builds to leave the machine
+  to the acceptance run. The target is therefore unmet.
 - No test reads back most of the firmware window registers that firmware
   writes, so those read paths in ``hnv_regs`` are not covered.
 - The cover point counts of that run are not valid. ``hnv_tb_cover`` then

@@ -450,11 +450,13 @@ at full size, ``hnv_irq_coalesce`` on main ``20cd269`` with two cores and
 ``hnv_fw_queue`` on ``0069c03`` (RTL of main ``8412eba``) with one core.
 ``hnv_host_port`` was started on ``3125f48`` (RTL of main ``ca0a3ce``) with
 one core and stopped in placement, to free its core for the per-unit
-statistics above. The machine ran far above its core count during these runs, so
-every stage took several times its usual length, and neither of the two had
-finished detail routing when this was written. The table gives the flow's
-figures up to the last finished stage. Its slacks are the worst of WC and
-BC, with the flow's parasitic estimates.
+statistics above. The machine ran far above its core count during these
+runs, so every stage took several times its usual length, and neither of the
+two finished detail routing. The ``hnv_fw_queue`` run was killed during
+detail routing, and we did not establish what killed it. We stopped the
+``hnv_irq_coalesce`` run to free the machine for the acceptance run and CI.
+The table gives the flow's figures up to the last finished stage. Its slacks
+are the worst of WC and BC, with the flow's parasitic estimates.
 
 .. list-table:: ``make pnr SYN_TOP=<unit> SYN_F=rtl/hnv.f``, unfinished
    :header-rows: 1
@@ -487,8 +489,8 @@ BC, with the flow's parasitic estimates.
      - 245.7, 39.5
      - 312.1, 24.0
    * - Detail route and final checks
-     - running, first pass 40% done
-     - running
+     - stopped in the first pass at 80%, with 3,915 violations, after 81 minutes
+     - ended in the first pass by the operating system (``Killed`` in the log)
 
 The ``hnv_irq_coalesce`` run used the configuration of ``20cd269``, in which
 BC refused the macro Liberty, so ``scripts/check_pnr.py`` of this commit will

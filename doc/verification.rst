@@ -594,23 +594,35 @@ Results
    ==============================  ===============================  ====================
    Figure                          Result                           Measured by
    ==============================  ===============================  ====================
-   Acceptance commands completed   15,514 of 200,000, cut short     ``make acceptance``
-                                   (see below)
-   RTL lines                       97.9 % (3,658 of 3,738)          ``make coverage``
-   RTL branches                    97.9 % (4,244 of 4,333)          ``make coverage``
+   Acceptance jobs ended           6 of 16, 3 passed (37,500        ``make acceptance``
+                                   commands), 3 failed
+   RTL lines                       97.9 % (3,658 of 3,738), part    ``make coverage``
+                                   of an older suite
+   RTL branches                    97.9 % (4,244 of 4,333), part    ``make coverage``
+                                   of an older suite
    ==============================  ===============================  ====================
 
-The acceptance run was made on the design of the ``accept`` branch that
-merged the disable drain fix. Jobs 2 and 3 were stopped before their first
-round ended to free the machine for coverage, jobs 4 to 15 never started,
-and jobs 0 and 1 were stopped at the deadline. The figure is the sum of the
-last progress lines of jobs 0 and 1. No check failed in them. No job
-finished, so the end-of-test checks (missing CQEs, interrupts and the media
-compare) did not run in this run.
+``make acceptance JOBS=6`` was run on ``fd4412c`` on a machine shared with
+CI. Jobs 0 to 5 ended before this was written, and jobs 6 to 15 were still
+running. Jobs 2, 3 and 5 passed with 12,500 commands each. The three failures
+were:
 
-The coverage figures come from one run on the same design. It merged the
-unit tests and 26 of the 31 top-level tests of that time, all of which
-passed, and was stopped before the rest had finished. ``top_random_many_a``
+* Jobs 0 and 4 stalled. The back-end model matches a command request by
+  opcode, NSID, SLBA and NLB, and two Reads with the same key were open. It
+  took the request of the younger one for the older one, and the older one's
+  own request was later refused as not expected, so that command was never
+  served. The fault was in the bench, and ``fee5786`` fixed it. Both jobs then
+  ran to the end and passed, 12,531 commands each, run as the runner runs
+  them (same binary, seed and plusargs) but outside ``make acceptance``.
+* Job 1 completed all its commands, but two admin commands (a Create I/O CQ
+  and the Create I/O SQ after it) took more than 200,000 cycles, so the host
+  driver's completion time limit failed them. We have not found out why.
+
+The coverage figures come from one run on the design of ``12d2f3a``. It
+merged the unit tests and 26 of the 31 top-level tests of that time, all of
+which passed, and was stopped before the rest had finished. A second run on
+``3580df2`` was stopped during its builds to leave the machine to the
+acceptance run. ``top_random_many_a``
 and ``top_random_many_b`` ran into the 1,800-second limit on the loaded
 machine. No line is excluded. The lowest files are
 the RAM wrappers (``hnv_ram_sp`` 31 % of lines, ``hnv_ram_1r1w`` 37 %). Their

@@ -104,18 +104,19 @@ run time (see `doc/verification.rst`). Open items are listed in
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| QD1 4 KiB read, cycles added by the block, worst of five seeds | at most 120 | 115 (115 on each seed) | `make test`, `top_latency_s1` to `_s5` |
-| Urgent SQE, doorbell to fetch, full WRR load, worst of five seeds | at most 256 cycles | 18 cycles (18 on each seed) | `make test`, `top_urgent_latency_s1` to `_s5` |
-| 4 KiB random reads, 64 queues at QD 32, back end 60 us | 3.0 M/s | 3.71 M/s | `make test`, `top_perf_reads` |
+| QD1 4 KiB read, cycles added by the block, worst of five seeds | at most 120 | 116 (116 on each seed) | `make test`, `top_latency_s1` to `_s5` |
+| Urgent SQE, doorbell to fetch, full WRR load, worst of five seeds | at most 256 cycles | 24 cycles (19 to 24) | `make test`, `top_urgent_latency_s1` to `_s5` |
+| 4 KiB random reads, 64 queues at QD 32, back end 60 us | 3.0 M/s | 3.73 M/s | `make test`, `top_perf_reads` |
 | 128 KiB sequential reads, host latency 1 us | 13.5 GB/s | 15.36 GB/s | `make test`, `top_perf_seq_read` |
 | 128 KiB sequential writes, host latency 1 us | 13.5 GB/s | 15.32 GB/s | `make test`, `top_perf_seq_write` |
-| Disable, last request start after the CC.EN = 0 B | at most 2 cycles (`N_stop`) | 2 cycles, worst of six tests | `make test`, `top_disable` and `top_disable_host`, `_buffer`, `_backend`, `_msix`, `_desc` |
-| Disable, last response owed to the last CSTS poll with RDY = 1 | under 82 cycles (`T_drain`) | 15 cycles, worst of six tests | `make test`, the same six tests |
+| Disable, last request start after the CC.EN = 0 B | at most 2 cycles (`N_stop`) | 2 cycles, worst of eight disable tests | `make test`, `top_disable`, its five port variants, `top_disable_full_cq`, `top_disable_routed_fifo` |
+| Disable, last response owed to the last CSTS poll with RDY = 1 | at most 82 cycles (`T_drain`) | 15 cycles, worst of the same eight tests | `make test`, the same eight tests |
+| 4 KiB Read behind a 1 MiB Read split into 512-byte transfers, added wait | at most 420 cycles | 368 cycles | `make test`, `top_hol_blocking` |
+| Acceptance, random commands with every check passing | 200,000 | not reached, see `doc/verification.rst` | `make acceptance` |
+| RTL line coverage | 90 % | not measured in full (97.9 % over part of an older suite) | `make coverage` |
+| RTL branch coverage | 90 % | not measured in full (97.9 % over part of an older suite) | `make coverage` |
 | Synthesis setup slack at WC, whole block | 0 or more | +255 ps, on RTL before `71bd0b3`, not repeated since | `make synth` (see `doc/synthesis.rst`) |
 | Synthesis setup slack at WC and BC, units alone | 0 or more | WC +596 ps, BC +804 ps (`hnv_fw_queue`), WC +799 ps, BC +1,145 ps (`hnv_irq_coalesce`) | `make synth SYN_TOP=<unit>` |
-| Acceptance, random commands completed with no check failing | 200,000 | 15,514, run cut short before its end checks | `make acceptance` |
-| RTL line coverage, partial run | 90 % | 97.9 % | `make coverage` |
-| RTL branch coverage, partial run | 90 % | 97.9 % | `make coverage` |
 
 
 The definitions of the top-level figures are in `doc/verification.rst`. DMA
