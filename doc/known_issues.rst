@@ -27,10 +27,10 @@ Targets not yet measured or met
   descriptor list read the last response owed, but the six results waiting
   ahead of it that set T_drain are not forced.
 - The 200,000-command acceptance run (``make acceptance``) has not been
-  completed. In the one run made, 6 of the 16 jobs ended before this was
-  written, and three of them failed (see Acceptance run in
-  ``doc/verification.rst``). Two failures were bench faults, fixed since.
-  The third is two admin commands that took more than 200,000 cycles to
+  completed. In the one run made, 12 of the 16 jobs ended before this was
+  written, and four of them failed (see Acceptance run in
+  ``doc/verification.rst``). Three failures were one bench fault, fixed
+  since. The fourth is two admin commands that took more than 200,000 cycles to
   complete during queue creation, which has not been analysed.
 - In the acceptance run, commands reached the context table at least 5,900
   and 11,300 cycles after the bench saw their SQE fetched, with only 38 and

@@ -594,8 +594,8 @@ Results
    ==============================  ===============================  ====================
    Figure                          Result                           Measured by
    ==============================  ===============================  ====================
-   Acceptance jobs ended           6 of 16, 3 passed (37,500        ``make acceptance``
-                                   commands), 3 failed
+   Acceptance jobs ended           12 of 16, 8 passed (100,000      ``make acceptance``
+                                   commands), 4 failed
    RTL lines                       97.9 % (3,658 of 3,738), part    ``make coverage``
                                    of an older suite
    RTL branches                    97.9 % (4,244 of 4,333), part    ``make coverage``
@@ -603,17 +603,18 @@ Results
    ==============================  ===============================  ====================
 
 ``make acceptance JOBS=6`` was run on ``fd4412c`` on a machine shared with
-CI. Jobs 0 to 5 ended before this was written, and jobs 6 to 15 were still
-running. Jobs 2, 3 and 5 passed with 12,500 commands each. The three failures
-were:
+CI. Jobs 0 to 7 and 10 to 13 ended before this was written, and jobs 8, 9,
+14 and 15 had not. Jobs 2, 3, 5, 6, 7, 10, 11 and 13 passed with 12,500
+commands each. The four failures were:
 
-* Jobs 0 and 4 stalled. The back-end model matches a command request by
+* Jobs 0, 4 and 12 stalled. The back-end model matches a command request by
   opcode, NSID, SLBA and NLB, and two Reads with the same key were open. It
   took the request of the younger one for the older one, and the older one's
   own request was later refused as not expected, so that command was never
-  served. The fault was in the bench, and ``fee5786`` fixed it. Both jobs then
-  ran to the end and passed, 12,531 commands each, run as the runner runs
-  them (same binary, seed and plusargs) but outside ``make acceptance``.
+  served. The fault was in the bench, and ``fee5786`` fixed it. Jobs 0 and 4
+  then ran to the end and passed, 12,531 commands each, run as the runner
+  runs them (same binary, seed and plusargs) but outside ``make
+  acceptance``. Job 12 shows the same signature and was not run again.
 * Job 1 completed all its commands, but two admin commands (a Create I/O CQ
   and the Create I/O SQ after it) took more than 200,000 cycles, so the host
   driver's completion time limit failed them. We have not found out why.
