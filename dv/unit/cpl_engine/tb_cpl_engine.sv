@@ -772,6 +772,15 @@ module tb_cpl_engine
     b_delay_max = high;
   endtask
 
+  // Fresh queues of the given sizes, CQE B delays, then the given completions
+  task automatic run_shaped(input int unsigned size_low, input int unsigned size_high,
+                            input int unsigned b_low, input int unsigned b_high,
+                            input int unsigned completions);
+    queue_sizes(size_low, size_high);
+    b_delay(b_low, b_high);
+    run(completions);
+  endtask
+
   // Completion rate from 5 to 100 percent, so that adds meet removals at every spacing.
   task automatic sweep_cpl_rate();
     for (int unsigned pct = 5; pct <= 100; pct += 5) begin
@@ -874,30 +883,24 @@ module tb_cpl_engine
 
       // Proposals go stale behind a removal or meet a full CQE-B FIFO, and R0 drops them.
       "cpl_stale_pick_dropped": begin
-        queue_sizes(15, 31);
         host_rates(100, 100, 100);
-        b_delay(100, 400);
-        run(3000);
+        run_shaped(15, 31, 100, 400, 3000);
         at_least("proposals dropped at R0", count_dropped_pick, 1000);
         at_least("stale proposals", count_stale_pick, 1000);
       end
 
       // The host reads and releases CQEs whose B is still outstanding.
       "cpl_head_doorbell_before_cqe_b": begin
-        queue_sizes(3, 7);
         consume_rate  = 100;
         doorbell_rate = 100;
-        b_delay(50, 300);
-        run(4000);
+        run_shaped(3, 7, 50, 300, 4000);
         at_least("doorbells ahead of a CQE B", count_early_doorbell, 500);
       end
 
       // Small CQs fill while CQE Bs are outstanding, and one slot stays empty.
       "cpl_cq_full_with_cqe_b_outstanding": begin
-        queue_sizes(1, 3);
         host_rates(100, 50, 50);
-        b_delay(20, 200);
-        run(4000);
+        run_shaped(1, 3, 20, 200, 4000);
         at_least("CQEs landed with a B outstanding", count_land_b_outstanding, 2000);
       end
 
@@ -910,19 +913,15 @@ module tb_cpl_engine
 
       // Head doorbells arrive in the cycle a removal is decided.
       "cpl_head_meets_remove": begin
-        queue_sizes(1, 3);
         no_stalls();
-        b_delay_max = 3;
-        run(8000);
+        run_shaped(1, 3, 1, 3, 8000);
         at_least("head doorbells meeting a removal", count_head_meets_remove, 100);
       end
 
       // B responses arrive late, so the CQE-B FIFO fills.
       "cpl_cqe_b_fifo_full": begin
-        queue_sizes(63, 63);
         host_rates(100, 100, 100);
-        b_delay(300, 1000);
-        run(3000);
+        run_shaped(63, 63, 300, 1000, 3000);
         at_least("CQE writes outstanding at once", written_max, CqeWritesOut - 8);
       end
 
