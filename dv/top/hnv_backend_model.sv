@@ -37,6 +37,7 @@ module hnv_backend_model
     bit              failed;
     bit              aborted;
     bit              crsp_sent;
+    bit              crsp_taken;  // early response taken, done at the last transfer response
     bit              stray;
   endclass
 
@@ -223,6 +224,7 @@ module hnv_backend_model
     end
     if (entry.open.size() == 0 && (entry.next_offset == entry.data_len || entry.aborted))
       entry.due = cycle + urange(be_crsp_lat_min, be_crsp_lat_max);
+    if (entry.crsp_taken && entry.open.size() == 0) command_done(entry);
   endfunction
 
   function automatic void command_done(be_cmd entry);
@@ -282,7 +284,7 @@ module hnv_backend_model
     foreach (live[tag]) begin
       be_cmd entry;
       entry = live[tag];
-      if (!entry.crsp_sent && entry.open.size() == 0 &&
+      if (!entry.crsp_sent && (entry.open.size() == 0 || be_crsp_early) &&
           (entry.next_offset == entry.data_len || entry.aborted) && entry.due <= cycle + 1 &&
           !(xreq_owner == entry && xreq_pending != null))
         ready.push_back(entry);
@@ -311,6 +313,8 @@ module hnv_backend_model
       // handshakes
       if (req_i.cmd_valid && rsp_o.cmd_ready) accept_cmd(req_i.cmd);
       if (rsp_o.xreq_valid && req_i.xreq_ready) begin
+        if (be_crsp_early && xreq_owner.next_offset == xreq_owner.data_len)
+          xreq_owner.due = cycle + urange(be_crsp_lat_min, be_crsp_lat_max);
         xreq_owner.open.push_back(xreq_pending);
         xreq_pending = null;
         xreq_owner = null;
@@ -319,7 +323,13 @@ module hnv_backend_model
       if (rsp_o.crsp_valid && req_i.crsp_ready) begin
         last_be_crsp = cycle;
         be_crsp_note(crsp_pending.cmd);
-        command_done(crsp_pending);
+        crsp_pending.cmd.be_crsp_cycle = cycle;
+        if (crsp_pending.open.size() != 0) begin
+          be_crsp_early_count++;
+          crsp_pending.crsp_taken = 1;
+        end else begin
+          command_done(crsp_pending);
+        end
         crsp_pending = null;
       end
 

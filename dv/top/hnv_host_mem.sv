@@ -271,6 +271,7 @@ module hnv_host_mem
     cover_cqe(cmd, cqe);
     cmd.cqe = cqe;
     cmd.cqe_cycle = cycle;
+    cmd.cqe_aw_cycle = burst.aw_cycle;
     cmd.state = CmdCqeWritten;
     cqs[burst.cq].arrived++;
   endfunction
@@ -337,6 +338,10 @@ module hnv_host_mem
     end
     if (burst.is_cqe) begin
       if (burst.cmd != null) burst.cmd.cqe_b_cycle = cycle;
+      if (burst.resp != AxiRespOkay && cqe_error_stamp[burst.cq] == 0) begin
+        cqe_error_stamp[burst.cq] = cycle;
+        cqe_error_tail[burst.cq] = cqs[burst.cq].dut_tail;
+      end
       if (burst.cmd != null && cqs[burst.cq].ien && burst.resp == AxiRespOkay) begin
         vec_credit[cqs[burst.cq].vector].push_back(cycle);
         tb_info($sformatf("CQE B for CQ %0d credits vector %0d", burst.cq, cqs[burst.cq].vector));

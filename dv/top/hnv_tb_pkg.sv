@@ -59,7 +59,7 @@ package hnv_tb_pkg;
   int unsigned be_xrsp_ready_pct = 100;
   int unsigned be_lat_min = 1;         // command accept to first transfer request
   int unsigned be_lat_max = 1;
-  int unsigned be_crsp_lat_min = 1;    // last transfer response to command response
+  int unsigned be_crsp_lat_min = 1;    // last transfer response (request if early) to command response
   int unsigned be_crsp_lat_max = 1;
   int unsigned be_xfer_min = 0;        // transfer size, 0 means the whole command
   int unsigned be_xfer_max = 0;
@@ -70,6 +70,7 @@ package hnv_tb_pkg;
   bit          be_stray_now = 0;       // offer the stray request once, outside reset
   int          be_breach_kind = -1;    // the next transfer request breaks this rule, then good ones follow
   int          be_breach_tag = -1;     // tag that the breach named
+  bit          be_crsp_early = 0;      // command response once every transfer is taken, not answered
 
   int unsigned msix_ready_pct = 100;
   int unsigned lite_ready_pct = 100;   // B and R ready on the register port
@@ -315,6 +316,8 @@ package hnv_tb_pkg;
     bit              abort_ok;        // may complete as aborted by an SQ deletion
     longint unsigned sqe_data_cycle;  // last R beat of its SQE read
     longint unsigned cqe_b_cycle;     // B of its CQE write
+    longint unsigned cqe_aw_cycle;    // AW of its CQE write
+    longint unsigned be_crsp_cycle;   // its back-end command response
     bit              fw_moves_data;   // firmware transfers move its data
 
     function new();
@@ -751,6 +754,11 @@ package hnv_tb_pkg;
   // equal keys are told apart only by count.
 
   longint unsigned be_crsp_done[longint unsigned][$];
+  int unsigned     be_crsp_early_count = 0;  // command responses taken with transfers open
+
+  // First failed CQE B per CQ, and the CQ tail the block had written up to then
+  longint unsigned cqe_error_stamp[NumQueuesMax];
+  int unsigned     cqe_error_tail[NumQueuesMax];
 
   function automatic void be_crsp_note(tb_cmd cmd);
     be_crsp_done[cmd.be_hash].push_back(cycle);
@@ -794,6 +802,7 @@ package hnv_tb_pkg;
       msix_covered[q] = 0;
       sqe_fetched[q] = 0;
       sqe_reads[q] = 0;
+      cqe_error_stamp[q] = 0;
     end
     vec_settings_reset();
     host_errs.delete();
