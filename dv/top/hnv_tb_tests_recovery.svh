@@ -552,7 +552,7 @@
     bit [31:0] data;
     hnv_cc_t cc;
     longint unsigned asq, acq;
-    int unsigned polls;
+    int unsigned polls, events_at_reset, breaches_at_reset;
     bit done;
     knobs_fast();
     be_lat_min = 2000;
@@ -573,6 +573,8 @@
     // reset alone, and a register read presented in the first cycle after it
     fw_tags_clear_hold = 1;
     be_stray_tag = 3;
+    events_at_reset = fw_events.size();
+    breaches_at_reset = fw_event_count(EvtBackendBreach);
     media_follow_open_writes();
     lite_manual = 1;
     apply_reset(10);
@@ -637,9 +639,14 @@
     if (!data[0]) tb_error("CSTS.RDY did not rise after tags clear");
     fw_tags_clear_hold = 0;
 
+    // tag 3 has no ready descriptors after the reset, so the stale request
+    // is refused with EvtDescNotReady and never counts as a breach
     if (be_stray_tag >= 0) tb_error("the stale transfer request was never answered");
-    if (fw_event_count(EvtBackendBreach) + fw_event_count(EvtDescNotReady) == 0)
-      tb_error("no event for the stale transfer request");
+    if (fw_find_event(EvtDescNotReady, 3, events_at_reset) < 0)
+      tb_error("no EvtDescNotReady for the stale transfer request on tag 3");
+    if (fw_event_count(EvtBackendBreach) != breaches_at_reset)
+      tb_error($sformatf("%0d EvtBackendBreach after the reset",
+                         fw_event_count(EvtBackendBreach) - breaches_at_reset));
     be_lat_min = 1;
     be_lat_max = 400;
     for (int unsigned q = 1; q <= 4; q++) host_create_pair(q, 64, q);
@@ -772,6 +779,7 @@
     host_create_pair(1, 64, 1);
     host_create_pair(2, 64, 2);
     fw_program_vector(1, 0, 0, 1);
+    cqe_error_stamp[1] = 0;
     slot_addr = cqs[1].base + 5 * CqeBytes;
     host_errs.push_back('{lo: slot_addr, hi: slot_addr + CqeBytes, resp: AxiRespSlverr,
                           on_read: 0, on_write: 1});
@@ -783,10 +791,15 @@
     index = last_event(EvtCqeWriteError);
     if (index >= 0 && fw_events[index].event_word.arg != 1)
       tb_error($sformatf("EvtCqeWriteError argument %h", fw_events[index].event_word.arg));
-    halted_tail = cqs[1].dut_tail;
+    // The tail is taken at the failed B, so that a CQE AW taken between that
+    // B and the event read counts as a write after the halt.
+    if (cqe_error_stamp[1] == 0) tb_error("no failed CQE B seen on CQ 1");
+    halted_tail = cqe_error_tail[1];
     msix_before = msix_count[1];
     repeat (8000) @(posedge vif.clk);
-    if (cqs[1].dut_tail != halted_tail) tb_error("CQE written to CQ 1 after its halt");
+    if (cqs[1].dut_tail != halted_tail)
+      tb_error($sformatf("CQ 1 tail moved from %0d to %0d after its failed B at cycle %0d",
+                         halted_tail, cqs[1].dut_tail, cqe_error_stamp[1]));
     if (msix_count[1] != msix_before) tb_error("MSI-X on vector 1 after CQ 1 halted");
 
     // the failed CQE and the ones held back never complete at the host
