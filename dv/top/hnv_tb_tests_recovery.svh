@@ -1088,6 +1088,117 @@
     fw_auto_resume = 0;
   endtask
 
+  // COMMAND RESPONSE AHEAD OF ITS TRANSFERS
+  // The back end breaks its rule and sends each command response 1 to a few
+  // hundred cycles after the block has taken the command's last transfer
+  // request, before the responses of its transfers. The block keeps the
+  // response, and the CQE waits for the data and the transfer responses.
+
+  function automatic longint unsigned last_xfer_answer(tb_cmd cmd);
+    longint unsigned last;
+    last = 0;
+    foreach (xfer_log[i]) if (xfer_log[i].cmd == cmd && xfer_log[i].answered > last)
+      last = xfer_log[i].answered;
+    return last;
+  endfunction
+
+  task automatic run_rw_mix(input int unsigned queues, input int unsigned count,
+                                 input bit with_writes, output tb_cmd cmds[$]);
+    cmds.delete();
+    for (int unsigned i = 0; i < count; i++) begin
+      cmds.push_back(build_rw(1 + i % queues,
+                              (with_writes && i % 2 == 1) ? OpcWrite : OpcRead, Ns512,
+                              64'(i) * 64, urange(0, 63), layout_default()));
+      host_place(cmds[i]);
+    end
+    for (int unsigned q = 1; q <= queues; q++) host_ring(q);
+    foreach (cmds[i]) host_wait(cmds[i]);
+  endtask
+
+  function automatic void check_no_breach(input int unsigned breaches_before);
+    if (fw_event_count(EvtBackendBreach) != breaches_before)
+      tb_error($sformatf("%0d EvtBackendBreach for early command responses",
+                         fw_event_count(EvtBackendBreach) - breaches_before));
+  endfunction
+
+  // Reads whose host B comes 1,500 cycles or more after the data
+  task automatic test_cpl_early_cmd_response_waits_data_b();
+    tb_cmd cmds[$];
+    int unsigned early, breaches_before;
+    knobs_fast();
+    host_b_lat_min = 1500;
+    host_b_lat_max = 3000;
+    host_reorder = 1;
+    be_xfer_min = 1024;
+    be_xfer_max = 4096;
+    be_crsp_early = 1;
+    be_crsp_lat_min = 1;
+    be_crsp_lat_max = 300;
+    bring_up();
+    host_create_pair(1, 64, 1);
+    host_create_pair(2, 64, 2);
+    breaches_before = fw_event_count(EvtBackendBreach);
+    run_rw_mix(2, 24, 0, cmds);
+
+    early = 0;
+    foreach (cmds[i]) begin
+      if (cmds[i].state != CmdDone) continue;
+      if (cmds[i].be_crsp_cycle != 0 && cmds[i].be_crsp_cycle < cmds[i].last_data_b) early++;
+      if (cmds[i].cqe_aw_cycle <= cmds[i].last_data_b)
+        tb_error($sformatf("%s: CQE AW at %0d, last data B at %0d", cmds[i].describe(),
+                           cmds[i].cqe_aw_cycle, cmds[i].last_data_b));
+    end
+    $display("  %0d of %0d command responses before the last data B", early, cmds.size());
+    if (early != cmds.size())
+      tb_error($sformatf("only %0d of %0d command responses came before the last data B", early,
+                         cmds.size()));
+    check_no_breach(breaches_before);
+  endtask
+
+  // Reads and Writes, with the back end taking a transfer response in one
+  // cycle of ten, so the last one is taken long after the command response
+  task automatic test_cpl_cmd_response_before_last_transfer_response();
+    tb_cmd cmds[$];
+    int unsigned early, breaches_before;
+    longint unsigned last;
+    knobs_fast();
+    host_b_lat_min = 200;
+    host_b_lat_max = 800;
+    buf_b_lat_min = 200;
+    buf_b_lat_max = 800;
+    be_xrsp_ready_pct = 10;
+    be_xfer_min = 512;
+    be_xfer_max = 4096;
+    be_crsp_early = 1;
+    be_crsp_lat_min = 1;
+    be_crsp_lat_max = 100;
+    xfer_log_on = 1;
+    bring_up();
+    for (int unsigned q = 1; q <= 3; q++) host_create_pair(q, 64, q);
+    breaches_before = fw_event_count(EvtBackendBreach);
+    run_rw_mix(3, 36, 1, cmds);
+
+    early = 0;
+    foreach (cmds[i]) begin
+      if (cmds[i].state != CmdDone) continue;
+      last = last_xfer_answer(cmds[i]);
+      if (last == 0) begin
+        tb_error($sformatf("%s: no transfer response taken", cmds[i].describe()));
+        continue;
+      end
+      if (cmds[i].be_crsp_cycle != 0 && cmds[i].be_crsp_cycle < last) early++;
+      if (cmds[i].cqe_aw_cycle <= last)
+        tb_error($sformatf("%s: CQE AW at %0d, last transfer response at %0d",
+                           cmds[i].describe(), cmds[i].cqe_aw_cycle, last));
+    end
+    $display("  %0d of %0d command responses before the last transfer response, %0d in all",
+             early, cmds.size(), be_crsp_early_count);
+    if (early != cmds.size())
+      tb_error($sformatf("only %0d of %0d command responses came before the last transfer response",
+                         early, cmds.size()));
+    check_no_breach(breaches_before);
+  endtask
+
   // DISPATCH
 
   task automatic run_test_recovery(input string name, output bit found);
@@ -1104,6 +1215,9 @@
       "full_cq_lists": test_full_cq_lists();
       "errors_directed": test_errors_directed();
       "errors_random": test_errors_random();
+      "cpl_early_cmd_response_waits_data_b": test_cpl_early_cmd_response_waits_data_b();
+      "cpl_cmd_response_before_last_transfer_response":
+      test_cpl_cmd_response_before_last_transfer_response();
       default: found = 0;
     endcase
   endtask
