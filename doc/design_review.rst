@@ -7,8 +7,8 @@ through it and reported faults they could show. A second reading of the plan
 added six cases. Each fault below was fixed in the plan before the RTL was
 written, or is listed with the reason it stays open.
 
-The last column names the test or run that covers the row. A name marked
-*planned* does not exist yet. The known-issues list in ``doc/known_issues.rst``
+The last column names the test or run that covers the row. A test marked
+*fails* is in the suite and listed in ``doc/known_issues.rst``, which also
 carries every open row.
 
 First review
@@ -229,11 +229,11 @@ covers the same rule.
    * - data phase ignores the open-transfer count
      - CQE before its data B
      - ``ctx_table_random_1`` to ``_3`` at random, directed
-       ``cpl_early_cmd_response_waits_data_b`` (*planned*)
+       ``top_cpl_early_cmd_response_waits_data_b`` (*fails*)
    * - data phase checked only at the command response
      - deadlock
      - ``ctx_table_random_1`` to ``_3`` at random, directed
-       ``cpl_cmd_response_before_last_transfer_response`` (*planned*)
+       ``top_cpl_cmd_response_before_last_transfer_response`` (*fails*)
    * - doorbell checked against the acknowledged tail
      - legal doorbell rejected
      - ``cpl_head_doorbell_before_cqe_b``
