@@ -1103,7 +1103,7 @@
   endfunction
 
   task automatic run_rw_mix(input int unsigned queues, input int unsigned count,
-                                 input bit with_writes, output tb_cmd cmds[$]);
+                            input bit with_writes, output tb_cmd cmds[$]);
     cmds.delete();
     for (int unsigned i = 0; i < count; i++) begin
       cmds.push_back(build_rw(1 + i % queues,
