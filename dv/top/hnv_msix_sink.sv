@@ -17,18 +17,30 @@ module hnv_msix_sink
   // stays as a grace credit until a later request has surely covered it.
   localparam int unsigned CreditSlack = 64;
 
+  // Earliest cycle in which the vector's timer can have started. It starts
+  // at the first credit after the previous handshake, and a credit comes
+  // after its B. A grace credit may have been counted just after that
+  // handshake, so then only the handshake itself is a safe start.
+  function automatic longint unsigned timer_start(int unsigned vector);
+    if (vec_grace[vector].size() != 0 || vec_credit[vector].size() == 0)
+      return msix_last[vector];
+    return (vec_credit[vector][0] > msix_last[vector]) ? vec_credit[vector][0] :
+                                                          msix_last[vector];
+  endfunction
+
   // A request that covers no more than THR credits must come from the
-  // timer, which cannot have run TIME units since the previous handshake
-  // before (TIME - 1) x 48,000 cycles because its first unit may be short.
+  // timer, which cannot have run TIME units before (TIME - 1) x 48,000
+  // cycles from its start because its first unit may be short.
   function automatic void check_coalescing(int unsigned vector, int unsigned possible);
-    longint unsigned floor;
+    longint unsigned floor, start;
     if (vector == 0 || vec_cd_loose[vector] || vec_time_loose[vector] == 0) return;
     if (possible > vec_thr_loose[vector]) return;
     floor = longint'(vec_time_loose[vector] - 1) * CyclesPer100us;
-    if (cycle - msix_last[vector] < floor)
+    start = timer_start(vector);
+    if (cycle - start < floor)
       tb_error($sformatf({"MSI-X on vector %0d covers at most %0d CQEs with THR %0d, ",
-                          "%0d cycles after the previous one, timer %0d units"}, vector, possible,
-                         vec_thr_loose[vector], cycle - msix_last[vector],
+                          "%0d cycles after its timer could start, timer %0d units"}, vector,
+                         possible, vec_thr_loose[vector], cycle - start,
                          vec_time_loose[vector]));
   endfunction
 
