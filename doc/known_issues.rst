@@ -90,10 +90,14 @@ Weaknesses found by reasoning or review
   drain-window assertion in ``hnv_top`` fires on it. The device-to-host lane
   shift takes no input in the cycle in which it ends a job whose output is
   one beat longer than its input. No test has hit this case.
-- The MSI-X sink still times a request that covers at most THR CQEs from the
-  previous request, not from the first CQE credited after it, so in the
-  random tests it allows a timer that fires early. Only ``top_coalesce``
-  checks the later start.
+- The MSI-X sink times a request that covers at most THR CQEs from the B of
+  the oldest CQE not yet covered. When a CQE B came less than 64 cycles
+  before the previous request, it cannot tell whether the block credited that
+  CQE before or after the handshake, so it times from the previous request
+  instead, which lets a timer started at the handshake pass. This is the
+  usual case after a request by threshold or CD. ``top_coalesce`` times its
+  timer requests from the first CQE B and catches such a timer. The random
+  tests use TIME = 1, for which the check has no floor.
 - The unit testbenches were written by the designers of their units. Only the
   top-level testbench was written without reading the RTL. The completion
   engine, host-to-device DMA and descriptor walk benches have been gone
