@@ -143,9 +143,12 @@ Every check below fails the test at once with a line that names the command.
   has surely covered it.
 * Coalescing: a request that covers no more than THR credits of a vector with
   coalescing on (CD clear, TIME not 0, vector not 0) must come at least
-  (TIME - 1) x 48,000 cycles after the previous request on that vector,
-  because the first timer unit may be short. After a FwVectorCtrl write the
-  looser of the old and new settings holds until the next request.
+  (TIME - 1) x 48,000 cycles after the timer could start, because the first
+  timer unit may be short. The timer starts at the first credit after the
+  previous request, so we count from the B of the oldest credit not yet
+  covered, or from the previous request while a credit that it may not have
+  covered is held. After a FwVectorCtrl write the looser of the old and new
+  settings holds until the next request.
 * No CQE without its interrupt: a credited CQE that no request covered by the
   end fails.
 * CQ slots: a CQE must go to the slot after the previous one, with the phase
@@ -250,7 +253,8 @@ Throughput and share figures are taken over a window in steady state.
    ``coalesce_msix``,                MSI-X requests per vector at the end. After every CQE the
    ``shared_vector_msix``            count must equal the model's prediction from THR, TIME and
                                      CD, and a timer request must come between (TIME - 1) and
-                                     TIME units after the previous request, plus 64 cycles.
+                                     TIME units, plus 64 cycles, after the first CQE B that
+                                     follows the previous request.
    ``seq_read_gbytes_per_s``,        128 KiB sequential Reads, and separately Writes, on four
    ``seq_write_gbytes_per_s``        queues at depth 4, host latency 1 us, 16 KiB transfers.
                                      Data bytes moved at the host port (W strobes for Reads, R
@@ -321,15 +325,16 @@ Each test is a ``+TEST`` name of ``tb_top``. The runner gives every entry of
                          and the block must finish the drain and then create the new
                          admin queues from scratch
    reset_stale_tag       ``rst_ni`` alone while the back end and firmware hold tags, a CSTS
-                         read presented as reset ends, a stale transfer request, and CC.EN
-                         = 1 before the tags-clear bit, which must not set RDY until
-                         firmware sets the bit
+                         read presented as reset ends, a stale transfer request, which must
+                         raise EvtDescNotReady and no EvtBackendBreach, and CC.EN = 1
+                         before the tags-clear bit, which must not set RDY until firmware
+                         sets the bit
    delete_sq_in_flight   Delete SQ through the firmware window with one read of SQEs at the
                          back end, six reads outstanding and one read not yet issued, then
                          re-create the SQ on the same CQ and delete both SQs and the CQ
                          through admin commands
-   cqe_write_error\_     SLVERR on one CQE write, the CQ halt, deletion of its SQ and CQ, and
-   delete                the capacity check
+   cqe_write_error\_     SLVERR on one CQE write, the CQ halt with no CQE AW after the failed
+   delete                B, deletion of its SQ and CQ, and the capacity check
    sqe_fetch_error       SLVERR, then DECERR, on the second of several outstanding SQE reads
                          with slow SQE data, and a firmware resume written at once
    full_cq_lists         A CQ of ten entries fills with 1 MiB PRP list reads while list
@@ -400,6 +405,19 @@ Each test is a ``+TEST`` name of ``tb_top``. The runner gives every entry of
                          of 2, and reads cut at the 4 KiB page of a 128-entry SQ
    ====================  ========================================================================
 
+Two more tests have a back end that sends each command response before its
+transfers are answered, 1 to a few hundred cycles after the block has taken
+the last transfer request of the command:
+
+* ``cpl_early_cmd_response_waits_data_b`` runs 24 Reads with host data B 1,500
+  to 3,000 cycles late. Each CQE AW must follow the last data B of its command.
+* ``cpl_cmd_response_before_last_transfer_response`` runs 36 Reads and Writes
+  with the back end taking transfer responses in 10 % of cycles. Each CQE AW
+  must follow the last transfer response of its command.
+
+In both, every command must complete with its data and no EvtBackendBreach
+may be raised.
+
 The firmware events of ``doc/interface.rst`` are raised and checked by these
 tests.
 
@@ -412,9 +430,8 @@ tests.
    EvtDoorbellReg        doorbell_invalid
    EvtSqeFetchError      sqe_fetch_error
    EvtCqeWriteError      cqe_write_error_delete
-   EvtBackendBreach      fw_events, fw_backend_tag, and reset_stale_tag, which takes
-                         either this event or EvtDescNotReady
-   EvtDescNotReady       fw_backend_tag, reset_first_cycle
+   EvtBackendBreach      fw_events, fw_backend_tag
+   EvtDescNotReady       fw_backend_tag, reset_first_cycle, reset_stale_tag
    EvtDisable            disable and its variants
    EvtShutdown           fw_events
    EvtSqDeleted          delete_sq_in_flight, cqe_write_error_delete
