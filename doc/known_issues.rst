@@ -96,8 +96,8 @@ Weaknesses found by reasoning or review
   CQE before or after the handshake, so it times from the previous request
   instead, which lets a timer started at the handshake pass. This is the
   usual case after a request by threshold or CD. ``top_coalesce`` times its
-  timer requests from the first CQE B and catches such a timer. The random
-  tests use TIME = 1, for which the check has no floor.
+  timer requests from the first CQE B, so that it fails on such a timer. The
+  random tests use TIME = 1, for which the check has no floor.
 - The unit testbenches were written by the designers of their units. Only the
   top-level testbench was written without reading the RTL. The completion
   engine, host-to-device DMA and descriptor walk benches have been gone
