@@ -162,11 +162,11 @@ module hnv_regs
   logic                  [           1:0] shst_q;
   logic                  [          31:0] cpl_dw0_q;
   hnv_fw_cpl_reg_t                        cpl_ctrl_q;
-  logic                  [  XferOffW-1:0] xfer_offset_q;
-  logic                  [  XferLenW-1:0] xfer_length_q;
+  logic                  [          31:0] xfer_offset_q;  // reserved bits kept
+  logic                  [          31:0] xfer_length_q;
   logic                  [  BufAddrW-1:0] xfer_buffer_q;
   hnv_fw_tag_dir_reg_t                    xfer_ctrl_q;
-  logic                  [  XferLenW-1:0] fetch_length_q;
+  logic                  [          31:0] fetch_length_q;
   hnv_fw_tag_dir_reg_t                    fetch_ctrl_q;
   logic                  [         31:12] queue_base_lo_q;
   logic                  [          31:0] queue_base_hi_q;
@@ -354,11 +354,11 @@ module hnv_regs
         FwRcmdHeader:  read_value = 32'(header);
         FwCplDw0:      read_value = cpl_dw0_q;
         FwCplCtrl:     read_value = 32'(cpl_ctrl_q);
-        FwXferOffset:  read_value = 32'(xfer_offset_q);
-        FwXferLength:  read_value = 32'(xfer_length_q);
+        FwXferOffset:  read_value = xfer_offset_q;
+        FwXferLength:  read_value = xfer_length_q;
         FwXferBuffer:  read_value = 32'(xfer_buffer_q);
         FwXferCtrl:    read_value = 32'(xfer_ctrl_q);
-        FwFetchLength: read_value = 32'(fetch_length_q);
+        FwFetchLength: read_value = fetch_length_q;
         FwFetchCtrl:   read_value = 32'(fetch_ctrl_q);
         FwQueueBaseLo: read_value = {queue_base_lo_q, 12'd0};
         FwQueueBaseHi: read_value = queue_base_hi_q;
@@ -456,11 +456,11 @@ module hnv_regs
         unique case (write_decode.offset[11:0])
           FwCplDw0: cpl_dw0_q <= w_data_q;
           FwCplCtrl: cpl_ctrl_q <= hnv_fw_cpl_reg_t'(w_data_q);
-          FwXferOffset: xfer_offset_q <= w_data_q[XferOffW-1:0];
-          FwXferLength: xfer_length_q <= w_data_q[XferLenW-1:0];
+          FwXferOffset: xfer_offset_q <= w_data_q;
+          FwXferLength: xfer_length_q <= w_data_q;
           FwXferBuffer: xfer_buffer_q <= w_data_q[BufAddrW-1:0];
           FwXferCtrl: xfer_ctrl_q <= hnv_fw_tag_dir_reg_t'(w_data_q);
-          FwFetchLength: fetch_length_q <= w_data_q[XferLenW-1:0];
+          FwFetchLength: fetch_length_q <= w_data_q;
           FwFetchCtrl: fetch_ctrl_q <= hnv_fw_tag_dir_reg_t'(w_data_q);
           FwQueueBaseLo: queue_base_lo_q <= w_data_q[31:12];
           FwQueueBaseHi: queue_base_hi_q <= w_data_q;
@@ -587,13 +587,13 @@ module hnv_regs
     fw_cpl_o.dw0             = cpl_dw0_q;
 
     fw_xfer_o.tag            = xfer_ctrl_q.tag;
-    fw_xfer_o.offset         = xfer_offset_q;
-    fw_xfer_o.length         = xfer_length_q;
+    fw_xfer_o.offset         = xfer_offset_q[XferOffW-1:0];
+    fw_xfer_o.length         = xfer_length_q[XferLenW-1:0];
     fw_xfer_o.buf_addr       = xfer_buffer_q;
     fw_xfer_o.to_device      = xfer_ctrl_q.to_device;
 
     fw_fetch_o.tag           = fetch_ctrl_q.tag;
-    fw_fetch_o.length        = fetch_length_q;
+    fw_fetch_o.length        = fetch_length_q[XferLenW-1:0];
     fw_fetch_o.to_device     = fetch_ctrl_q.to_device;
 
     ns_o.index               = ns_ctrl_q.index;

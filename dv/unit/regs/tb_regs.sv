@@ -590,8 +590,8 @@ module tb_regs;
           seen_xfer.buf_addr !== data[BufAddrW-1:0]) begin
         fail("transfer fields differ from the registers");
       end
-      expect_read(FwBase + 32'(FwXferOffset), 32'(lo[XferOffW-1:0]));
-      expect_read(FwBase + 32'(FwXferLength), 32'(hi[XferLenW-1:0]));
+      expect_read(FwBase + 32'(FwXferOffset), lo);
+      expect_read(FwBase + 32'(FwXferLength), hi);
 
       // Descriptor fetch
       hi = $urandom;
@@ -607,6 +607,7 @@ module tb_regs;
           seen_fetch.length !== hi[XferLenW-1:0]) begin
         fail("fetch fields differ from the registers");
       end
+      expect_read(FwBase + 32'(FwFetchLength), hi);
 
       // Namespace, vector and arbitration tables
       begin
