@@ -171,7 +171,9 @@ A 4 KiB read on an I/O queue goes through the block as follows.
 #. The descriptor prefetch fetches the whole PRP list or SGL into the
    descriptor pool before the command reaches the back end. A command with
    PRP1 and PRP2 alone, or with a single SGL data descriptor in the SQE, needs
-   no pool space and passes commands that wait for it.
+   no pool space and passes commands that wait for it. Commands with a list
+   wait in a queue that has a place for every context, so they never stop
+   the intake, and the list walk takes them one at a time.
 #. The dispatcher marks the context as issued and sends the command request.
    The back end answers with transfer requests. Each one is checked against
    the context and counted there before it goes to the segment walker.
@@ -221,9 +223,11 @@ are listed below.
    Context update       Issue with the state RAM read, read latency, modify, write
                         back. The last three write-backs are forwarded, so
                         back-to-back events on one tag run without a stall.
-   Descriptor prefetch  Two classify stages, then list reads (up to eight
-                        outstanding on ID 65), packing into the pool and the
-                        checks.
+   Descriptor prefetch  Intake and field read, two classify stages, then a
+                        direct queue of eight results or the list queue. The
+                        walk takes one list command at a time (list reads up
+                        to eight outstanding on ID 65), packing into the pool
+                        and the checks.
    Host port            One register slice on each of AR, R, AW, W and B.
    ===================  ==========================================================
 
@@ -246,6 +250,7 @@ has not written since reset.
    Context fields                1,024 x 247    ``hnv_ram_sp``    4 fakeram7_256x256
    Context state                 1,024 x 128    ``hnv_ram_1r1w``  8 x 2 fakeregfile_128x64
    Free tags                     1,024 x 10     ``hnv_fifo_ram``  8 fakeregfile_128x64
+   List command queue            1,024 x 117    ``hnv_fifo_ram``  8 x 2 fakeregfile_128x64
    SQE staging (128 SQEs)        256 x 256      ``hnv_ram_sp``    1 fakeram7_256x256
    Descriptor pool (32 chunks)   512 x 256      ``hnv_ram_sp``    2 fakeram7_256x256
    Pool chunk map                1,024 x 45     ``hnv_ram_sp``    4 x 2 fakeram7_256x32
@@ -324,6 +329,10 @@ by a command that has not started.
 * SQE reads are reserved as well. At most eight are outstanding, the normal
   classes use at most six and normal plus urgent at most seven. An admin or
   urgent fetch does not wait behind a host round trip of normal reads.
+* A command waiting for pool space holds no later command. The list queue
+  has a place for each context, and commands without a list take their own
+  queue. An assertion checks that the list queue is never full when a list
+  command arrives.
 * A list fetch starts only when the pool can hold the command's largest list
   (exact for PRP, eight chunks for SGL). Unused chunks return at the end of
   the fetch, and the rest when the data phase ends or on a descriptor error. A

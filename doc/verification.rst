@@ -759,6 +759,15 @@ there.
   commands had succeeded. It now waits for each of the eight, with a bound.
 * The recovery test now runs the same pool test after the reinitialization,
   so the ports show that all 32 chunks came back.
+* ``desc_walk_queue`` holds the pool with eight lists, queues 40 list
+  commands behind them (PRP and SGL, from both sources) and then sends 24
+  commands without a list. The 24 must finish within 20,000 cycles while
+  every list command still waits. With the earlier list queue of eight
+  entries the test fails on that bound.
+* The SGL test gives seven first segment descriptors in the SQE that fail
+  their own checks: a bad subtype, an address or length that is not a
+  multiple of 16 bytes, a zero length, and lengths of more than 256
+  descriptors, two of them beyond the count bits that the list queue keeps.
 * ``wait_all`` and the stop test still read the pool's free count and free
   map inside the prefetch. The rule they check, that chunks return at the
   end of a fetch, at the end of the data phase, on a descriptor error and at

@@ -63,11 +63,13 @@ module hnv_desc_fetch
   localparam int unsigned PrpPerChunk = DataBlockBytes / 8;
   localparam int unsigned MaxListEntries = Cfg.mdts_bytes / Cfg.page_bytes;
   localparam int unsigned FrontDepth = 4;  // commands between intake and the queues
-  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned DirectDepth = 8;
+  localparam int unsigned ListDepth = Cfg.num_ctx;
   localparam int unsigned TotalW = XferLenW + 1;
   localparam int unsigned PagesW = TotalW - PageOffW + 1;
   localparam int unsigned FrontW = $clog2(FrontDepth + 1);
-  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
+  localparam int unsigned DirectCountW = $clog2(DirectDepth + 1);
+  localparam int unsigned ListCountW = $clog2(ListDepth + 1);
 
   typedef struct packed {
     logic [TagW-1:0]     tag;
@@ -82,6 +84,8 @@ module hnv_desc_fetch
     hnv_status_t     status;
   } result_t;
 
+  // The first SGL segment descriptor is kept as its address, its count and
+  // the outcome of the checks on the bits that are dropped.
   typedef struct packed {
     logic [TagW-1:0]        tag;
     logic                   fw;
@@ -89,9 +93,12 @@ module hnv_desc_fetch
     logic                   to_device;
     logic [XferLenW-1:0]    len;
     logic [CountW-1:0]      chunks;
-    logic [HostAddrW-1:0]   list;
-    logic [EntryCountW-1:0] entries;
-    logic [DescW-1:0]       sgl1;
+    logic [HostAddrW-1:0]   addr;             // PRP list pointer or segment address
+    logic [EntryCountW-1:0] count;            // PRP list entries or segment descriptors
+    logic                   seg_last;
+    logic                   seg_subtype_bad;
+    logic                   seg_length_odd;   // not a multiple of 16 bytes
+    logic                   seg_length_over;  // bits above the count field
   } list_cmd_t;
 
   // INTAKE
@@ -107,24 +114,25 @@ module hnv_desc_fetch
     end
   end
 
-  logic                      intake_valid_q;
-  intake_t                   intake_q;
-  logic                      fw_turn_q;
-  logic                      pick_fw;
-  logic                      intake_load;
-  logic                      intake_room;
-  logic    [     FrontW-1:0] front_count_q;
-  logic                      front_done;
-  logic    [QueueCountW-1:0] direct_count;
-  logic    [QueueCountW-1:0] list_count;
-  logic                      pend_valid;
-  logic                      pend_ready;
-  logic    [     FrontW-1:0] pend_count;
-  intake_t                   pend_head;
+  logic                       intake_valid_q;
+  intake_t                    intake_q;
+  logic                       fw_turn_q;
+  logic                       pick_fw;
+  logic                       intake_load;
+  logic                       intake_room;
+  logic    [      FrontW-1:0] front_count_q;
+  logic                       front_done;
+  logic    [DirectCountW-1:0] direct_count;
+  logic    [  ListCountW-1:0] list_count;
+  logic                       pend_valid;
+  logic                       pend_ready;
+  logic    [      FrontW-1:0] pend_count;
+  intake_t                    pend_head;
 
+  // The list queue has a place for every context, so only the direct queue
+  // can hold the intake back.
   assign intake_room = (front_count_q != FrontW'(FrontDepth)) &&
-      (32'(front_count_q) + 32'(direct_count) < QueueDepth) &&
-      (32'(front_count_q) + 32'(list_count) < QueueDepth);
+      (32'(front_count_q) + 32'(direct_count) < DirectDepth);
   assign intake_load = running_q & (!intake_valid_q | fld_req_ready_i) & intake_room &
       (hw_cmd_valid_i | fw_fetch_valid_i);
   assign pick_fw = fw_fetch_valid_i & (!hw_cmd_valid_i | fw_turn_q);
@@ -303,18 +311,20 @@ module hnv_desc_fetch
 
   // QUEUES
   // Commands without a list wait in their own queue, so they pass commands
-  // that wait for pool space.
+  // that wait for pool space. Every queued list command holds a context, so
+  // a list queue of num_ctx entries never fills.
 
-  result_t   direct_in;
-  logic      direct_valid;
-  logic      direct_ready;
-  logic      list_ready;
-  result_t   direct_head;
-  logic      direct_pop;
-  list_cmd_t list_in;
-  logic      list_valid;
-  list_cmd_t list_head;
-  logic      list_pop;
+  result_t       direct_in;
+  logic          direct_valid;
+  logic          direct_ready;
+  logic          list_ready;
+  result_t       direct_head;
+  logic          direct_pop;
+  list_cmd_t     list_in;
+  logic          list_valid;
+  list_cmd_t     list_head;
+  hnv_sgl_desc_t list_sgl1;
+  logic          list_pop;
 
   always_comb begin
     direct_in         = '0;
@@ -328,16 +338,36 @@ module hnv_desc_fetch
     list_in.to_device = c2_to_device_q;
     list_in.len       = c2_len_q;
     list_in.chunks    = c2_chunks;
-    list_in.list      = c2_dptr_q.prp2;
-    list_in.entries   = c2_entries;
-    list_in.sgl1      = c2_dptr_q;
+    if (c2_psdt_q == PsdtPrp) begin
+      list_in.addr  = c2_dptr_q.prp2;
+      list_in.count = c2_entries;
+    end else begin
+      list_in.addr            = sgl1.address;
+      list_in.count           = sgl1.length[4+:EntryCountW];
+      list_in.seg_last        = sgl1.sgl_type == SglLastSegment;
+      list_in.seg_subtype_bad = sgl1.subtype != SglSubAddress;
+      list_in.seg_length_odd  = sgl1.length[3:0] != '0;
+      list_in.seg_length_over = sgl1.length[31:4+EntryCountW] != '0;
+    end
+  end
+
+  // The rebuilt descriptor gives the walker checks the same outcome as the
+  // one in the SQE.
+  always_comb begin
+    list_sgl1                        = '0;
+    list_sgl1.address                = list_head.addr;
+    list_sgl1.length[4+:EntryCountW] = list_head.count;
+    list_sgl1.length[0]              = list_head.seg_length_odd;
+    list_sgl1.length[4+EntryCountW]  = list_head.seg_length_over;
+    list_sgl1.subtype                = list_head.seg_subtype_bad ? 4'hf : SglSubAddress;
+    list_sgl1.sgl_type               = list_head.seg_last ? SglLastSegment : SglSegment;
   end
 
   assign front_done = c2_valid_q;
 
   hnv_fifo #(
       .T    (result_t),
-      .Depth(QueueDepth)
+      .Depth(DirectDepth)
   ) u_direct_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -351,9 +381,9 @@ module hnv_desc_fetch
       .count_o    (direct_count)
   );
 
-  hnv_fifo #(
+  hnv_fifo_ram #(
       .T    (list_cmd_t),
-      .Depth(QueueDepth)
+      .Depth(ListDepth)
   ) u_list_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -409,9 +439,9 @@ module hnv_desc_fetch
       .cmd_to_device_i(list_head.to_device),
       .cmd_len_i      (list_head.len),
       .cmd_chunks_i   (list_head.chunks),
-      .cmd_list_i     (list_head.list),
-      .cmd_entries_i  (list_head.entries),
-      .cmd_sgl1_i     (list_head.sgl1),
+      .cmd_list_i     (list_head.addr),
+      .cmd_entries_i  (list_head.count),
+      .cmd_sgl1_i     (list_sgl1),
       .free_count_i   (free_count),
       .reserve_o      (reserve),
       .unreserve_o    (unreserve),
@@ -555,7 +585,7 @@ module hnv_desc_fetch
   logic unused_fields;
   assign unused_fields = ^{fld_rsp_i, sgl1.reserved, ctrl_i.enabled};
 
-  assign idle_o = !intake_valid_q & (front_count_q == '0) & !direct_valid & !list_valid &
+  assign idle_o = !intake_valid_q & (front_count_q == '0) & !direct_valid & (list_count == '0) &
       list_idle & pool_idle & !out_valid_q;
 
   // ASSERTIONS
@@ -583,9 +613,10 @@ module hnv_desc_fetch
   ));
   fld_rsp_expected_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fld_rsp_valid_i |-> pend_valid);
-  queue_room_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      c2_valid_q |-> (c2_list ? list_ready : direct_ready));
+  direct_room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) c2_valid_q && !c2_list |-> direct_ready);
+  list_room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) c2_valid_q && c2_list |-> list_ready);
   pend_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fld_req_valid_o |-> pend_ready && pend_count < front_count_q);

@@ -697,6 +697,21 @@ module tb_desc_walk;
     issue(tag, f, fw, len, to_device, sc);
   endfunction
 
+  // A first segment descriptor in the SQE that fails its own checks, so no
+  // segment is read
+  function automatic void build_sgl_bad_first(input int tag, input bit fw,
+                                              input logic [3:0] subtype, input logic [63:0] addr,
+                                              input logic [31:0] length, input logic [7:0] sc);
+    hnv_ctx_fields_t f;
+    hnv_sgl_desc_t   d;
+    f         = base_fields(fw, 8192, 0, PsdtSglSeg);
+    d         = sgl_desc(SglSegment, addr, length);
+    d.subtype = subtype;
+    f.dptr    = d;
+    runs[tag].delete();
+    issue(tag, f, fw, 8192, 0, sc);
+  endfunction
+
   // COMMAND DRIVERS
 
   always @(posedge clk) begin
@@ -1151,6 +1166,62 @@ module tb_desc_walk;
     wait_all("pass-by");
   endtask
 
+  // With the pool held by eight lists, forty list commands queue up. Commands
+  // without a list that arrive behind all of them must still pass.
+  task automatic queue_pass_by();
+    int list_tags[$];
+    int done_before;
+    longint unsigned start = cycle;
+    for (int k = 0; k < 8; k++) begin
+      cmd_hold[100+k] = 1;
+      build_prp(100 + k, 0, 1 << 20, 0, 4, 0, 0, PrpOk);
+    end
+    for (int k = 0; k < 8; k++) begin
+      while (tag_state[100+k] == TagIssued) begin
+        @(posedge clk);
+        if (cycle - start > 200_000) begin
+          $display("TEST FAILED: eight 4-chunk lists did not all fit in the pool, tag %0d waits",
+                   100 + k);
+          $finish;
+        end
+      end
+    end
+    repeat (50) @(posedge clk);
+
+    // waiting list commands, PRP lists and SGL segments from both sources
+    for (int k = 0; k < 40; k++) begin
+      if (k % 5 == 4) build_sgl(600 + k, k % 3 == 0, 20000, 0, 8, 0, SglOk);
+      else build_prp(600 + k, k % 3 == 0, 3 * 4096 + 4 * k, k % 2 == 1, 0, 8 * k, 0, PrpOk);
+      list_tags.push_back(600 + k);
+    end
+
+    // commands without a list, all behind the list commands
+    done_before = done_count;
+    for (int k = 0; k < 24; k++) begin
+      if (k % 4 == 3) build_sgl(700 + k, k % 3 == 0, 4096 + 4 * k, k % 2 == 1, 1, 1, SglOk);
+      else build_prp(700 + k, k % 3 == 0, 4096 + 4 * k, k % 2 == 1, 4 * k, 0, 0, PrpOk);
+    end
+    start = cycle;
+    while (done_count < done_before + 24) begin
+      @(posedge clk);
+      if (cycle - start > 20_000) begin
+        $display("TEST FAILED: commands without a list held behind %0d waiting list commands",
+                 list_tags.size());
+        $finish;
+      end
+    end
+    foreach (list_tags[k]) begin
+      if (tag_state[list_tags[k]] != TagIssued) begin
+        fail($sformatf("list command %0d did not wait for the pool", list_tags[k]));
+      end
+    end
+    $display("queue pass-by: 24 commands passed %0d waiting list commands in %0d cycles",
+             list_tags.size(), cycle - start);
+
+    for (int k = 0; k < 8; k++) cmd_hold[100+k] = 0;
+    wait_all("queue pass-by");
+  endtask
+
   task automatic directed_sgl();
     build_sgl(400, 0, 4096, 0, 1, 1, SglOk);
     build_sgl(401, 0, 8192, 1, 1, 1, SglOk);
@@ -1173,6 +1244,15 @@ module tb_desc_walk;
     // a failed segment read ranks above a bad descriptor that it carries
     build_sgl(417, 0, 65536, 0, 40, 0, SglTypeReadError);
     build_sgl(418, 1, 65536, 0, 40, 0, SglTypeReadError);
+
+    // first segment checks on the descriptor in the SQE
+    build_sgl_bad_first(420, 0, 4'h1, 64'h10_0000_1000, 32'd64, ScSglTypeInvalid);
+    build_sgl_bad_first(421, 1, SglSubAddress, 64'h10_0000_1008, 32'd64, ScInvalidSglSegment);
+    build_sgl_bad_first(422, 0, SglSubAddress, 64'h10_0000_1000, 32'd72, ScInvalidSglSegment);
+    build_sgl_bad_first(423, 0, SglSubAddress, 64'h10_0000_1000, 32'd0, ScInvalidSglSegment);
+    build_sgl_bad_first(424, 1, SglSubAddress, 64'h10_0000_1000, 32'h0001_0040, ScInvalidSglCount);
+    build_sgl_bad_first(425, 0, SglSubAddress, 64'h10_0000_1000, 32'h8000_0040, ScInvalidSglCount);
+    build_sgl_bad_first(426, 0, SglSubAddress, 64'h10_0000_1000, 32'd16 * 300, ScInvalidSglCount);
     wait_all("sgl directed");
   endtask
 
@@ -1299,6 +1379,9 @@ module tb_desc_walk;
       directed_prp();
       pass_by();
       random_mix(400, 0);
+    end
+    if (test_name == "all" || test_name == "queue") begin
+      queue_pass_by();
     end
     if (test_name == "all" || test_name == "sgl") begin
       directed_sgl();
