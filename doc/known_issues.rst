@@ -141,3 +141,11 @@ Weaknesses found by reasoning or review
   tag, so a short Read behind a long one waits as long as the back end's own
   transfer order makes it. The block bounds only the wait once a transfer is
   offered (Transfer service in ``doc/interface.rst``).
+- The list walk of the descriptor prefetch serves one command at a time, in
+  arrival order. A list command therefore waits one host round trip for each
+  list read of every list command ahead of it, and behind any of them that
+  waits for pool space. In job 1 of the acceptance run, an SGL Read with a
+  chain of single-descriptor segments made eight list reads one after another
+  from cycle 13,487 to 16,873, and the next list command issued its first read
+  at 16,874. Commands without a list and routed commands are not held by
+  this (``desc_walk_queue``), but list commands are.
