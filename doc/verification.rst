@@ -790,7 +790,7 @@ the changes above.
    ``tb_dma_h2c``      9      9       In ``dma_h2c_random_1`` to ``_3``, 92 to
                                       108 host reads per test fail, and none of
                                       their bytes reaches the buffer
-   ``tb_desc_walk``    4      4
+   ``tb_desc_walk``    5      5
    ==================  =====  ======  ==========================================
 
 The device-to-host tests (``dma_c2h_*``) were not run, because the shared
