@@ -145,6 +145,9 @@ delayed by 3 cycles in the harness and lined up with the write-back stage.
 - When the write-back of the tracked tag finishes the command (the
   completion request to the completion engine), the reference open-transfer
   count is zero. A command in the parsed phase has no open transfer.
+- A start accepted on a command in the firmware phase came from firmware
+  (the ``firmware`` bit of the event), for every tag. With that bit left out
+  of the unit's start check, the proof fails in 5 steps.
 
 The assumptions are the unit's input protocol: an offered event is held,
 unchanged, until it is taken or the unit is reinitialized, event and init tags

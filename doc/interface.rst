@@ -769,11 +769,14 @@ Requests that meet
    Two completions to one CQ   The completion pipeline serializes them. Their order in the CQ
                                is free, each takes a slot of its own, and the phase tag flips at
                                each wrap.
-   Firmware and back end on    Transfers from both are checked against the same offset in the
-   one tag                     order the dispatcher takes them (round robin between the two),
-                               so each must start where the accepted one before it ended. A
-                               back-end command response for a routed command and a firmware
-                               completion for a hardware command are ignored.
+   Firmware and back end on    On a command at the back end, transfers from both are checked
+   one tag                     against the same offset in the order the dispatcher takes them
+                               (round robin between the two), so each must start where the
+                               accepted one before it ended. A routed command never has a
+                               command request, so a back-end transfer request for it is
+                               refused as the Back-end port section gives. A back-end command
+                               response for a routed command and a firmware completion for a
+                               hardware command are ignored.
    Doorbell and queue command  Order free. A doorbell checked before a create sees no queue
    on one queue                and raises EvtDoorbellReg. A create resets the queue's
                                pointers to 0.

@@ -96,6 +96,7 @@ module hnv_formal_ctx_update
     logic [TagW-1:0] tag;
     hnv_ctx_ev_e     op;
     logic [SrcW-1:0] src;
+    logic            firmware;
   } accepted_t;
 
   accepted_t accepted;
@@ -114,6 +115,7 @@ module hnv_formal_ctx_update
         accepted.tag   = ev_i[src].tag;
         accepted.op    = ev_i[src].op;
         accepted.src   = SrcW'(src);
+        accepted.firmware = ev_i[src].firmware;
       end
     end
   end
@@ -241,6 +243,10 @@ module hnv_formal_ctx_update
   a_parsed_closed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !ref_valid || stored_state.phase != CtxParsed || ref_open == '0);
+
+  a_routed_open_from_firmware :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(answer_due && rsp.ok && written_state.phase == CtxFirmware) || written.firmware);
 
   a_fresh_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(fresh_count) <= NumCtx);

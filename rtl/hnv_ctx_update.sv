@@ -60,6 +60,7 @@ module hnv_ctx_update
     logic [TagW-1:0]     tag;
     hnv_ctx_ev_e         op;
     logic [SrcW-1:0]     src;
+    logic                firmware;
     logic [XferOffW-1:0] offset;
     logic [EndW-1:0]     xfer_end;     // offset plus length
     hnv_xfer_status_e    xfer_status;
@@ -133,6 +134,7 @@ module hnv_ctx_update
       issue_ev.tag = source.tag;
       issue_ev.op = source.op;
       issue_ev.src = arb_idx;
+      issue_ev.firmware = source.firmware;
       issue_ev.offset = source.offset;
       issue_ev.xfer_end = EndW'(source.offset) + EndW'(source.length);
       issue_ev.xfer_status = source.xfer_status;
@@ -298,10 +300,13 @@ module hnv_ctx_update
       end
 
       // A routed command has no data length from its SQE, so firmware keeps its
-      // own transfers inside the length it asked the prefetch to cover.
+      // own transfers inside the length it asked the prefetch to cover. The back
+      // end never had a command request for a routed tag, so only firmware may
+      // start a transfer on one.
       CtxEvXferStart: begin
         xfer_ok = current.state.desc_ready
-            && (current.state.phase == CtxBackend || current.state.phase == CtxFirmware)
+            && (current.state.phase == CtxBackend
+                || (current.state.phase == CtxFirmware && s2_ev.firmware))
             && !current.state.cmd_rsp_seen
             && current.state.open_xfers != '1
             && XferLenW'(s2_ev.offset) == current.state.next_offset

@@ -339,6 +339,7 @@ module hnv_dispatch
     prod_ev[ProdXferStart].op = CtxEvXferStart;
     prod_ev[ProdXferStart].offset = hold_xfer.offset;
     prod_ev[ProdXferStart].length = hold_xfer.length;
+    prod_ev[ProdXferStart].firmware = hold_xfer.firmware;
   end
 
   // PENDING TRANSFERS

@@ -736,6 +736,7 @@ package hnv_pkg;
     hnv_xfer_status_e    xfer_status;
     hnv_status_t         status;
     logic [31:0]         dw0;
+    logic                firmware;     // transfer start from the firmware window
   } hnv_ctx_ev_t;
 
   typedef struct packed {

@@ -158,6 +158,7 @@ module tb_ctx_table;
   int unsigned count_done;
   int unsigned count_ok;
   int unsigned count_refused;
+  int unsigned count_routed_refused;  // back-end start on a routed tag, refused for that alone
   int unsigned count_same_tag;
   int unsigned count_alloc;
   int unsigned last_ev_tag;
@@ -239,7 +240,8 @@ module tb_ctx_table;
       end
       CtxEvCmdIssued: if (model[t].phase == CtxReady) model[t].phase = CtxBackend;
       CtxEvXferStart: begin
-        ok = model[t].desc_ready && (model[t].phase inside {CtxBackend, CtxFirmware})
+        ok = model[t].desc_ready
+            && (model[t].phase == CtxBackend || (model[t].phase == CtxFirmware && e.firmware))
             && !model[t].cmd_rsp_seen && model[t].open_xfers < 255
             && int'(e.offset) == model[t].next_offset
             && (model[t].phase == CtxFirmware
@@ -250,6 +252,10 @@ module tb_ctx_table;
           count_ok++;
         end else begin
           count_refused++;
+        end
+        if (!ok && !e.firmware && model[t].phase == CtxFirmware && model[t].desc_ready
+            && !model[t].cmd_rsp_seen && int'(e.offset) == model[t].next_offset) begin
+          count_routed_refused++;
         end
         exp_rsp[src].push_back('{tag: e.tag, ok: ok, desc_ready: model[t].desc_ready});
       end
@@ -342,6 +348,8 @@ module tb_ctx_table;
     length = ($urandom_range(1, 8) * 4) << ($urandom_range(1) * 7);
     e.length = XferLenW'(length);
     e.offset = XferOffW'(roll < 80 ? model[t].next_offset : 4 * $urandom_range(64));
+    // starts from both sources on both kinds of command
+    e.firmware = $urandom_range(99) < (model[t].phase == CtxFirmware ? 70 : 30);
     unique case (src)
       CtxSrcDesc: begin
         e.op = (roll < 85 || model[t].phase != CtxParsed) ? CtxEvDescReady : CtxEvDescError;
@@ -773,9 +781,12 @@ module tb_ctx_table;
     if (count_alloc <= 2 * NumTags) fail("free tags were not reused");
     if (count_same_tag < 1000)
       fail($sformatf("only %0d back-to-back same-tag events", count_same_tag));
+    if (count_routed_refused < 10)
+      fail($sformatf("only %0d back-end starts on ready routed tags", count_routed_refused));
     $display("completions %0d, data phase ends %0d, transfers accepted %0d refused %0d", count_cpl,
              count_done, count_ok, count_refused);
     $display("back-to-back same-tag events %0d, tags handed out %0d", count_same_tag, count_alloc);
+    $display("back-end starts refused on routed tags %0d", count_routed_refused);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

@@ -204,6 +204,7 @@ module tb_dispatch;
       start.op = CtxEvXferStart;
       start.offset = x.offset;
       start.length = x.length;
+      start.firmware = x.firmware;
       exp_start.push_back(start);
       exp_start_xfer.push_back(x);
     end

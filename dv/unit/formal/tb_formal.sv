@@ -170,6 +170,7 @@ module tb_formal;
     event_word.xfer_status = hnv_xfer_status_e'($urandom_range(7) == 0 ? $urandom_range(3) : 0);
     event_word.status = $urandom_range(7) == 0 ? hnv_status_t'($urandom) : '0;
     event_word.dw0 = $urandom;
+    event_word.firmware = 1'($urandom);
     return event_word;
   endfunction
 
