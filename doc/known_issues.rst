@@ -9,12 +9,7 @@ hang entries.
 Failing tests
 -------------
 
-- ``top_fw_backend_tag``: a back-end transfer request for the tag of a routed
-  command, sent after the firmware descriptor fetch of that tag is done, is
-  accepted and moves data between the buffer and host memory. The Back-end
-  port section of ``doc/interface.rst`` gives an abort with EvtBackendBreach,
-  because the tag never had a command request. The same request before the
-  fetch is refused with EvtDescNotReady as specified.
+None.
 
 Targets not yet measured or met
 -------------------------------
@@ -104,15 +99,6 @@ Weaknesses found by reasoning or review
   count inside the prefetch after every phase. Only the pass-by and recovery
   tests also show it at the ports.
 - Mutant m28 is waived by argument, not by an ``eqy`` or ``mcy`` proof.
-- A back-end transfer request that names a routed command is served once
-  firmware has fetched that command's descriptors, because the context
-  table's transfer check does not look at where a request came from. The
-  back-end rules allow transfers only after a command request, which a
-  routed command never has, while the "Firmware and back end on one tag" row
-  of the interface specification checks both sources on one tag, so the
-  outcome is not settled. Routing whole namespaces makes such tags more
-  common. ``top_fw_backend_tag`` sends one and expects EvtBackendBreach (see
-  Failing tests).
 - The formal check of the completion engine's CQE acknowledgement and
   crediting (``cpl_credit`` in ``make formal``) is bounded at 18 cycles and
   does not reach a full CQE-B FIFO. The DMA's share of the CQE ordering has
