@@ -470,8 +470,18 @@ module hnv_dispatch
   );
 
   // COMMAND RESPONSES
+  // A response waits while a transfer request of its tag sits in the hold
+  // register or is offered at the intake, so that the request's start event
+  // reaches the context first. Otherwise the request would be refused as one
+  // that came after the response.
 
-  assign prod_req[ProdCmdRsp] = be_rsp_i.crsp_valid && running_q;
+  logic crsp_behind_xfer;
+
+  assign crsp_behind_xfer = (hold_valid && !hold_refused && !hold_stopped
+      && hold_xfer.tag == be_rsp_i.crsp.tag)
+      || (be_rsp_i.xreq_valid && be_rsp_i.xreq.tag == be_rsp_i.crsp.tag);
+
+  assign prod_req[ProdCmdRsp] = be_rsp_i.crsp_valid && running_q && !crsp_behind_xfer;
 
   always_comb begin
     prod_ev[ProdCmdRsp] = '0;

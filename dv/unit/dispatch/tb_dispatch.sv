@@ -14,6 +14,8 @@ module tb_dispatch;
     int unsigned next_offset;
     int unsigned planned;      // transfers still to send
     int unsigned open;         // transfers without a response
+    bit          early;        // command response once every transfer is offered
+    bit          crsp_taken;
   } be_cmd_model_t;
 
   typedef struct {
@@ -133,6 +135,8 @@ module tb_dispatch;
   int unsigned     count_cmd;
   int unsigned     count_walk;
   int unsigned     count_breach;
+  int unsigned     count_early;  // command responses taken with transfers still open
+  int unsigned     count_meet;   // cycles with a command response and a request of its tag
   int unsigned     count_fw;
   int unsigned     count_aborted;
 
@@ -212,7 +216,15 @@ module tb_dispatch;
 
   function automatic void clear_all();
     for (int t = 0; t < NumBeTags; t++) begin
-      be_cmd[t] = '{active: 0, data_len: 0, next_offset: 0, planned: 0, open: 0};
+      be_cmd[t] = '{
+          active: 0,
+          data_len: 0,
+          next_offset: 0,
+          planned: 0,
+          open: 0,
+          early: 0,
+          crsp_taken: 0
+      };
       tag_busy[t] = 0;
       issued_seen[t] = 0;
     end
@@ -296,6 +308,8 @@ module tb_dispatch;
         be_cmd[t].next_offset = 0;
         be_cmd[t].planned = $urandom_range(1, 4);
         be_cmd[t].open = 0;
+        be_cmd[t].early = $urandom_range(3) == 0;
+        be_cmd[t].crsp_taken = 0;
         count_cmd++;
       end
 
@@ -368,6 +382,11 @@ module tb_dispatch;
             end
           end
           CtxEvCmdRsp: begin
+            foreach (exp_start[i]) begin
+              if (exp_start[i].tag == ev.tag)
+                fail($sformatf("command response of tag %0d ahead of a transfer taken before it",
+                               ev.tag));
+            end
             if (exp_rsp_ev.size() == 0 || ev !== exp_rsp_ev[0]) begin
               fail($sformatf("command response event of tag %0d", ev.tag));
             end else begin
@@ -414,6 +433,9 @@ module tb_dispatch;
 
       // command responses
       hs_crsp = be_rsp.crsp_valid && be_req.crsp_ready;
+      if (be_rsp.crsp_valid && be_rsp.xreq_valid && be_rsp.xreq.tag == be_rsp.crsp.tag) count_meet++;
+      if (hs_crsp && int'(be_rsp.crsp.tag) < NumBeTags && be_cmd[int'(be_rsp.crsp.tag)].open > 0)
+        count_early++;
       if (hs_crsp) begin
         hnv_ctx_ev_t want;
         want = '0;
@@ -527,17 +549,25 @@ module tb_dispatch;
         end
       end
 
-      // back end: command response once every transfer is answered
+      // back end: command response once every transfer is answered, or for an
+      // early command once every transfer is offered
       for (int t = 0; t < NumBeTags; t++) begin
-        if (be_cmd[t].active && be_cmd[t].planned == 0 && be_cmd[t].open == 0) begin
+        if (be_cmd[t].active && be_cmd[t].planned == 0 && (be_cmd[t].open == 0 || be_cmd[t].early))
+        begin
           be_cmd[t].active = 0;
           crsp_queue.push_back('{tag: TagW'(t), sct: 3'($urandom_range(1) == 1 ? 0 : $urandom),
                                sc: 8'($urandom_range(1) == 1 ? 0 : $urandom)});
         end
       end
       if (hs_crsp) begin
-        tag_busy[int'(crsp_queue[0].tag)] = 0;
+        be_cmd[int'(crsp_queue[0].tag)].crsp_taken = 1;
         void'(crsp_queue.pop_front());
+      end
+      for (int t = 0; t < NumBeTags; t++) begin
+        if (be_cmd[t].crsp_taken && be_cmd[t].open == 0) begin
+          be_cmd[t].crsp_taken = 0;
+          tag_busy[t] = 0;
+        end
       end
       be_rsp.crsp_valid <= crsp_queue.size() > 0;
       if (crsp_queue.size() > 0) be_rsp.crsp <= crsp_queue[0];
@@ -654,7 +684,10 @@ module tb_dispatch;
     $display("commands %0d, walker transfers %0d, firmware transfers %0d", count_cmd, count_walk,
              count_fw);
     $display("aborted answers %0d, breach events %0d", count_aborted, count_breach);
+    $display("early command responses %0d, cycles meeting a request of their tag %0d",
+             count_early, count_meet);
     if (count_breach < 20) fail("too few breach cases");
+    if (count_early < 20) fail("too few early command responses");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
