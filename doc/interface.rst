@@ -525,6 +525,14 @@ EvtXferDone with status 3 instead.
 Transfer requests that arrive while ``abort_all`` is high are answered as
 aborted without an event.
 
+A transfer of the back end is open from the handshake of its request to the
+handshake of its response. A request taken before the command response of its
+tag is checked before that response, and the block does not take a command
+response while a transfer request of the same tag is offered. A command
+response sent ahead of the transfer responses of its tag is therefore kept,
+and the CQE write of the command starts only after the handshake of its last
+transfer response.
+
 Transfer service
 ~~~~~~~~~~~~~~~~
 
@@ -572,8 +580,8 @@ block otherwise idle. For a 4 KiB Read's transfer X behind one 1 MiB Read,
 
    ``W_hol`` <= 16 x ``C`` + 148 + 16 cycles,
 
-where the last 16 cycles let X's response pass up to four older responses at
-the dispatcher's event round robin of four producers. The bound holds under
+where the last 16 cycles let X's response pass the older responses in the
+dispatcher's two answer queues of four entries each. The bound holds under
 these conditions:
 
 * Host memory and the data buffer answer in the next cycle at full rate, and

@@ -78,6 +78,11 @@ module hnv_dispatch
     logic             no_desc;   // refused because the descriptors were not ready
   } answer_t;
 
+  typedef struct packed {
+    hnv_be_xfer_rsp_t rsp;
+    logic             counted;  // closes a transfer the context counted
+  } xrsp_entry_t;
+
   logic stop;
   logic reinit;
   logic unused_enabled;
@@ -420,6 +425,10 @@ module hnv_dispatch
   answer_t             done_answer;
   logic                done_taken;
   logic          [2:0] unused_done_count;
+  logic                dma_take;
+  logic                closed_valid;
+  hnv_ctx_ev_t         closed_ev;
+  logic                closed_pop;
 
   assign dma_req = {h2c_rsp_valid_i, c2h_rsp_valid_i};
 
@@ -431,19 +440,28 @@ module hnv_dispatch
       .req_i    (dma_req),
       .gnt_o    (dma_gnt),
       .gnt_idx_o(dma_idx),
-      .advance_i(prod_gnt[ProdXferDone])
+      .advance_i(dma_take)
   );
 
+  // A back-end transfer closes in the context at the handshake of its transfer
+  // response, so its CQE can never overtake that response. A firmware transfer
+  // closes when the DMA finishes it, and closed back-end transfers go first.
   assign dma_rsp = dma_idx ? h2c_rsp_i : c2h_rsp_i;
-  assign prod_req[ProdXferDone] = |dma_req && done_in_ready;
-  assign c2h_rsp_ready_o = prod_gnt[ProdXferDone] && dma_gnt[0];
-  assign h2c_rsp_ready_o = prod_gnt[ProdXferDone] && dma_gnt[1];
+  assign prod_req[ProdXferDone] = closed_valid || (|dma_req && dma_rsp.firmware && done_in_ready);
+  assign closed_pop = prod_gnt[ProdXferDone] && closed_valid;
+  assign dma_take = |dma_req && done_in_ready
+      && (!dma_rsp.firmware || (prod_gnt[ProdXferDone] && !closed_valid));
+  assign c2h_rsp_ready_o = dma_take && dma_gnt[0];
+  assign h2c_rsp_ready_o = dma_take && dma_gnt[1];
 
   always_comb begin
     prod_ev[ProdXferDone] = '0;
     prod_ev[ProdXferDone].tag = dma_rsp.tag;
     prod_ev[ProdXferDone].op = CtxEvXferDone;
     prod_ev[ProdXferDone].xfer_status = dma_rsp.status;
+    if (closed_valid) begin
+      prod_ev[ProdXferDone] = closed_ev;
+    end
     done_push.tag = dma_rsp.tag;
     done_push.status = dma_rsp.status;
     done_push.firmware = dma_rsp.firmware;
@@ -451,8 +469,6 @@ module hnv_dispatch
     done_push.no_desc = 1'b0;
   end
 
-  // The answer leaves only after its event, so the context has closed the
-  // transfer before the back end can send the command response.
   hnv_fifo #(
       .T    (answer_t),
       .Depth(OutDepth)
@@ -460,7 +476,7 @@ module hnv_dispatch
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (reinit),
-      .in_valid_i (prod_gnt[ProdXferDone]),
+      .in_valid_i (dma_take),
       .in_ready_o (done_in_ready),
       .in_data_i  (done_push),
       .out_valid_o(done_valid),
@@ -492,19 +508,23 @@ module hnv_dispatch
 
   // ANSWERS
 
-  logic             [          1:0] answer_req;
-  logic             [          1:0] answer_gnt;
-  logic                             answer_idx;
-  answer_t                          answer;
-  logic                             answer_room;
-  logic                             xrsp_in_ready;
-  logic                             evt_in_ready;
-  hnv_be_xfer_rsp_t                 xrsp_push;
-  hnv_event_t                       evt_push;
-  logic                             xrsp_valid;
-  hnv_be_xfer_rsp_t                 xrsp_out;
-  logic             [OutCountW-1:0] unused_xrsp_count;
-  logic             [OutCountW-1:0] unused_evt_count;
+  logic        [          1:0] answer_req;
+  logic        [          1:0] answer_gnt;
+  logic                        answer_idx;
+  answer_t                     answer;
+  logic                        answer_room;
+  logic                        xrsp_in_ready;
+  logic                        evt_in_ready;
+  xrsp_entry_t                 xrsp_push;
+  hnv_event_t                  evt_push;
+  logic                        xrsp_valid;
+  xrsp_entry_t                 xrsp_out;
+  logic                        xrsp_taken;
+  logic                        closed_in_ready;
+  hnv_ctx_ev_t                 closed_push;
+  logic        [OutCountW-1:0] unused_closed_count;
+  logic        [OutCountW-1:0] unused_xrsp_count;
+  logic        [OutCountW-1:0] unused_evt_count;
 
   // an answer may need both queues, so both must have room
   assign answer_room = xrsp_in_ready && evt_in_ready;
@@ -526,8 +546,9 @@ module hnv_dispatch
   assign answer = answer_idx ? done_answer : fail_answer;
 
   always_comb begin
-    xrsp_push.tag = answer.tag;
-    xrsp_push.status = answer.status;
+    xrsp_push.rsp.tag = answer.tag;
+    xrsp_push.rsp.status = answer.status;
+    xrsp_push.counted = answer_gnt[1];
     evt_push.arg = 24'(answer.tag);
     if (answer.firmware) begin
       evt_push.code = EvtXferDone;
@@ -538,7 +559,7 @@ module hnv_dispatch
   end
 
   hnv_fifo #(
-      .T    (hnv_be_xfer_rsp_t),
+      .T    (xrsp_entry_t),
       .Depth(OutDepth)
   ) u_xrsp_fifo (
       .clk_i      (clk_i),
@@ -548,9 +569,36 @@ module hnv_dispatch
       .in_ready_o (xrsp_in_ready),
       .in_data_i  (xrsp_push),
       .out_valid_o(xrsp_valid),
-      .out_ready_i(be_rsp_i.xrsp_ready),
+      .out_ready_i(xrsp_taken),
       .out_data_o (xrsp_out),
       .count_o    (unused_xrsp_count)
+  );
+
+  // Only a handshake fills the closed queue, so an offered response keeps its
+  // room until it is taken.
+  assign xrsp_taken = xrsp_valid && closed_in_ready && be_rsp_i.xrsp_ready;
+
+  always_comb begin
+    closed_push = '0;
+    closed_push.tag = xrsp_out.rsp.tag;
+    closed_push.op = CtxEvXferDone;
+    closed_push.xfer_status = xrsp_out.rsp.status;
+  end
+
+  hnv_fifo #(
+      .T    (hnv_ctx_ev_t),
+      .Depth(OutDepth)
+  ) u_closed_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (reinit),
+      .in_valid_i (xrsp_taken && xrsp_out.counted),
+      .in_ready_o (closed_in_ready),
+      .in_data_i  (closed_push),
+      .out_valid_o(closed_valid),
+      .out_ready_i(closed_pop),
+      .out_data_o (closed_ev),
+      .count_o    (unused_closed_count)
   );
 
   hnv_fifo #(
@@ -588,8 +636,8 @@ module hnv_dispatch
     be_req_o = '0;
     be_req_o.cmd_valid = cmd_out_valid && (!stop || cmd_offered_q);
     be_req_o.cmd = cmd_out;
-    be_req_o.xrsp_valid = xrsp_valid;
-    be_req_o.xrsp = xrsp_out;
+    be_req_o.xrsp_valid = xrsp_valid && closed_in_ready;
+    be_req_o.xrsp = xrsp_out.rsp;
     be_req_o.xreq_ready = intake_gnt[0];
     be_req_o.crsp_ready = prod_gnt[ProdCmdRsp];
     be_req_o.abort_all = stop;
@@ -600,7 +648,7 @@ module hnv_dispatch
   // IDLE
 
   assign idle_o = !tag_out_valid && !wait_valid && !cmd_out_valid && !hold_valid && !pend_valid
-      && !done_valid && !xrsp_valid && !evt_valid_o && !ev_valid_o;
+      && !done_valid && !xrsp_valid && !closed_valid && !evt_valid_o && !ev_valid_o;
 
   // ASSERTIONS
 

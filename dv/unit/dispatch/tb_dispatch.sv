@@ -406,7 +406,10 @@ module tb_dispatch;
           void'(exp_walk.pop_front());
           rsp.tag = xfer.tag;
           rsp.firmware = xfer.firmware;
-          rsp.status = $urandom_range(4) != 0 ? XferOk : hnv_xfer_status_e'($urandom_range(1, 3));
+          // Aborted is kept for refusals, so an aborted answer to the back end
+          // closes nothing in the context.
+          rsp.status = $urandom_range(4) != 0 ? XferOk
+              : hnv_xfer_status_e'($urandom_range(1, xfer.firmware ? 3 : 2));
           if (xfer.to_device) dma_h2c.push_back('{rsp: rsp, due: cycle + $urandom_range(20)});
           else dma_c2h.push_back('{rsp: rsp, due: cycle + $urandom_range(20)});
           count_walk++;
@@ -425,9 +428,12 @@ module tb_dispatch;
           want.tag = rsp.tag;
           want.op = CtxEvXferDone;
           want.xfer_status = rsp.status;
-          exp_done_ev.push_back(want);
-          if (rsp.firmware) expect_answer(evt_key(EvtXferDone, {6'd0, rsp.status, 6'd0, rsp.tag}));
-          else expect_answer(xrsp_key(int'(rsp.tag), rsp.status));
+          if (rsp.firmware) begin
+            exp_done_ev.push_back(want);
+            expect_answer(evt_key(EvtXferDone, {6'd0, rsp.status, 6'd0, rsp.tag}));
+          end else begin
+            expect_answer(xrsp_key(int'(rsp.tag), rsp.status));
+          end
         end
       end
 
@@ -450,6 +456,16 @@ module tb_dispatch;
         int unsigned t;
         t = int'(be_req.xrsp.tag);
         take_answer(xrsp_key(t, be_req.xrsp.status));
+
+        // a back-end transfer closes in the context at its response
+        if (be_req.xrsp.status != XferAborted) begin
+          hnv_ctx_ev_t want;
+          want = '0;
+          want.tag = be_req.xrsp.tag;
+          want.op = CtxEvXferDone;
+          want.xfer_status = be_req.xrsp.status;
+          exp_done_ev.push_back(want);
+        end
         if (t < NumBeTags && be_cmd[t].open > 0) be_cmd[t].open--;
         else fail($sformatf("transfer response for tag %0d with nothing open", t));
       end
