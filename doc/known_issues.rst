@@ -9,15 +9,7 @@ hang entries.
 Failing tests
 -------------
 
-- ``top_cpl_early_cmd_response_waits_data_b`` and
-  ``top_cpl_cmd_response_before_last_transfer_response``: when the back end
-  sends a command response after the block has taken a transfer request of
-  the same tag but before that request is checked against the context, the
-  response is applied first. The request is then aborted with
-  EvtBackendBreach and answered ahead of older transfers of the tag, and the
-  CQE can report success with data missing. The Back-end port section of
-  ``doc/interface.rst`` keeps such a response until the open transfers are
-  answered.
+None.
 
 Targets not yet measured or met
 -------------------------------
