@@ -116,9 +116,10 @@ module hnv_ram_1r1w
 
   // The model returns the old word on a collision but the macros do not
   // promise it, so a user that tolerates any value sets AllowCollision.
-  a_no_collision :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !AllowCollision && we_i && re_i |-> waddr_i != raddr_i);
+  if (!AllowCollision) begin : g_no_collision
+    a_no_collision :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) we_i && re_i |-> waddr_i != raddr_i);
+  end
 `endif
 
 endmodule
