@@ -445,7 +445,29 @@ CD is set or the vector is 0. TIME = 0 lets each credited CQE raise a request.
 The count and the timer are cleared at the handshake, and all CQEs credited
 before the handshake are covered by that request. The timer runs only while
 the count is above 0, so it starts at the first CQE credited after the
-handshake (or in the handshake cycle), not at the handshake itself.
+handshake (or in the handshake cycle), not at the handshake itself. A vector
+that has not been written since ``rst_ni`` has THR 0, TIME 0 and CD clear.
+
+We check THR, CD, TIME = 0 and vector 0 when a credit is counted. The timers
+are checked by a scan that visits four vectors per cycle, so every vector is
+checked once in a round of 33 cycles. A FwVectorCtrl write is used by credits
+counted from the next cycle and by the scan from its next round. Vectors that
+are due are served in round robin, one request at a time.
+
+.. table::
+
+   =======  =====  ==========================================================
+   Bound    Value  Rule
+   =======  =====  ==========================================================
+   T_timer  36     A vector's request is valid at most T_timer cycles after
+                   the first cycle in which its timer has run TIME units. The
+                   cycles in which ``msix_valid_o`` holds a request of
+                   another vector are not counted.
+   =======  =====  ==========================================================
+
+T_timer is one scan round of 33 cycles, because the scan may have checked the
+vector in the cycle before expiry, and 3 cycles through the due flag, the
+round-robin picker and the request register.
 
 Back-end port
 -------------

@@ -7,7 +7,7 @@ module tb_irq_coalesce;
       queue_entries_max: 4096,
       num_ctx: 64,
       num_ns: 32,
-      num_vectors: 8,
+      num_vectors: 129,
       page_bytes: 4096,
       mdts_bytes: 1048576,
       host_reads_out: 64,
@@ -28,8 +28,11 @@ module tb_irq_coalesce;
   };
   localparam int unsigned NumVec = Cfg.num_vectors;
   localparam longint TickCycles = 48000;
-  localparam longint Latency = 6;  // condition to request, with the port free
-  localparam longint ConfigLag = 4;  // cycles a new setting may take to apply
+  localparam int unsigned Lanes = 4;
+  localparam int unsigned Rows = (NumVec + Lanes - 1) / Lanes;
+  localparam longint CreditLatency = 8;  // credit to request, with the port free
+  localparam longint TimerLatency = longint'(Rows) + 3;  // timer expiry to request, with the port free
+  localparam longint ConfigLag = longint'(Rows) + 3;  // cycles a new setting may take to apply
   localparam longint Watchdog = 3000000;
 
   // DUT SIGNALS
@@ -66,26 +69,33 @@ module tb_irq_coalesce;
 
   string                   test_name;
   int unsigned             credit_rate;  // per thousand cycles
-  int unsigned             credit_mask;  // vectors that receive credits
+  bit                      credit_mask                                 [NumVec];
   int unsigned             ready_rate;
   int unsigned             config_rate;  // per hundred thousand cycles
   int unsigned             thr_max;
   bit                      config_pending;
+  int unsigned             credit_queue                                [     $];
   hnv_vec_cfg_t            config_next;
   int unsigned             time_max;
 
   // MODEL STATE
 
-  int unsigned             count                                        [NumVec];
-  int unsigned             ticks                                        [NumVec];
-  longint                  first_credit                                 [NumVec];
-  int unsigned             thr                                          [NumVec];
-  int unsigned             time_units                                   [NumVec];
-  bit                      cd                                           [NumVec];
-  longint                  config_at                                    [NumVec];
-  int unsigned             waited                                       [NumVec];
-  int unsigned             passed_over                                  [NumVec];
+  int unsigned             count                                       [NumVec];
+  longint                  start                                       [NumVec];
+  longint                  first_credit                                [NumVec];
+  longint                  due_at                                      [NumVec];
+  longint                  allowed                                     [NumVec];
+  bit                      due                                         [NumVec];
+  bit                      due_timer                                   [NumVec];
+  longint                  expiry_delay                                [NumVec];
+  int unsigned             thr                                         [NumVec];
+  int unsigned             time_units                                  [NumVec];
+  bit                      cd                                          [NumVec];
+  longint                  config_at                                   [NumVec];
+  int unsigned             waited                                      [NumVec];
+  int unsigned             passed_over                                 [NumVec];
   longint                  prescaler;
+  longint                  now;
   longint                  last_tick;
   longint                  cycle;
   longint                  stop_at;
@@ -101,6 +111,7 @@ module tb_irq_coalesce;
   int unsigned             count_same_cycle;
   longint                  delay_min;
   longint                  delay_max;
+  longint                  expiry_max;
 
   task automatic fail(input string why);
     $display("ERROR cycle %0d: %s", cycle, why);
@@ -111,27 +122,34 @@ module tb_irq_coalesce;
     end
   endtask
 
+  function automatic bit expired(input int unsigned v);
+    return count[v] != 0 && now - start[v] >= longint'(time_units[v]);
+  endfunction
+
   function automatic bit fires(input int unsigned v);
     if (count[v] == 0) return 0;
-    return v == 0 || cd[v] || time_units[v] == 0 || count[v] > thr[v] || ticks[v] >= time_units[v];
+    return v == 0 || cd[v] || time_units[v] == 0 || count[v] > thr[v] || expired(v);
   endfunction
 
   // The shared prescaler may put a tick one cycle either way of the model's.
   function automatic bit fires_loosely(input int unsigned v);
-    if (fires(v)) return 1;
-    return count[v] != 0 && ticks[v] + 1 >= time_units[v] &&
+    if (fires(v) || due[v]) return 1;
+    return count[v] != 0 && now - start[v] + 1 >= longint'(time_units[v]) &&
         (cycle - last_tick <= 2 || prescaler + 3 >= TickCycles);
   endfunction
 
   function automatic void clear_model();
     for (int v = 0; v < NumVec; v++) begin
       count[v] = 0;
-      ticks[v] = 0;
+      start[v] = 0;
+      due[v] = 0;
       waited[v] = 0;
       passed_over[v] = 0;
+      expiry_delay[v] = -1;
     end
     prescaler = 0;
-    stopping  = 0;
+    now = 0;
+    stopping = 0;
   endfunction
 
   function automatic void clear_settings();
@@ -170,7 +188,7 @@ module tb_irq_coalesce;
                  v,
                  count[v],
                  thr[v],
-                 ticks[v],
+                 now - start[v],
                  time_units[v]
                  ));
           if (stopping && cycle > stop_at + 1) fail("request after the stop");
@@ -182,7 +200,13 @@ module tb_irq_coalesce;
             if (delay < longint'(time_units[v]) * TickCycles - TickCycles)
               fail($sformatf("vector %0d timer fired after %0d cycles", v, delay));
           end
-          for (int k = 0; k < NumVec; k++) if (k != v && fires(k)) passed_over[k]++;
+          // The model sees the tick at the edge that starts the first expired
+          // cycle, and the request at the edge that ends its first cycle.
+          if (due[v] && due_timer[v]) begin
+            expiry_delay[v] = cycle - due_at[v] - 1;
+            if (expiry_delay[v] > expiry_max) expiry_max = expiry_delay[v];
+          end
+          for (int k = 0; k < NumVec; k++) if (k != v && due[k]) passed_over[k]++;
         end
       end
       if (msix_valid && !msix_taken_last && msix_valid_last && msix_vector_last != msix_vector)
@@ -191,12 +215,12 @@ module tb_irq_coalesce;
       msix_vector_last = msix_vector;
       msix_taken_last  = handshake;
 
-      // a vector that should fire gets the port within a few free cycles
+      // a due vector gets the port within a bounded number of free cycles
       for (int k = 0; k < NumVec; k++) begin
-        if (fires(k) && !stopping) begin
+        if (due[k] && !stopping) begin
           if (!msix_valid) waited[k]++;
-          if (longint'(waited[k]) > Latency)
-            fail($sformatf("vector %0d waits with the port free", k));
+          if (longint'(waited[k]) > allowed[k])
+            fail($sformatf("vector %0d waits %0d free cycles", k, waited[k]));
           if (passed_over[k] > 2 * NumVec)
             fail($sformatf("vector %0d passed over %0d times", k, passed_over[k]));
         end else begin
@@ -205,37 +229,33 @@ module tb_irq_coalesce;
         end
       end
 
-      // timer expiry and delay bound
-      for (int k = 0; k < NumVec; k++) begin
-        if (count[k] != 0 && !stopping && time_units[k] != 0 &&
-            cycle - first_credit[k] > longint'(time_units[k]) * TickCycles + Latency + 1 &&
-            cycle > config_at[k] + ConfigLag && !(msix_valid && int'(msix_vector) == k)) begin
-          if (!msix_valid) fail($sformatf("vector %0d timer did not fire", k));
-        end
-      end
-
       // handshake clears, then this cycle's credit counts
       if (handshake && v < NumVec) begin
         count[v] = 0;
-        ticks[v] = 0;
+        due[v] = 0;
         waited[v] = 0;
         passed_over[v] = 0;
         count_msix++;
         count_msix_after_reinit++;
         if (credit_valid && credit_vector == msix_vector) count_same_cycle++;
       end
+
+      // a credit takes the tick count before this cycle's tick
+      if (credit_valid) begin
+        automatic int unsigned c = int'(credit_vector);
+        if (count[c] == 0) begin
+          first_credit[c] = cycle;
+          start[c] = now;
+        end
+        count[c]++;
+        count_credit++;
+      end
       if (prescaler == TickCycles - 1) begin
         prescaler = 0;
         last_tick = cycle;
-        for (int k = 0; k < NumVec; k++) if (count[k] != 0) ticks[k]++;
+        now++;
       end else begin
         prescaler++;
-      end
-      if (credit_valid) begin
-        automatic int unsigned c = int'(credit_vector);
-        if (count[c] == 0) first_credit[c] = cycle;
-        count[c]++;
-        count_credit++;
       end
       if (vec_valid && int'(vec.vector) < NumVec) begin
         automatic int unsigned k = int'(vec.vector);
@@ -243,6 +263,21 @@ module tb_irq_coalesce;
         time_units[k] = int'(vec.time_100us);
         cd[k] = vec.disable_coalescing;
         config_at[k] = cycle;
+      end
+
+      // a vector becomes due by a credit, by its timer or by a new setting
+      for (int k = 0; k < NumVec; k++) begin
+        if (!due[k] && fires(k)) begin
+          due[k] = 1;
+          due_at[k] = cycle;
+          due_timer[k] = 0;
+          if (cycle == config_at[k]) allowed[k] = ConfigLag + CreditLatency;
+          else if (credit_valid && int'(credit_vector) == k) allowed[k] = CreditLatency;
+          else begin
+            allowed[k]   = TimerLatency;
+            due_timer[k] = 1;
+          end
+        end
       end
     end
   end
@@ -256,7 +291,10 @@ module tb_irq_coalesce;
       msix_ready = 0;
     end else begin
       credit_valid = 0;
-      if ($urandom_range(999) < credit_rate) begin
+      if (credit_queue.size() > 0) begin
+        credit_valid  = 1;
+        credit_vector = VecW'(credit_queue.pop_front());
+      end else if ($urandom_range(999) < credit_rate) begin
         automatic int unsigned c = $urandom_range(NumVec - 1);
         if (credit_mask[c]) begin
           credit_valid  = 1;
@@ -317,7 +355,41 @@ module tb_irq_coalesce;
       busy = msix_valid;
       for (int v = 0; v < NumVec; v++) if (count[v] != 0) busy = 1;
     end
-    if (busy) fail("credits left without a request");
+    if (busy) begin
+      for (int v = 0; v < NumVec; v++)
+      if (count[v] != 0)
+        fail($sformatf("vector %0d keeps %0d credits without a request", v, count[v]));
+    end
+  endtask
+
+  // One vector per scan row, vector 0 left out because it never waits.
+  function automatic int unsigned row_vector(input int unsigned row);
+    return row * Lanes + 1 < NumVec ? row * Lanes + 1 : row * Lanes;
+  endfunction
+
+  task automatic after_tick();
+    while (prescaler > 100) @(posedge clk);
+  endtask
+
+  task automatic credit_burst(input int unsigned vectors[$]);
+    @(negedge clk);
+    foreach (vectors[i]) credit_queue.push_back(vectors[i]);
+    while (credit_queue.size() > 0) @(posedge clk);
+  endtask
+
+  task automatic check_expiry(input int unsigned vectors[$], input longint bound);
+    foreach (vectors[i]) begin
+      automatic int unsigned v = vectors[i];
+      if (expiry_delay[v] < 0) fail($sformatf("vector %0d raised no timer request", v));
+      else if (expiry_delay[v] > bound)
+        fail($sformatf(
+             "vector %0d requested %0d cycles after its timer expired, bound %0d",
+             v,
+             expiry_delay[v],
+             bound
+             ));
+      expiry_delay[v] = -1;
+    end
   endtask
 
   task automatic disable_block(input int unsigned wait_cycles);
@@ -348,13 +420,15 @@ module tb_irq_coalesce;
     msix_ready = 0;
     config_pending = 0;
     credit_rate = 20;
-    credit_mask = '1;
+    foreach (credit_mask[v]) credit_mask[v] = 1;
+    credit_queue.delete();
+    expiry_max = 0;
     ready_rate = 50;
     config_rate = 0;
     thr_max = 7;
     time_max = 0;
     last_tick = 0;
-    delay_min = '1;
+    delay_min = Watchdog;
     delay_max = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "coal_random";
     reset_block();
@@ -390,9 +464,9 @@ module tb_irq_coalesce;
       // Timer only: thresholds are out of reach, so requests come from the aggregation time.
       "coal_timer": begin
         for (int v = 1; v < NumVec; v++) set_vector(v, 255, (v % 3) + 1, 0);
-        credit_mask = 'hfe;
+        credit_mask[0] = 0;
         credit_rate = 1;
-        ready_rate  = 100;
+        ready_rate = 100;
         repeat (1400000) @(posedge clk);
         settle();
         if (count_timer_fire < 20) fail($sformatf("only %0d timer requests", count_timer_fire));
@@ -402,8 +476,8 @@ module tb_irq_coalesce;
 
       // Coalescing disabled per vector.
       "coal_disabled": begin
+        foreach (credit_mask[v]) credit_mask[v] = v % 2 == 1;
         for (int v = 1; v < NumVec; v++) set_vector(v, 255, 255, v % 2 == 1);
-        credit_mask = 'haa;
         credit_rate = 200;
         repeat (50000) @(posedge clk);
         settle();
@@ -442,6 +516,84 @@ module tb_irq_coalesce;
           #1 rst_n = 1;
         end
         settle();
+      end
+
+      // Every vector but 0 armed for the same tick, so the port serves one due
+      // vector per cycle while the scanner finds four.
+      "coal_scan_all": begin
+        automatic int unsigned vectors[$];
+        for (int v = 1; v < NumVec; v++) begin
+          set_vector(v, 255, 1, 0);
+          vectors.push_back(v);
+        end
+        credit_rate = 0;
+        ready_rate  = 100;
+        repeat (int'(ConfigLag)) @(posedge clk);
+        for (int round = 0; round < 2; round++) begin
+          after_tick();
+          credit_burst(vectors);
+          settle();
+          check_expiry(vectors, TimerLatency + longint'(NumVec) - 1);
+        end
+        $display("expiry to request with all vectors armed: at most %0d cycles", expiry_max);
+      end
+
+      // One vector per scan row armed for the same tick, so some vector has just
+      // been passed by the scanner when its timer expires.
+      "coal_scan_passed": begin
+        automatic int unsigned vectors[$];
+        for (int row = 0; row < Rows; row++) begin
+          set_vector(row_vector(row), 255, 1, 0);
+          vectors.push_back(row_vector(row));
+        end
+        credit_rate = 0;
+        ready_rate  = 100;
+        repeat (int'(ConfigLag)) @(posedge clk);
+        for (int round = 0; round < 3; round++) begin
+          after_tick();
+          credit_burst(vectors);
+          settle();
+          check_expiry(vectors, TimerLatency);
+        end
+        $display("expiry to request, one vector per row: at most %0d cycles, bound %0d",
+                 expiry_max, TimerLatency);
+        if (expiry_max < longint'(Rows)) fail("no vector expired just after the scanner passed it");
+      end
+
+      // First credits land in every phase of the scan of their vector, including
+      // the scan cycle itself, over a start tick left from an earlier count. A
+      // lost start forwarding fires the timer at once. Then bursts on one vector
+      // meet its scan while the count passes THR.
+      "coal_scan_same_cycle": begin
+        automatic int unsigned vectors[$];
+        automatic int unsigned reverse[$];
+        for (int row = 0; row < Rows; row++) begin
+          set_vector(row_vector(row), 0, 1, 0);
+          vectors.push_back(row_vector(row));
+          reverse.push_front(row_vector(row));
+        end
+        credit_rate = 0;
+        ready_rate  = 100;
+        repeat (int'(ConfigLag)) @(posedge clk);
+        credit_burst(vectors);
+        settle();
+        repeat (int'(3 * TickCycles)) @(posedge clk);
+        foreach (vectors[i]) set_vector(vectors[i], 255, 2, 0);
+        repeat (int'(ConfigLag)) @(posedge clk);
+        after_tick();
+        credit_burst(reverse);
+        credit_burst(reverse);
+        settle();
+        check_expiry(vectors, TimerLatency);
+        for (int round = 0; round < 8; round++) begin
+          automatic int unsigned burst[$];
+          automatic int unsigned v = row_vector($urandom_range(Rows - 1));
+          set_vector(v, Rows, 255, 0);
+          repeat (int'(ConfigLag)) @(posedge clk);
+          for (int i = 0; i <= Rows + 2; i++) burst.push_back(v);
+          credit_burst(burst);
+          settle();
+        end
       end
 
       default: fail($sformatf("unknown test %s", test_name));
