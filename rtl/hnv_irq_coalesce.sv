@@ -410,8 +410,8 @@ module hnv_irq_coalesce
   end
 
   // FLAG UPDATE
-  // A set wins over the handshake clear of the same cycle, because the credit
-  // or scan behind it already saw the cleared count.
+  // A set never meets the handshake clear on one vector, because a covered
+  // credit is dropped and the scan skips a vector that is being cleared.
   assign handshake = msix_valid_q && msix_ready_i;
 
   always_comb begin
@@ -501,6 +501,9 @@ module hnv_irq_coalesce
 
   a_no_request_in_stop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_i.stop |-> !load);
+
+  a_set_apart_from_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ((armed_set | pending_set) & clear_hit) == '0);
 
   a_pending_armed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (pending_q & ~armed_q) == '0);
