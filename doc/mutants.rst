@@ -367,7 +367,7 @@ The Line column gives each row's line at the time of that run. The rows in
 Rows replaced later
 -------------------
 
-Later edits rewrote three mutated lines. Each of those rows became a
+Later edits rewrote four mutated lines. Each of those rows became a
 ``# removed`` line, and ``scripts/mutants.py draw`` added a row in the same
 unit. The new rows were run with ``scripts/mutants.py run``.
 
@@ -395,12 +395,21 @@ unit. The new rows were run with ``scripts/mutants.py run``.
      - m33
      - hnv_queue_state.sv:659
      - killed by ``queue_state_random_1``
+   * - m10
+     - the coalescer's per-vector timers were replaced by a timer scan
+     - m34
+     - hnv_irq_coalesce.sv:286
+     - killed by ``coal_scan_all``
 
 When the pending lists moved from ``hnv_cpl_engine`` into ``hnv_cpl_list``,
 the lines of m02 and m17 moved to 225 and 467 of ``hnv_cpl_engine.sv``, and
 no drawn line was deleted. Both rows were run again with
 ``scripts/mutants.py run m02 m17`` and both were killed by
 ``cpl_add_after_last_remove``.
+
+When the coalescer's tables moved into RAM, the line of m24 moved to 415 of
+``hnv_irq_coalesce.sv``. The row was run again with ``scripts/mutants.py run
+m24 m34`` and was killed by ``coal_disabled``.
 
 Survivors of the first run
 --------------------------
