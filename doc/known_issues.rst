@@ -15,6 +15,15 @@ Failing tests
   port section of ``doc/interface.rst`` gives an abort with EvtBackendBreach,
   because the tag never had a command request. The same request before the
   fetch is refused with EvtDescNotReady as specified.
+- ``top_cpl_early_cmd_response_waits_data_b`` and
+  ``top_cpl_cmd_response_before_last_transfer_response``: when the back end
+  sends a command response after the block has taken a transfer request of
+  the same tag but before that request is checked against the context, the
+  response is applied first. The request is then aborted with
+  EvtBackendBreach and answered ahead of older transfers of the tag, and the
+  CQE can report success with data missing. The Back-end port section of
+  ``doc/interface.rst`` keeps such a response until the open transfers are
+  answered.
 
 Targets not yet measured or met
 -------------------------------
@@ -81,16 +90,14 @@ Weaknesses found by reasoning or review
   drain-window assertion in ``hnv_top`` fires on it. The device-to-host lane
   shift takes no input in the cycle in which it ends a job whose output is
   one beat longer than its input. No test has hit this case.
-- The MSI-X sink still times a request that covers at most THR CQEs from the
-  previous request, not from the first CQE credited after it, so in the
-  random tests it allows a timer that fires early. Only ``top_coalesce``
-  checks the later start.
-- ``top_reset_stale_tag`` still takes either EvtBackendBreach or
-  EvtDescNotReady for its stale transfer request, while the specification
-  now gives one outcome for a tag whose descriptors are not ready.
-- ``top_cqe_write_error_delete`` takes the CQ tail when firmware reads
-  EvtCqeWriteError, so a CQE write whose AW was taken between the failed B
-  and that read would not be caught.
+- The MSI-X sink times a request that covers at most THR CQEs from the B of
+  the oldest CQE not yet covered. When a CQE B came less than 64 cycles
+  before the previous request, it cannot tell whether the block credited that
+  CQE before or after the handshake, so it times from the previous request
+  instead, which lets a timer started at the handshake pass. This is the
+  usual case after a request by threshold or CD. ``top_coalesce`` times its
+  timer requests from the first CQE B, so that it fails on such a timer. The
+  random tests use TIME = 1, for which the check has no floor.
 - The unit testbenches were written by the designers of their units. Only the
   top-level testbench was written without reading the RTL. The completion
   engine, host-to-device DMA and descriptor walk benches have been gone

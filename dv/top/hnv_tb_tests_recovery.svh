@@ -552,7 +552,7 @@
     bit [31:0] data;
     hnv_cc_t cc;
     longint unsigned asq, acq;
-    int unsigned polls;
+    int unsigned polls, events_at_reset, breaches_at_reset;
     bit done;
     knobs_fast();
     be_lat_min = 2000;
@@ -573,6 +573,8 @@
     // reset alone, and a register read presented in the first cycle after it
     fw_tags_clear_hold = 1;
     be_stray_tag = 3;
+    events_at_reset = fw_events.size();
+    breaches_at_reset = fw_event_count(EvtBackendBreach);
     media_follow_open_writes();
     lite_manual = 1;
     apply_reset(10);
@@ -637,9 +639,14 @@
     if (!data[0]) tb_error("CSTS.RDY did not rise after tags clear");
     fw_tags_clear_hold = 0;
 
+    // tag 3 has no ready descriptors after the reset, so the stale request
+    // is refused with EvtDescNotReady and never counts as a breach
     if (be_stray_tag >= 0) tb_error("the stale transfer request was never answered");
-    if (fw_event_count(EvtBackendBreach) + fw_event_count(EvtDescNotReady) == 0)
-      tb_error("no event for the stale transfer request");
+    if (fw_find_event(EvtDescNotReady, 3, events_at_reset) < 0)
+      tb_error("no EvtDescNotReady for the stale transfer request on tag 3");
+    if (fw_event_count(EvtBackendBreach) != breaches_at_reset)
+      tb_error($sformatf("%0d EvtBackendBreach after the reset",
+                         fw_event_count(EvtBackendBreach) - breaches_at_reset));
     be_lat_min = 1;
     be_lat_max = 400;
     for (int unsigned q = 1; q <= 4; q++) host_create_pair(q, 64, q);
@@ -772,6 +779,7 @@
     host_create_pair(1, 64, 1);
     host_create_pair(2, 64, 2);
     fw_program_vector(1, 0, 0, 1);
+    cqe_error_stamp[1] = 0;
     slot_addr = cqs[1].base + 5 * CqeBytes;
     host_errs.push_back('{lo: slot_addr, hi: slot_addr + CqeBytes, resp: AxiRespSlverr,
                           on_read: 0, on_write: 1});
@@ -783,10 +791,15 @@
     index = last_event(EvtCqeWriteError);
     if (index >= 0 && fw_events[index].event_word.arg != 1)
       tb_error($sformatf("EvtCqeWriteError argument %h", fw_events[index].event_word.arg));
-    halted_tail = cqs[1].dut_tail;
+    // The tail is taken at the failed B, so that a CQE AW taken between that
+    // B and the event read counts as a write after the halt.
+    if (cqe_error_stamp[1] == 0) tb_error("no failed CQE B seen on CQ 1");
+    halted_tail = cqe_error_tail[1];
     msix_before = msix_count[1];
     repeat (8000) @(posedge vif.clk);
-    if (cqs[1].dut_tail != halted_tail) tb_error("CQE written to CQ 1 after its halt");
+    if (cqs[1].dut_tail != halted_tail)
+      tb_error($sformatf("CQ 1 tail moved from %0d to %0d after its failed B at cycle %0d",
+                         halted_tail, cqs[1].dut_tail, cqe_error_stamp[1]));
     if (msix_count[1] != msix_before) tb_error("MSI-X on vector 1 after CQ 1 halted");
 
     // the failed CQE and the ones held back never complete at the host
@@ -1075,6 +1088,117 @@
     fw_auto_resume = 0;
   endtask
 
+  // COMMAND RESPONSE AHEAD OF ITS TRANSFERS
+  // The back end breaks its rule and sends each command response 1 to a few
+  // hundred cycles after the block has taken the command's last transfer
+  // request, before the responses of its transfers. The block keeps the
+  // response, and the CQE waits for the data and the transfer responses.
+
+  function automatic longint unsigned last_xfer_answer(tb_cmd cmd);
+    longint unsigned last;
+    last = 0;
+    foreach (xfer_log[i]) if (xfer_log[i].cmd == cmd && xfer_log[i].answered > last)
+      last = xfer_log[i].answered;
+    return last;
+  endfunction
+
+  task automatic run_rw_mix(input int unsigned queues, input int unsigned count,
+                            input bit with_writes, output tb_cmd cmds[$]);
+    cmds.delete();
+    for (int unsigned i = 0; i < count; i++) begin
+      cmds.push_back(build_rw(1 + i % queues,
+                              (with_writes && i % 2 == 1) ? OpcWrite : OpcRead, Ns512,
+                              64'(i) * 64, urange(0, 63), layout_default()));
+      host_place(cmds[i]);
+    end
+    for (int unsigned q = 1; q <= queues; q++) host_ring(q);
+    foreach (cmds[i]) host_wait(cmds[i]);
+  endtask
+
+  function automatic void check_no_breach(input int unsigned breaches_before);
+    if (fw_event_count(EvtBackendBreach) != breaches_before)
+      tb_error($sformatf("%0d EvtBackendBreach for early command responses",
+                         fw_event_count(EvtBackendBreach) - breaches_before));
+  endfunction
+
+  // Reads whose host B comes 1,500 cycles or more after the data
+  task automatic test_cpl_early_cmd_response_waits_data_b();
+    tb_cmd cmds[$];
+    int unsigned early, breaches_before;
+    knobs_fast();
+    host_b_lat_min = 1500;
+    host_b_lat_max = 3000;
+    host_reorder = 1;
+    be_xfer_min = 1024;
+    be_xfer_max = 4096;
+    be_crsp_early = 1;
+    be_crsp_lat_min = 1;
+    be_crsp_lat_max = 300;
+    bring_up();
+    host_create_pair(1, 64, 1);
+    host_create_pair(2, 64, 2);
+    breaches_before = fw_event_count(EvtBackendBreach);
+    run_rw_mix(2, 24, 0, cmds);
+
+    early = 0;
+    foreach (cmds[i]) begin
+      if (cmds[i].state != CmdDone) continue;
+      if (cmds[i].be_crsp_cycle != 0 && cmds[i].be_crsp_cycle < cmds[i].last_data_b) early++;
+      if (cmds[i].cqe_aw_cycle <= cmds[i].last_data_b)
+        tb_error($sformatf("%s: CQE AW at %0d, last data B at %0d", cmds[i].describe(),
+                           cmds[i].cqe_aw_cycle, cmds[i].last_data_b));
+    end
+    $display("  %0d of %0d command responses before the last data B", early, cmds.size());
+    if (early != cmds.size())
+      tb_error($sformatf("only %0d of %0d command responses came before the last data B", early,
+                         cmds.size()));
+    check_no_breach(breaches_before);
+  endtask
+
+  // Reads and Writes, with the back end taking a transfer response in one
+  // cycle of ten, so the last one is taken long after the command response
+  task automatic test_cpl_cmd_response_before_last_transfer_response();
+    tb_cmd cmds[$];
+    int unsigned early, breaches_before;
+    longint unsigned last;
+    knobs_fast();
+    host_b_lat_min = 200;
+    host_b_lat_max = 800;
+    buf_b_lat_min = 200;
+    buf_b_lat_max = 800;
+    be_xrsp_ready_pct = 10;
+    be_xfer_min = 512;
+    be_xfer_max = 4096;
+    be_crsp_early = 1;
+    be_crsp_lat_min = 1;
+    be_crsp_lat_max = 100;
+    xfer_log_on = 1;
+    bring_up();
+    for (int unsigned q = 1; q <= 3; q++) host_create_pair(q, 64, q);
+    breaches_before = fw_event_count(EvtBackendBreach);
+    run_rw_mix(3, 36, 1, cmds);
+
+    early = 0;
+    foreach (cmds[i]) begin
+      if (cmds[i].state != CmdDone) continue;
+      last = last_xfer_answer(cmds[i]);
+      if (last == 0) begin
+        tb_error($sformatf("%s: no transfer response taken", cmds[i].describe()));
+        continue;
+      end
+      if (cmds[i].be_crsp_cycle != 0 && cmds[i].be_crsp_cycle < last) early++;
+      if (cmds[i].cqe_aw_cycle <= last)
+        tb_error($sformatf("%s: CQE AW at %0d, last transfer response at %0d",
+                           cmds[i].describe(), cmds[i].cqe_aw_cycle, last));
+    end
+    $display("  %0d of %0d command responses before the last transfer response, %0d in all",
+             early, cmds.size(), be_crsp_early_count);
+    if (early != cmds.size())
+      tb_error($sformatf("only %0d of %0d command responses came before the last transfer response",
+                         early, cmds.size()));
+    check_no_breach(breaches_before);
+  endtask
+
   // DISPATCH
 
   task automatic run_test_recovery(input string name, output bit found);
@@ -1091,6 +1215,9 @@
       "full_cq_lists": test_full_cq_lists();
       "errors_directed": test_errors_directed();
       "errors_random": test_errors_random();
+      "cpl_early_cmd_response_waits_data_b": test_cpl_early_cmd_response_waits_data_b();
+      "cpl_cmd_response_before_last_transfer_response":
+      test_cpl_cmd_response_before_last_transfer_response();
       default: found = 0;
     endcase
   endtask
