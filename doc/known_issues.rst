@@ -131,6 +131,16 @@ Weaknesses found by reasoning or review
   flops and compares every vector in each cycle (about 28,800 generic gates
   in a flattened Yosys synthesis). Moving them behind a RAM wrapper needs a
   serial timer scan and has not been done.
+- The coalescer's tables are now behind ``hnv_ram_1r1w``, but each is below
+  the 4,096 bits at which the wrapper picks a macro, so they stay flop arrays.
+  The unit now holds more flops than the design it replaced, and fewer other
+  cells.
+- ``coal_random`` and ``coal_scan_same_cycle`` still pass with the
+  forwarding of a new count from the credit path to the coalescer's timer
+  scan removed, and no other test was tried on that probe. Without the
+  forwarding, the scan misses a credit counted in the two cycles before it
+  checks the vector, so a THR lowered just below that count is acted on one
+  scan round (33 cycles) later.
 - The back-end model matches a command request to a waiting command by its
   fields, so two commands in flight with equal fields are told apart only by
   FUA. When such twins differ in an injected fault (a data buffer error or a
