@@ -460,9 +460,10 @@ are due are served in round robin, one request at a time.
    Bound    Value  Rule
    =======  =====  ==========================================================
    T_timer  36     A vector's request is valid at most T_timer cycles after
-                   the first cycle in which its timer has run TIME units. The
-                   cycles in which ``msix_valid_o`` holds a request of
-                   another vector are not counted.
+                   the first cycle in which its timer has run TIME units, if
+                   no other vector is due or requesting in that time.
+                   Otherwise the vectors ahead of it in the round robin go
+                   first.
    =======  =====  ==========================================================
 
 T_timer is one scan round of 33 cycles, because the scan may have checked the
