@@ -54,10 +54,9 @@ Targets not yet measured or met
   only whole-block timing figures are from an older flat run. ``make
   unit-stat`` gives 500,162 generic cells and 75,741 flops for the block
   before technology mapping.
-- The interrupt coalescer (about 28,800 generic gates) and the per-SQ
-  pointers of the queue state (about 6,200 bits) stay in flops and are read
-  at one index per cycle in places. Neither has been moved behind a RAM
-  wrapper.
+- The per-SQ pointers of the queue state (about 6,200 bits) stay in flops
+  and are read at one index per cycle in places. They have not been moved
+  behind a RAM wrapper.
 - ``make coverage`` has not completed. One run on the design of ``12d2f3a``
   was stopped after the unit tests and 26 of the then 31 top-level tests,
   with 97.9 % of lines and 97.9 % of branches hit by those tests and no
@@ -127,10 +126,6 @@ Weaknesses found by reasoning or review
 - The SQ credit flags are updated by a broadcast of one CQ per cycle. When
   many CQs turn from no credit to credit at once, an SQ of the last CQ
   broadcast can become eligible up to 129 cycles late. No test forces this.
-- The interrupt coalescer keeps its per-vector settings, counts and timers in
-  flops and compares every vector in each cycle (about 28,800 generic gates
-  in a flattened Yosys synthesis). Moving them behind a RAM wrapper needs a
-  serial timer scan and has not been done.
 - The coalescer's tables are now behind ``hnv_ram_1r1w``, but each is below
   the 4,096 bits at which the wrapper picks a macro, so they stay flop arrays.
   The unit now holds more flops than the design it replaced, and fewer other
