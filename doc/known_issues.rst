@@ -40,10 +40,9 @@ Targets not yet measured or met
   only whole-block timing figures are from an older flat run. ``make
   unit-stat`` gives 500,162 generic cells and 75,741 flops for the block
   before technology mapping.
-- The interrupt coalescer (about 28,800 generic gates) and the per-SQ
-  pointers of the queue state (about 6,200 bits) stay in flops and are read
-  at one index per cycle in places. Neither has been moved behind a RAM
-  wrapper.
+- The per-SQ pointers of the queue state (about 6,200 bits) stay in flops
+  and are read at one index per cycle in places. They have not been moved
+  behind a RAM wrapper.
 - ``make coverage`` has not completed. One run on the design of ``12d2f3a``
   was stopped after the unit tests and 26 of the then 31 top-level tests,
   with 97.9 % of lines and 97.9 % of branches hit by those tests and no
@@ -76,10 +75,14 @@ Weaknesses found by reasoning or review
   drain-window assertion in ``hnv_top`` fires on it. The device-to-host lane
   shift takes no input in the cycle in which it ends a job whose output is
   one beat longer than its input. No test has hit this case.
-- The MSI-X sink still times a request that covers at most THR CQEs from the
-  previous request, not from the first CQE credited after it, so in the
-  random tests it allows a timer that fires early. Only ``top_coalesce``
-  checks the later start.
+- The MSI-X sink times a request that covers at most THR CQEs from the B of
+  the oldest CQE not yet covered. When a CQE B came less than 64 cycles
+  before the previous request, it cannot tell whether the block credited that
+  CQE before or after the handshake, so it times from the previous request
+  instead, which lets a timer started at the handshake pass. This is the
+  usual case after a request by threshold or CD. ``top_coalesce`` times its
+  timer requests from the first CQE B, so that it fails on such a timer. The
+  random tests use TIME = 1, for which the check has no floor.
 - The unit testbenches were written by the designers of their units. Only the
   top-level testbench was written without reading the RTL. The completion
   engine, host-to-device DMA and descriptor walk benches have been gone
@@ -100,10 +103,16 @@ Weaknesses found by reasoning or review
 - The SQ credit flags are updated by a broadcast of one CQ per cycle. When
   many CQs turn from no credit to credit at once, an SQ of the last CQ
   broadcast can become eligible up to 129 cycles late. No test forces this.
-- The interrupt coalescer keeps its per-vector settings, counts and timers in
-  flops and compares every vector in each cycle (about 28,800 generic gates
-  in a flattened Yosys synthesis). Moving them behind a RAM wrapper needs a
-  serial timer scan and has not been done.
+- The coalescer's tables are now behind ``hnv_ram_1r1w``, but each is below
+  the 4,096 bits at which the wrapper picks a macro, so they stay flop arrays.
+  The unit now holds more flops than the design it replaced, and fewer other
+  cells.
+- ``coal_random`` and ``coal_scan_same_cycle`` still pass with the
+  forwarding of a new count from the credit path to the coalescer's timer
+  scan removed, and no other test was tried on that probe. Without the
+  forwarding, the scan misses a credit counted in the two cycles before it
+  checks the vector, so a THR lowered just below that count is acted on one
+  scan round (33 cycles) later.
 - The back-end model matches a command request to a waiting command by its
   fields, so two commands in flight with equal fields are told apart only by
   FUA. When such twins differ in an injected fault (a data buffer error or a
