@@ -445,7 +445,30 @@ CD is set or the vector is 0. TIME = 0 lets each credited CQE raise a request.
 The count and the timer are cleared at the handshake, and all CQEs credited
 before the handshake are covered by that request. The timer runs only while
 the count is above 0, so it starts at the first CQE credited after the
-handshake (or in the handshake cycle), not at the handshake itself.
+handshake (or in the handshake cycle), not at the handshake itself. A vector
+that has not been written since ``rst_ni`` has THR 0, TIME 0 and CD clear.
+
+We check THR, CD, TIME = 0 and vector 0 when a credit is counted. The timers
+are checked by a scan that visits four vectors per cycle, so every vector is
+checked once in a round of 33 cycles. A FwVectorCtrl write is used by credits
+counted from the next cycle and by the scan from its next round. Vectors that
+are due are served in round robin, one request at a time.
+
+.. table::
+
+   =======  =====  ==========================================================
+   Bound    Value  Rule
+   =======  =====  ==========================================================
+   T_timer  36     A vector's request is valid at most T_timer cycles after
+                   the first cycle in which its timer has run TIME units, if
+                   no other vector is due or requesting in that time.
+                   Otherwise the vectors ahead of it in the round robin go
+                   first.
+   =======  =====  ==========================================================
+
+T_timer is one scan round of 33 cycles, because the scan may have checked the
+vector in the cycle before expiry, and 3 cycles through the due flag, the
+round-robin picker and the request register.
 
 Back-end port
 -------------
@@ -525,6 +548,14 @@ EvtXferDone with status 3 instead.
 Transfer requests that arrive while ``abort_all`` is high are answered as
 aborted without an event.
 
+A transfer of the back end is open from the handshake of its request to the
+handshake of its response. A request taken before the command response of its
+tag is checked before that response, and the block does not take a command
+response while a transfer request of the same tag is offered. A command
+response sent ahead of the transfer responses of its tag is therefore kept,
+and the CQE write of the command starts only after the handshake of its last
+transfer response.
+
 Transfer service
 ~~~~~~~~~~~~~~~~
 
@@ -572,8 +603,8 @@ block otherwise idle. For a 4 KiB Read's transfer X behind one 1 MiB Read,
 
    ``W_hol`` <= 16 x ``C`` + 148 + 16 cycles,
 
-where the last 16 cycles let X's response pass up to four older responses at
-the dispatcher's event round robin of four producers. The bound holds under
+where the last 16 cycles let X's response pass the older responses in the
+dispatcher's two answer queues of four entries each. The bound holds under
 these conditions:
 
 * Host memory and the data buffer answer in the next cycle at full rate, and
@@ -769,11 +800,14 @@ Requests that meet
    Two completions to one CQ   The completion pipeline serializes them. Their order in the CQ
                                is free, each takes a slot of its own, and the phase tag flips at
                                each wrap.
-   Firmware and back end on    Transfers from both are checked against the same offset in the
-   one tag                     order the dispatcher takes them (round robin between the two),
-                               so each must start where the accepted one before it ended. A
-                               back-end command response for a routed command and a firmware
-                               completion for a hardware command are ignored.
+   Firmware and back end on    On a command at the back end, transfers from both are checked
+   one tag                     against the same offset in the order the dispatcher takes them
+                               (round robin between the two), so each must start where the
+                               accepted one before it ended. A routed command never has a
+                               command request, so a back-end transfer request for it is
+                               refused as the Back-end port section gives. A back-end command
+                               response for a routed command and a firmware completion for a
+                               hardware command are ignored.
    Doorbell and queue command  Order free. A doorbell checked before a create sees no queue
    on one queue                and raises EvtDoorbellReg. A create resets the queue's
                                pointers to 0.

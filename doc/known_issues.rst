@@ -9,21 +9,7 @@ hang entries.
 Failing tests
 -------------
 
-- ``top_fw_backend_tag``: a back-end transfer request for the tag of a routed
-  command, sent after the firmware descriptor fetch of that tag is done, is
-  accepted and moves data between the buffer and host memory. The Back-end
-  port section of ``doc/interface.rst`` gives an abort with EvtBackendBreach,
-  because the tag never had a command request. The same request before the
-  fetch is refused with EvtDescNotReady as specified.
-- ``top_cpl_early_cmd_response_waits_data_b`` and
-  ``top_cpl_cmd_response_before_last_transfer_response``: when the back end
-  sends a command response after the block has taken a transfer request of
-  the same tag but before that request is checked against the context, the
-  response is applied first. The request is then aborted with
-  EvtBackendBreach and answered ahead of older transfers of the tag, and the
-  CQE can report success with data missing. The Back-end port section of
-  ``doc/interface.rst`` keeps such a response until the open transfers are
-  answered.
+None.
 
 Targets not yet measured or met
 -------------------------------
@@ -54,10 +40,9 @@ Targets not yet measured or met
   only whole-block timing figures are from an older flat run. ``make
   unit-stat`` gives 500,162 generic cells and 75,741 flops for the block
   before technology mapping.
-- The interrupt coalescer (about 28,800 generic gates) and the per-SQ
-  pointers of the queue state (about 6,200 bits) stay in flops and are read
-  at one index per cycle in places. Neither has been moved behind a RAM
-  wrapper.
+- The per-SQ pointers of the queue state (about 6,200 bits) stay in flops
+  and are read at one index per cycle in places. They have not been moved
+  behind a RAM wrapper.
 - ``make coverage`` has not completed. One run on the design of ``12d2f3a``
   was stopped after the unit tests and 26 of the then 31 top-level tests,
   with 97.9 % of lines and 97.9 % of branches hit by those tests and no
@@ -111,15 +96,6 @@ Weaknesses found by reasoning or review
   count inside the prefetch after every phase. Only the pass-by and recovery
   tests also show it at the ports.
 - Mutant m28 is waived by argument, not by an ``eqy`` or ``mcy`` proof.
-- A back-end transfer request that names a routed command is served once
-  firmware has fetched that command's descriptors, because the context
-  table's transfer check does not look at where a request came from. The
-  back-end rules allow transfers only after a command request, which a
-  routed command never has, while the "Firmware and back end on one tag" row
-  of the interface specification checks both sources on one tag, so the
-  outcome is not settled. Routing whole namespaces makes such tags more
-  common. ``top_fw_backend_tag`` sends one and expects EvtBackendBreach (see
-  Failing tests).
 - The formal check of the completion engine's CQE acknowledgement and
   crediting (``cpl_credit`` in ``make formal``) is bounded at 18 cycles and
   does not reach a full CQE-B FIFO. The DMA's share of the CQE ordering has
@@ -127,10 +103,16 @@ Weaknesses found by reasoning or review
 - The SQ credit flags are updated by a broadcast of one CQ per cycle. When
   many CQs turn from no credit to credit at once, an SQ of the last CQ
   broadcast can become eligible up to 129 cycles late. No test forces this.
-- The interrupt coalescer keeps its per-vector settings, counts and timers in
-  flops and compares every vector in each cycle (about 28,800 generic gates
-  in a flattened Yosys synthesis). Moving them behind a RAM wrapper needs a
-  serial timer scan and has not been done.
+- The coalescer's tables are now behind ``hnv_ram_1r1w``, but each is below
+  the 4,096 bits at which the wrapper picks a macro, so they stay flop arrays.
+  The unit now holds more flops than the design it replaced, and fewer other
+  cells.
+- ``coal_random`` and ``coal_scan_same_cycle`` still pass with the
+  forwarding of a new count from the credit path to the coalescer's timer
+  scan removed, and no other test was tried on that probe. Without the
+  forwarding, the scan misses a credit counted in the two cycles before it
+  checks the vector, so a THR lowered just below that count is acted on one
+  scan round (33 cycles) later.
 - The back-end model matches a command request to a waiting command by its
   fields, so two commands in flight with equal fields are told apart only by
   FUA. When such twins differ in an injected fault (a data buffer error or a
