@@ -139,6 +139,10 @@ Units
 Both DMA units take their segments through ``hnv_dma_front``, which holds
 ``hnv_dma_split`` (segments to data requests) and ``hnv_dma_xfer``
 (per-transfer counts and responses), and both use ``hnv_lane_shift``.
+The lane shift takes no input in the cycle in which it builds the last beat
+of a job from the held word alone. During a stop the device-to-host unit
+therefore passes buffer R beats through a skid FIFO of ``write_stage_slots``
+entries, so that every beat of the drain is taken when it is offered.
 Common blocks in ``rtl/common`` hold the FIFOs, the RAM wrappers with their
 shape package ``hnv_ram_pkg``, a round-robin arbiter, a register slice and
 ``hnv_slot_pool``, which hands out the lowest free slot of a small set (DMA

@@ -890,7 +890,10 @@ T_drain is set by the longest path from a late response to the idle state
 of every unit, which is a descriptor list read whose last beat is the last
 response. Shorter paths (an SQE read, a CQE write B, a data read or write of
 a firmware transfer, a buffer response, the drain acknowledge) end inside
-it. The finished FIFO takes a new command only while it holds at most three,
+it. A buffer R beat taken during the drain may wait in the device-to-host
+skid, but the lane shift finishes its last job at most 8 cycles
+(write_stage_slots) after the last beat, because skid entries and pending
+jobs never add up to more than 8. The finished FIFO takes a new command only while it holds at most three,
 so at most six results wait ahead of the last one. A result leaves the
 result register after its context event (up to 2 cycles of round-robin wait
 among three sources) and then either its field read at the dispatcher (up to

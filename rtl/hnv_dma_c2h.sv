@@ -47,6 +47,7 @@ module hnv_dma_c2h
   localparam int unsigned BeatCountW = RowW + 1;
   localparam int unsigned ReqLenW = $clog2(DataBlockBytes) + 1;
   localparam int unsigned BlockW = $clog2(DataBlockBytes);
+  localparam int unsigned SlotCountW = $clog2(StageSlots + 1);
   localparam int unsigned WordDepth = 4;  // W beats read ahead of the host
   localparam int unsigned WordCountW = $clog2(WordDepth + 1);
   localparam int unsigned WriteJobDepth = 4;
@@ -84,6 +85,12 @@ module hnv_dma_c2h
     logic [LaneW-1:0]      first_lane;
     logic [LaneW-1:0]      last_lane;
   } write_job_t;
+
+  typedef struct packed {
+    logic [BufDataW-1:0] data;
+    logic                error;
+    logic                last;
+  } buf_beat_t;
 
   logic active_q;
 
@@ -249,11 +256,56 @@ module hnv_dma_c2h
       .count_o    (pending_count)
   );
 
+  // BUFFER READ SKID
+  // The skid is written only while the stop is set, and only in a flush cycle
+  // of the shift, which ends a pending job while no new buffer read can start.
+  // Skid entries plus pending jobs therefore never exceed the StageSlots jobs
+  // pending at the stop, so every R beat of the drain finds room.
+  buf_beat_t                  port_beat;
+  buf_beat_t                  skid_beat;
+  buf_beat_t                  shift_beat;
+  logic                       skid_push;
+  logic                       skid_in_ready;
+  logic                       skid_valid;
+  logic                       skid_pop;
+  logic      [SlotCountW-1:0] skid_count;
+  logic                       shift_in_valid;
+  logic                       shift_in_ready;
+  logic                       shift_take;
+
+  assign port_beat.data = buf_r_i.data;
+  assign port_beat.error = buf_r_i.resp[1];
+  assign port_beat.last = buf_r_i.last;
+
+  assign buf_r_ready_o = (shift_in_ready && !skid_valid) || (ctrl_i.stop && skid_in_ready);
+  assign skid_push = buf_r_valid_i && buf_r_ready_o && (skid_valid || !shift_in_ready);
+  assign skid_pop = skid_valid && shift_in_ready;
+
+  hnv_fifo #(
+      .T    (buf_beat_t),
+      .Depth(StageSlots)
+  ) u_skid_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (ctrl_i.reinit),
+      .in_valid_i (skid_push),
+      .in_ready_o (skid_in_ready),
+      .in_data_i  (port_beat),
+      .out_valid_o(skid_valid),
+      .out_ready_i(skid_pop),
+      .out_data_o (skid_beat),
+      .count_o    (skid_count)
+  );
+
+  assign shift_in_valid = skid_valid || buf_r_valid_i;
+  assign shift_beat     = skid_valid ? skid_beat : port_beat;
+  assign shift_take     = shift_in_valid && shift_in_ready;
+
+  // LANE SHIFT
   logic                  fill_valid;
   logic [  BufDataW-1:0] fill_data;
   logic [BeatCountW-1:0] fill_index;
   logic                  fill_last;
-  logic                  r_beat;
   logic                  r_error_q;
   logic                  r_error;
 
@@ -270,9 +322,9 @@ module hnv_dma_c2h
       .job_shift_i    (pending.shift),
       .job_lag_i      (pending.lag),
       .job_done_o     (pending_pop),
-      .in_valid_i     (buf_r_valid_i),
-      .in_data_i      (buf_r_i.data),
-      .in_ready_o     (buf_r_ready_o),
+      .in_valid_i     (shift_in_valid),
+      .in_data_i      (shift_beat.data),
+      .in_ready_o     (shift_in_ready),
       .out_valid_o    (fill_valid),
       .out_data_o     (fill_data),
       .out_index_o    (fill_index),
@@ -280,8 +332,7 @@ module hnv_dma_c2h
       .out_ready_i    (1'b1)
   );
 
-  assign r_beat  = buf_r_valid_i && buf_r_ready_o;
-  assign r_error = r_error_q || (r_beat && buf_r_i.resp[1]);
+  assign r_error = r_error_q || (shift_take && shift_beat.error);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -584,9 +635,9 @@ module hnv_dma_c2h
   assign dec_status[DecHostB] = b_error_q ? XferHostErr : XferOk;
 
   logic unused_inputs;
-  assign unused_inputs = ^{ctrl_i.enabled, buf_r_i.id, buf_r_i.last, b_i.id, b_i.resp[0],
+  assign unused_inputs = ^{ctrl_i.enabled, buf_r_i.id, shift_beat.last, b_i.id, b_i.resp[0],
                            buf_r_i.resp[0], fill_last, fill_index[RowW], staged_end[BlockW-1:LaneW],
-                           pending_count, staged_count, write_job_count, word_count};
+                           pending_count, staged_count, write_job_count, word_count, skid_count};
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -618,7 +669,19 @@ module hnv_dma_c2h
 
   a_r_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni || ctrl_i.reinit)
-      r_beat |-> buf_r_i.last == (u_shift.in_count_q == pending.in_beats - 1'b1));
+      shift_take |-> shift_beat.last == (u_shift.in_count_q == pending.in_beats - 1'b1));
+
+  a_skid_at_stop_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ctrl_i.reinit)
+      skid_push |-> ctrl_i.stop);
+
+  a_skid_never_refuses :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ctrl_i.reinit)
+      ctrl_i.stop && buf_r_valid_i |-> buf_r_ready_o && skid_in_ready);
+
+  a_skid_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ctrl_i.reinit)
+      (SlotCountW + 1)'(skid_count) + (SlotCountW + 1)'(pending_count) <= (SlotCountW + 1)'(StageSlots));
 
   a_staged_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni || ctrl_i.reinit)

@@ -137,6 +137,89 @@ module tb_dma_c2h;
   function automatic void check_stopped_models();
   endfunction
 
+  // SHORT SEGMENTS FOR THE DRAIN
+  int unsigned drain_r_beats;
+  bit          r_refused;
+
+  // Every segment starts at a lower lane in the buffer than on the host and
+  // ends one beat further on the host, so the lane shift flushes every job.
+  task automatic make_flush_xfer();
+    int          id;
+    int          nseg;
+    int unsigned tag;
+    xfer_t       x;
+    nseg = pick(1, 4);
+    do tag = $urandom % Cfg.num_ctx; while (tag_owner.exists(tag));
+    id = xfers.size();
+    x.tag = tag;
+    x.firmware = ($urandom % 4) == 0;
+    x.segs_total = nseg;
+    x.segs_sent = 0;
+    x.writes_open = 0;
+    x.host_err = 0;
+    x.buf_err = 0;
+    x.stopped = 0;
+    x.done = 0;
+    xfers.push_back(x);
+    tag_owner[tag].push_back(id);
+    for (int s = 0; s < nseg; s++) begin
+      hnv_seg_t    sg;
+      int unsigned buf_lane;
+      int unsigned host_lane;
+      int unsigned length;
+      do begin
+        buf_lane  = 4 * pick(0, 3);
+        host_lane = 4 * pick(4, 7);
+        length    = 4 * pick(1, 24);
+      end while ((host_lane + length - 1) / 32 != (buf_lane + length - 1) / 32 + 1);
+      buf_cursor = (buf_cursor + 32'd31) & ~32'd31;
+      sg = '0;
+      sg.tag = TagW'(tag);
+      sg.host_addr = host_cursor + 64'(host_lane);
+      sg.buf_addr = buf_cursor + buf_lane;
+      sg.length = SegLenW'(length);
+      sg.first = (s == 0);
+      sg.last = (s == nseg - 1);
+      sg.firmware = x.firmware;
+      add_expected(sg, id);
+      host_cursor = host_cursor + 64'd512;
+      buf_cursor  = sg.buf_addr + length;
+      seg_queue.push_back(sg);
+      seg_xfer_queue.push_back(id);
+    end
+    xfers_made++;
+  endtask
+
+  task automatic make_flush_traffic();
+    while (xfers_made < num_xfers && open_xfers() < int'(max_inflight)
+           && seg_queue.size() < 64 && !ctrl.stop) begin
+      make_flush_xfer();
+    end
+  endtask
+
+  // Four stops, each raised just after the shift refused an R beat to flush
+  // a job, with the buffer answering every cycle
+  task automatic drain_flush_stops();
+    for (int round = 1; round <= 4; round++) begin
+      while (xfers_made <= round * num_xfers / 5) @(posedge clk);
+      r_refused = 0;
+      while (!r_refused) @(posedge clk);
+      drain_r_beats = 0;
+      ctrl.stop <= 1'b1;
+      foreach (xfers[i]) if (!xfers[i].done) xfers[i].stopped = 1;
+      while (!(seg_queue.size() == 0 && open_xfers() == 0 && !seg_valid)) @(posedge clk);
+      repeat (3) @(posedge clk);
+      if (!idle) fail("not idle after every transfer answered at stop");
+      if (drain_r_beats == 0) fail("no buffer R beat during the stop");
+      $display("stop %0d: %0d buffer R beats taken during the stop", round, drain_r_beats);
+      ctrl.reinit <= 1'b1;
+      ctrl.stop   <= 1'b0;
+      @(posedge clk);
+      ctrl.reinit <= 1'b0;
+      clear_models();
+    end
+  endtask
+
   // W BEAT CHECK
   task automatic check_w(input hnv_host_w_t beat);
     host_aw_t head;
@@ -200,6 +283,11 @@ module tb_dma_c2h;
         end
         buf_bursts.push_back(bb);
       end
+      // Every R beat offered during the stop is taken at once
+      if (ctrl.stop && buf_r_valid && !buf_r_ready) fail("buffer R beat waited during the stop");
+      if (!ctrl.stop && buf_r_valid && !buf_r_ready) r_refused = 1;
+      if (ctrl.stop && r_fire) drain_r_beats++;
+
       if (r_fire) begin
         if (buf_beat + 1 == buf_bursts[0].beats) begin
           void'(buf_bursts.pop_front());
@@ -245,7 +333,8 @@ module tb_dma_c2h;
         end
       end
       if (rsp_fire) check_rsp(rsp);
-      make_traffic();
+      if (mode == "drain_flush") make_flush_traffic();
+      else make_traffic();
     end
 
     // DRIVES
@@ -296,6 +385,14 @@ module tb_dma_c2h;
   // SEQUENCE
   initial begin
     set_knobs();
+    if (mode == "drain_flush") begin
+      ready_pct = 100;
+      seg_gap_pct = 0;
+      buf_delay = 0;
+      host_err_pct = 0;
+      buf_err_pct = 0;
+      bucket_pct = 0;
+    end
     buf_ar_ready = 0;
     buf_r_valid = 0;
     buf_r = '0;
@@ -308,7 +405,8 @@ module tb_dma_c2h;
     rst_n <= 1;
     last_progress = cycle;
     fork
-      stop_or_reset();
+      if (mode == "drain_flush") drain_flush_stops();
+      else stop_or_reset();
     join_none
     finish_test();
   end
