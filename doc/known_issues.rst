@@ -71,10 +71,6 @@ Weaknesses found by reasoning or review
   event queue is full, which can only happen while the firmware event queue
   is full. FwStatus bit 5 records that a drop happened, but not which
   doorbell was refused.
-- A buffer R beat can still wait one cycle during a disable drain, and the
-  drain-window assertion in ``hnv_top`` fires on it. The device-to-host lane
-  shift takes no input in the cycle in which it ends a job whose output is
-  one beat longer than its input. No test has hit this case.
 - The MSI-X sink times a request that covers at most THR CQEs from the B of
   the oldest CQE not yet covered. When a CQE B came less than 64 cycles
   before the previous request, it cannot tell whether the block credited that
