@@ -87,6 +87,8 @@ module hnv_backend_model
       return;
     end
     cmd.be_seen = 1;
+    cmd.be_cycle = cycle;
+    tb_info($sformatf("back-end command tag %0d: %s", request.tag, cmd.describe()));
     be_credit[key]++;
     if (is_rw) begin
       if (request.fua != cmd.sqe.cdw12[30])

@@ -109,6 +109,8 @@ module hnv_host_mem
       return;
     end
     cmd = list_page_owner[ax.addr>>12];
+    if (cmd.desc_cycle == 0) cmd.desc_cycle = cycle;
+    tb_info($sformatf("descriptor read at %h len %0d for %s", ax.addr, ax.len, cmd.describe()));
     if (ax.addr[2:0] != 0 ||
         (ax.addr & ~64'd31) + 32 * (ax.len + 1) > (ax.addr & ~64'd511) + 512)
       tb_error($sformatf("descriptor read at %h len %0d not qword aligned or past 512 bytes",
@@ -387,6 +389,7 @@ module hnv_host_mem
       if (rsp_o.r_valid && req_i.r_ready) begin
         r_current.beat++;
         if (r_current.beat > r_current.len) begin
+          if (r_current.id == HostIdDesc) tb_info($sformatf("descriptor data at %h", r_current.addr));
           if (r_current.id == HostIdDesc && desc_reads_open > 0) desc_reads_open--;
           if (r_current.id == HostIdSqe) begin
             sqe_data_seen(r_current);

@@ -262,6 +262,10 @@
     int unsigned qid;
     qid = sqe.cdw10[15:0];
     cfg = '0;
+    if (cmd_live.exists(cmd_key(sqid, sqe.cdw0.cid)))
+      cmd_live[cmd_key(sqid, sqe.cdw0.cid)].fw_pop_cycle = cycle;
+    tb_info($sformatf("firmware took routed tag %0d, SQ %0d CID %0d opcode %02h", tag, sqid,
+                      sqe.cdw0.cid, sqe.cdw0.opcode));
     cfg.size = sqe.cdw10[27:16];
     if (fw_plans.exists(cmd_key(sqid, sqe.cdw0.cid))) begin
       tb_fw_plan plan;

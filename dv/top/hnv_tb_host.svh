@@ -348,6 +348,7 @@
       cmd.state = CmdDone;
       cmd_live.delete(key);
       cmd_release(cmd);
+      if (done_log_on) done_log.push_back(cmd);
       cmds_done++;
       if (cqs[q].arrived > 0) cqs[q].arrived--;
       cqs[q].head = (cqs[q].head + 1) % cqs[q].entries;

@@ -315,6 +315,9 @@ package hnv_tb_pkg;
     bit              abort_ok;        // may complete as aborted by an SQ deletion
     longint unsigned sqe_data_cycle;  // last R beat of its SQE read
     longint unsigned cqe_b_cycle;     // B of its CQE write
+    longint unsigned desc_cycle;      // AR of its first descriptor read
+    longint unsigned be_cycle;        // back-end command handshake
+    longint unsigned fw_pop_cycle;    // firmware popped it from the routed FIFO
     bit              fw_moves_data;   // firmware transfers move its data
 
     function new();
@@ -614,6 +617,10 @@ package hnv_tb_pkg;
 
   bit         xfer_log_on = 0;
   xfer_time_t xfer_log[$];
+
+  // Commands the host consumed, kept while done_log_on is set
+  bit    done_log_on = 0;
+  tb_cmd done_log[$];
 
   // A read fetches whole beats, so it need only touch a transfer. Returns the
   // transfer number, or -1.
