@@ -4,6 +4,7 @@ import os
 import re
 import subprocess
 import sys
+import time
 import zlib
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -256,17 +257,33 @@ def acceptance(commands, parts, jobs, timeout, errors):
     if not build((directory, "tb_top"), jobs):
         errors.append(f"build failed ({(tests[0].build_dir / 'build.log').relative_to(ROOT)})")
         return tests, 0
+    start = time.monotonic()
     with ThreadPoolExecutor(jobs) as pool:
         list(pool.map(lambda test: run(test, timeout), tests))
-    total = 0
+    minutes = (time.monotonic() - start) / 60
+    total = worst_io = worst_admin = admin = 0
     for test in tests:
         text = (test.build_dir / f"{test.name}.log").read_text(errors="replace")
         match = re.search(r"ACCEPT job \d+: (\d+) of (\d+) commands completed", text)
         completed = int(match.group(1)) if match else 0
         total += completed
-        print(f"ACCEPT {test.name}: {completed} commands completed"
+        io = re.search(r"ACCEPT job \d+ worst SQE read to CQE: (\d+) cycles", text)
+        adm = re.search(r"ACCEPT job \d+ admin: (\d+) commands, worst doorbell to CQE (\d+)", text)
+        figures = "no latency figures"
+        if io and adm:
+            worst_io = max(worst_io, int(io.group(1)))
+            admin += int(adm.group(1))
+            worst_admin = max(worst_admin, int(adm.group(2)))
+            figures = (f"worst SQE read to CQE {io.group(1)} cycles, {adm.group(1)} admin "
+                       f"commands, worst {adm.group(2)} cycles")
+        elif test.passed:
+            errors.append(f"{test.name} printed no latency figures")
+        print(f"ACCEPT {test.name}: {completed} commands completed, {figures}"
               + ("" if test.passed else f", failed: {test.reason}"))
-    print(f"ACCEPT total {total} commands completed, {commands} required")
+    print(f"ACCEPT total {total} commands completed, {commands} required, "
+          f"{minutes:.0f} minutes with {jobs} jobs at a time")
+    print(f"ACCEPT worst SQE read to CQE {worst_io} cycles, {admin} admin commands, "
+          f"worst doorbell to CQE {worst_admin} cycles")
     if total < commands:
         errors.append(f"acceptance completed {total} commands, fewer than {commands}")
     return tests, total

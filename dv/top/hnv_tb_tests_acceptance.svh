@@ -2,9 +2,26 @@
 
   localparam int unsigned AcceptQueuesMax = 24;
 
+  localparam int unsigned AcceptSampleCycles = 256;
+  localparam int unsigned AcceptSlowAdmin = 20000;   // doorbell to CQE, for the notes
+  localparam int unsigned AcceptSlowNotes = 40;
+
   int unsigned accept_queues;
   int unsigned accept_admin;   // admin commands issued after bring-up
   bit          accept_running;
+
+  // Latency figures of one job
+  longint unsigned accept_worst_io;       // SQE read AR to CQE, I/O commands
+  tb_cmd           accept_worst_io_cmd;
+  longint unsigned accept_worst_admin;    // doorbell to CQE, admin commands
+  tb_cmd           accept_worst_admin_cmd;
+  int unsigned     accept_admin_done;
+  int unsigned     accept_slow_notes;
+  bit              accept_steps;          // one line per command, for tracing
+  longint unsigned accept_round_wait;     // SQE data to first step, worst of the round
+  tb_cmd           accept_round_wait_cmd;
+  int unsigned     accept_in_block[$];    // commands fetched and without CQE, one per sample
+  int unsigned     accept_listed[$];      // those of them whose list reads have started
 
   // Corner layouts that the random sizes reach only rarely
   function automatic tb_cmd accept_corner_cmd(int unsigned q);
@@ -206,6 +223,108 @@
     host_cq_hold = 0;
   endtask
 
+  // LATENCY FIGURES
+
+  // First sign at the ports that a fetched command left the parser
+  function automatic longint unsigned accept_first_step(tb_cmd cmd);
+    longint unsigned first;
+    first = cmd.cqe_cycle;
+    if (cmd.desc_cycle != 0 && cmd.desc_cycle < first) first = cmd.desc_cycle;
+    if (cmd.be_cycle != 0 && cmd.be_cycle < first) first = cmd.be_cycle;
+    if (cmd.fw_pop_cycle != 0 && cmd.fw_pop_cycle < first) first = cmd.fw_pop_cycle;
+    return first;
+  endfunction
+
+  function automatic string accept_timeline(tb_cmd cmd);
+    string pointers;
+    pointers = cmd.uses_sgl ? "SGL" : "PRP";
+    return {$sformatf("%s %s, %0d list pages, doorbell %0d fetch %0d SQE data %0d", cmd.describe(),
+                      pointers, cmd.list_pages.size(), cmd.db_cycle, cmd.fetch_cycle,
+                      cmd.sqe_data_cycle),
+            $sformatf(" descriptors %0d back end %0d firmware %0d CQE %0d", cmd.desc_cycle,
+                      cmd.be_cycle, cmd.fw_pop_cycle, cmd.cqe_cycle)};
+  endfunction
+
+  // Lowest and highest sampled counts of commands in the block between two cycles
+  function automatic string accept_in_block_range(longint unsigned from, longint unsigned to);
+    int unsigned low, high, listed_low, listed_high, first, last;
+    first = int'(from / AcceptSampleCycles);
+    last = int'(to / AcceptSampleCycles);
+    if (last >= accept_in_block.size()) last = accept_in_block.size() - 1;
+    if (first > last) return "not sampled";
+    low = accept_in_block[first];
+    high = low;
+    listed_low = accept_listed[first];
+    listed_high = listed_low;
+    for (int unsigned i = first; i <= last; i++) begin
+      if (accept_in_block[i] < low) low = accept_in_block[i];
+      if (accept_in_block[i] > high) high = accept_in_block[i];
+      if (accept_listed[i] < listed_low) listed_low = accept_listed[i];
+      if (accept_listed[i] > listed_high) listed_high = accept_listed[i];
+    end
+    return $sformatf("%0d to %0d commands in the block, %0d to %0d of them with list reads started",
+                     low, high, listed_low, listed_high);
+  endfunction
+
+  function automatic void accept_note_done(tb_cmd cmd, int unsigned job);
+    longint unsigned took, first;
+    if (cmd.is_admin) begin
+      took = cmd.cqe_cycle - cmd.db_cycle;
+      accept_admin_done++;
+      if (took > accept_worst_admin) begin
+        accept_worst_admin = took;
+        accept_worst_admin_cmd = cmd;
+      end
+      if (took > AcceptSlowAdmin && accept_slow_notes < AcceptSlowNotes) begin
+        accept_slow_notes++;
+        $display("ACCEPT job %0d slow admin: %s, %s", job, accept_timeline(cmd),
+                 accept_in_block_range(cmd.sqe_data_cycle, cmd.cqe_cycle));
+      end
+      return;
+    end
+    took = cmd.cqe_cycle - cmd.fetch_cycle;
+    if (took > accept_worst_io) begin
+      accept_worst_io = took;
+      accept_worst_io_cmd = cmd;
+    end
+    first = accept_first_step(cmd);
+    if (accept_steps)
+      $display("ACCEPT job %0d step %0d %0d %0d %0d %0d %0d: %s", job, cmd.sqe_data_cycle, first,
+               cmd.desc_cycle, cmd.be_cycle, cmd.fw_pop_cycle, cmd.cqe_cycle, cmd.describe());
+    if (first - cmd.sqe_data_cycle > accept_round_wait) begin
+      accept_round_wait = first - cmd.sqe_data_cycle;
+      accept_round_wait_cmd = cmd;
+    end
+  endfunction
+
+  function automatic void accept_round_note(int unsigned job);
+    tb_cmd cmd;
+    cmd = accept_round_wait_cmd;
+    if (cmd != null)
+      $display("ACCEPT job %0d round worst SQE data to first step %0d cycles: %s, %s", job,
+               accept_round_wait, accept_timeline(cmd),
+               accept_in_block_range(cmd.sqe_data_cycle, accept_first_step(cmd)));
+    accept_round_wait = 0;
+    accept_round_wait_cmd = null;
+  endfunction
+
+  task automatic accept_watch(input int unsigned my_epoch, input int unsigned job);
+    int unsigned count, listed;
+    while (epoch == my_epoch) begin
+      repeat (AcceptSampleCycles) @(posedge vif.clk);
+      count = 0;
+      listed = 0;
+      foreach (cmd_live[k])
+        if (cmd_live[k].state == CmdFetched) begin
+          count++;
+          if (cmd_live[k].desc_cycle != 0) listed++;
+        end
+      accept_in_block.push_back(count);
+      accept_listed.push_back(listed);
+      while (done_log.size() > 0) accept_note_done(done_log.pop_front(), job);
+    end
+  endtask
+
   // Host, buffer and back-end settings of one round, host latency up to 2 us
   function automatic void accept_knobs();
     knobs_stress();
@@ -243,6 +362,40 @@
     for (int unsigned i = 1; i <= accept_queues; i++) host_ring(i);
   endtask
 
+  function automatic string accept_backend_knobs();
+    return $sformatf("back-end transfers of 4 to %0d bytes, %0d open per tag, latency up to %0d",
+                     be_xfer_max, be_xfer_open_max, be_lat_max);
+  endfunction
+
+  // A new pair between rounds. Each admin command is waited for past the host
+  // driver's limit, which still fails the job, so that no SQE of the pair is
+  // rung before the block has created its queues.
+  task automatic accept_admin_wait(tb_cmd cmd, input string what);
+    host_submit(cmd);
+    host_wait(cmd);
+    while (cmd.state != CmdDone && vif.rst_n) @(posedge vif.clk);
+    if (cmd.state == CmdDone && cmd.cqe.status.sc != ScSuccess)
+      tb_error($sformatf("%s failed with %s", what, status_str(cmd.cqe.status)));
+  endtask
+
+  task automatic accept_create_pair(input int unsigned q, input int unsigned entries,
+                                    input int unsigned vector, input int unsigned prio,
+                                    input int unsigned cq_entries, input int unsigned cqid,
+                                    input bit ien);
+    longint unsigned base;
+    if (cqid == 0) begin
+      cqid = q;
+      base = queue_alloc(cq_entries * CqeBytes);
+      model_add_cq(q, base, cq_entries, vector, ien);
+      accept_admin_wait(build_create_cq(q, base, cq_entries, vector, ien),
+                        $sformatf("Create CQ %0d", q));
+    end
+    base = queue_alloc(entries * SqeBytes);
+    model_add_sq(q, base, entries, cqid, prio);
+    accept_admin_wait(build_create_sq(q, base, entries, cqid, prio),
+                      $sformatf("Create SQ %0d", q));
+  endtask
+
   // +COUNT commands in rounds, with new queue pairs created through firmware
   // between rounds while the earlier queues still have commands open
   task automatic test_acceptance();
@@ -258,6 +411,20 @@
     fw_lpw = urange(0, 1);
     fw_sq_burst = urange(0, 3);
     bring_up(wrr);
+    accept_worst_io = 0;
+    accept_worst_admin = 0;
+    accept_admin_done = 0;
+    accept_slow_notes = 0;
+    accept_steps = $test$plusargs("ACCEPT_STEPS");
+    accept_round_wait = 0;
+    accept_round_wait_cmd = null;
+    accept_in_block.delete();
+    accept_listed.delete();
+    done_log.delete();
+    done_log_on = 1;
+    fork
+      accept_watch(epoch, job);
+    join_none
     accept_queues = urange(4, 12);
     for (int unsigned v = 1; v <= accept_queues; v++)
       if (chance(40)) fw_program_vector(v, urange(0, 7), 1, 0);
@@ -278,19 +445,23 @@
       depth = urange(8, 64);
       size = urange(400, 1500);
       if (size > count - issued) size = count - issued;
+      $display("ACCEPT job %0d round %0d: %0d commands at depth %0d, host latency up to %0d (%s)",
+               job, round, size, depth, host_rd_lat_max > host_b_lat_max ? host_rd_lat_max :
+               host_b_lat_max, accept_backend_knobs());
       accept_round(size, depth);
       issued += size;
       $display("ACCEPT job %0d progress: %0d commands completed, cycle %0d", job,
                cmds_done - done_before - accept_admin, cycle);
+      accept_round_note(job);
       $fflush();
       if (issued < count && accept_queues < AcceptQueuesMax && chance(60)) begin
         int unsigned entries, cqid;
         accept_queues++;
         entries = urange(16, 256);
         cqid = chance(30) ? urange(1, 2) : 0;
-        host_create_pair(accept_queues, entries, accept_queues % HnvDefaultCfg.num_vectors,
-                         wrr ? urange(0, 3) : 0, urange(entries / 2 + 1, entries), cqid,
-                         !chance(10));
+        accept_create_pair(accept_queues, entries, accept_queues % HnvDefaultCfg.num_vectors,
+                           wrr ? urange(0, 3) : 0, urange(entries / 2 + 1, entries), cqid,
+                           !chance(10));
         accept_admin += (cqid == 0) ? 2 : 1;
       end
     end
@@ -301,6 +472,14 @@
     // Admin commands of the rounds count in cmds_done but not in the mix
     $display("ACCEPT job %0d: %0d of %0d commands completed in %0d rounds on %0d queues", job,
              cmds_done - done_before - accept_admin, count, round, accept_queues);
+
+    done_log_on = 0;
+    while (done_log.size() > 0) accept_note_done(done_log.pop_front(), job);
+    $display("ACCEPT job %0d worst SQE read to CQE: %0d cycles, %s", job, accept_worst_io,
+             accept_worst_io_cmd == null ? "none" : accept_timeline(accept_worst_io_cmd));
+    $display("ACCEPT job %0d admin: %0d commands, worst doorbell to CQE %0d cycles, %s", job,
+             accept_admin_done, accept_worst_admin,
+             accept_worst_admin_cmd == null ? "none" : accept_timeline(accept_worst_admin_cmd));
   endtask
 
   // DISPATCH
