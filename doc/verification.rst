@@ -531,6 +531,61 @@ commands per second. About three quarters of the Reads and Writes move 4 KiB
 or less, and one in a thousand moves up to 1 MiB. The long transfers are run
 by the directed tests.
 
+Each job also prints two latency figures, and the runner prints them per job
+and their worst over all jobs:
+
+* the worst time from the AR handshake of an I/O command's SQE read to the
+  arrival of its CQE write,
+* the number of admin commands (the queue creations after bring-up) and the
+  worst time from the doorbell handshake to the arrival of the CQE write.
+
+The specification gives neither a bound, so both are reported and not
+checked. An admin command still fails the job when the host driver has not
+consumed its CQE 200,000 cycles after it started to submit it. The test then
+keeps waiting for that command, so that no SQE of the new pair is rung before
+its queue exists. Each round also prints its settings and the command of the
+round that waited longest from its SQE data to its first step at the ports
+(first descriptor read, back-end command request, firmware pop or CQE),
+together with the number of commands in the block meanwhile. ``+ACCEPT_STEPS``
+prints those cycles for every I/O command.
+
+Waits behind descriptor fetches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We traced the two slow cases of the earlier run on ``703f70f`` at the ports
+with these figures and ``+ACCEPT_STEPS``. Jobs 1 and 4 were rerun with the
+runner's seeds. Both cases have one cause, which lies in the block:
+
+* Commands leave the parser in SQE arrival order across all SQs. A command
+  whose PRP list or SGL must be fetched holds the commands behind it until it
+  issues its first list read, and a chained SGL walks its segments one host
+  read at a time. In round 1 of job 1, commands without a list waited 2,900
+  to 5,600 cycles while an SGL of eight single-descriptor segments and the
+  list commands behind it were fetched. In job 4 a
+  Read without a list waited 14,826 cycles from its SQE data and went to the
+  back end 11 cycles after the list command ahead of it issued its first
+  list read. The waits of 5,900 and 11,300 cycles reported earlier are of
+  this kind. They were measured from the AR of the SQE read, so they also
+  held up to 960 cycles of host latency of the SQE read itself.
+* When the descriptor pool is held by commands in slow data phases, a list
+  command waits for pool space, and the commands behind it wait as well,
+  apart from a few that pass it. In rounds 5 and 6 of job 1 the back end was
+  slow, 20 to 28 list commands held the pool, and list commands waited up to
+  313,053 cycles. The Create I/O CQ and Create I/O SQ between those rounds
+  reached the routed-command FIFO 208,628 and 205,659 cycles after their SQE
+  data arrived, each about 100 cycles after the list command ahead of them
+  issued its first list read. The firmware model popped each at once, and
+  each CQE followed about 40 cycles later.
+
+The bench holds none of these commands. The CQ-full phases hold only CQE
+writes, and the SQ credit rule acts before the fetch, so neither can hold a
+fetched command before its first step. The architecture lets a command
+without a list pass commands that wait for pool space, keeps contexts and
+staging of their own for admin commands, and names only a full routed-command
+FIFO as a reason for the parser to stall. We therefore treat the admin waits as a block fault
+(see ``doc/known_issues.rst``). Because the specification states no bound for
+an admin command, the host driver's limit stays in the test.
+
 Coverage
 --------
 
@@ -614,10 +669,14 @@ commands each. The four failures were:
   served. The fault was in the bench, and ``fee5786`` fixed it. Jobs 0 and 4
   then ran to the end and passed, 12,531 commands each, run as the runner
   runs them (same binary, seed and plusargs) but outside ``make
-  acceptance``. Job 12 shows the same signature and was not run again.
+  acceptance``. Job 12 was later run the same way on ``703f70f`` and passed
+  with 12,500 commands in 2,991,587 cycles.
 * Job 1 completed all its commands, but two admin commands (a Create I/O CQ
   and the Create I/O SQ after it) took more than 200,000 cycles, so the host
-  driver's completion time limit failed them. We have not found out why.
+  driver's completion time limit failed them. They waited in the block behind
+  list commands that waited for pool space (see Waits behind descriptor
+  fetches). Job 8, which had not ended, had already failed a Create I/O SQ in
+  the same way.
 
 The coverage figures come from one run on the design of ``12d2f3a``. It
 merged the unit tests and 26 of the 31 top-level tests of that time, all of
