@@ -9,6 +9,16 @@ hang entries.
 Failing tests
 -------------
 
+- ``make acceptance`` job 1: a Create I/O CQ and the Create I/O SQ after it
+  reach the routed-command FIFO more than 200,000 cycles after their SQE data
+  arrives, so the host driver's wait fails them. Commands leave the parser in
+  SQE arrival order, and a command whose list fetch waits for pool space
+  holds the commands behind it, admin commands included. The pool is freed
+  only as data phases end, so the admin commands wait on the back end's pace.
+  The architecture lets commands without a list pass such a command and gives
+  admin commands resources of their own, and the specification states no
+  bound for an admin command (Waits behind descriptor fetches in
+  ``doc/verification.rst``).
 - ``top_fw_backend_tag``: a back-end transfer request for the tag of a routed
   command, sent after the firmware descriptor fetch of that tag is done, is
   accepted and moves data between the buffer and host memory. The Back-end
@@ -30,11 +40,14 @@ Targets not yet measured or met
   completed. In the one run made, 12 of the 16 jobs ended before this was
   written, and four of them failed (see Acceptance run in
   ``doc/verification.rst``). Three failures were one bench fault, fixed
-  since. The fourth is two admin commands that took more than 200,000 cycles to
-  complete during queue creation, which has not been analysed.
-- In the acceptance run, commands reached the context table at least 5,900
-  and 11,300 cycles after the bench saw their SQE fetched, with only 38 and
-  72 of the 1,024 contexts in use. The cause has not been analysed.
+  since. The fourth is job 1, listed under Failing tests.
+- A command whose PRP list or SGL is fetched holds every later command in
+  the parser until it issues its first list read, and a chained SGL is walked
+  one host read at a time. Commands without a list and routed commands
+  therefore wait for host round trips of other commands' lists (up to 14,826
+  cycles in the acceptance jobs traced), with few contexts in use. The
+  architecture's command-rate budget does not allow a unit to wait on a host
+  round trip one request at a time.
 - ``make pnr`` has passed on ``hnv_cmd_parser`` and ``hnv_dispatch`` only,
   on older RTL. The layouts of ``hnv_irq_coalesce`` and ``hnv_fw_queue`` were
   started and ended in detail routing without a result, and no other unit
