@@ -942,6 +942,7 @@
         run_test_recovery(name, found);
         if (!found) run_test_firmware(name, found);
         if (!found) run_test_acceptance(name, found);
+        if (!found) run_test_coverage(name, found);
         if (!found) tb_error($sformatf("unknown test %s", name));
       end
     endcase
