@@ -15,6 +15,11 @@ Failing tests
   port section of ``doc/interface.rst`` gives an abort with EvtBackendBreach,
   because the tag never had a command request. The same request before the
   fetch is refused with EvtDescNotReady as specified.
+- ``top_fw_window_regs``: FwXferOffset bits 31:20, FwXferLength bits 31:21
+  and FwFetchLength bits 31:21 always read 0. The Firmware window section of
+  ``doc/interface.rst`` says that reserved bits of the read-write registers
+  are stored and read back, and names only FwQueueBaseLo bits 11:0 as reading
+  0. The fields themselves read back as written.
 
 Targets not yet measured or met
 -------------------------------
@@ -54,14 +59,10 @@ Targets not yet measured or met
   with 97.9 % of lines and 97.9 % of branches hit by those tests and no
   exclusion. A later run was stopped during its builds to leave the machine
   to the acceptance run. The target is therefore unmet.
-- No test reads back most of the firmware window registers that firmware
-  writes, so those read paths in ``hnv_regs`` are not covered.
 - The cover point counts of that run are not valid. ``hnv_tb_cover`` then
   counted random initial values as hits in the first cycles of every test,
   about one false hit per test and point, so no point can be shown hit from
   them. The fault is fixed, but ``make coverage`` has not been run since.
-- The ``status_sgl_count`` point (more than 256 SGL descriptors) is driven by
-  no test.
 
 Features not yet built or not yet verified at the top level
 -----------------------------------------------------------
