@@ -2,6 +2,7 @@
 import argparse
 import os
 import re
+import shutil
 import subprocess
 import sys
 import zlib
@@ -17,17 +18,21 @@ VERILATOR = ["verilator", "--binary", "--timing", "--assert",
              "--x-initial", "unique", "--x-assign", "unique", WAIVERS]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 COVERAGE_EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
+COVER_POINTS = ROOT / "dv" / "top" / "hnv_tb_cover.sv"
 COVERAGE_TARGET = 90.0
+INFO_RECORDS = ("TN:", "SF:", "FN:", "FNDA:", "FNF:", "FNH:", "DA:", "BRDA:", "BRF:", "BRH:",
+                "LF:", "LH:", "end_of_record")
 coverage = False
 
 
 def set_root(root, with_coverage):
-    global ROOT, BUILD, KNOWN_ISSUES, COVERAGE_EXCLUSIONS, coverage
+    global ROOT, BUILD, KNOWN_ISSUES, COVERAGE_EXCLUSIONS, COVER_POINTS, coverage
     ROOT = root.resolve()
     coverage = with_coverage
     BUILD = ROOT / "build" / ("coverage" if coverage else "test")
     KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
     COVERAGE_EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
+    COVER_POINTS = ROOT / "dv" / "top" / "hnv_tb_cover.sv"
 
 
 class Test:
@@ -105,7 +110,10 @@ def run(test, timeout):
     command = [str(test.build_dir / f"V{test.top}"), "+verilator+rand+reset+2",
                f"+verilator+seed+{seed_of(test.name)}"] + test.plusargs
     if coverage:
-        command.append(f"+verilator+coverage+file+{test.build_dir / test.name}.dat")
+        # data left by an earlier run must not stand in for a test that wrote none
+        data = test.build_dir / f"{test.name}.dat"
+        data.unlink(missing_ok=True)
+        command.append(f"+verilator+coverage+file+{data}")
     try:
         with open(log_path, "w") as log:
             result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
@@ -143,41 +151,65 @@ def read_exclusions(errors):
             continue
         first = int(match.group(2))
         last = int(match.group(3) or first)
+        if last < first:
+            errors.append(f"coverage exclusion range runs backwards: {line}")
         for number in range(first, last + 1):
+            if (match.group(1), number) in exclusions:
+                errors.append(f"coverage exclusion {match.group(1)}:{number} is listed twice")
             exclusions[(match.group(1), number)] = reason.strip()
     return exclusions
 
 
-def read_info(path):
+def read_info(path, errors):
     lines, branches = {}, {}
     source = None
-    for line in path.read_text().splitlines():
-        if line.startswith("SF:"):
-            source = Path(line[3:])
-            if source.is_absolute() and source.is_relative_to(ROOT):
-                source = source.relative_to(ROOT)
-            source = str(source)
-        elif line.startswith("DA:") and source.startswith("rtl/"):
-            number, count = line[3:].split(",")[:2]
-            key = (source, int(number))
-            lines[key] = lines.get(key, 0) + int(count)
-        elif line.startswith("BRDA:") and source.startswith("rtl/"):
-            number, block, arm, count = line[5:].split(",")
-            key = (source, int(number), block, arm)
-            branches[key] = branches.get(key, 0) + (0 if count == "-" else int(count))
+    for text in path.read_text().splitlines():
+        if not text.startswith(INFO_RECORDS):
+            errors.append(f"{path.name}: unparsed line: {text[:80]}")
+            continue
+        try:
+            if text.startswith("SF:"):
+                source = Path(text[3:])
+                if source.is_absolute() and source.is_relative_to(ROOT):
+                    source = source.relative_to(ROOT)
+                source = str(source)
+            elif text.startswith("DA:") and source.startswith("rtl/"):
+                number, count = text[3:].split(",")[:2]
+                key = (source, int(number))
+                lines[key] = lines.get(key, 0) + int(count)
+            elif text.startswith("BRDA:") and source.startswith("rtl/"):
+                number, block, arm, count = text[5:].split(",")
+                key = (source, int(number), block, arm)
+                branches[key] = branches.get(key, 0) + (0 if count == "-" else int(count))
+        except (ValueError, AttributeError):
+            errors.append(f"{path.name}: unparsed line: {text[:80]}")
     return lines, branches
 
 
-def read_cover_points(path):
-    points = []
-    for line in path.read_text(errors="replace").splitlines():
-        match = re.fullmatch(r"C '(.*)' (\d+)", line)
+def read_cover_points(path, errors):
+    points = {}
+    for text in path.read_text(errors="replace").splitlines():
+        if text.startswith("#"):
+            continue
+        match = re.fullmatch(r"C '(.*)' (\d+)", text)
         if not match:
+            errors.append(f"{path.name}: unparsed line: {text[:80]}")
             continue
         fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
         if fields.get("t") == "user" and fields.get("h", "").startswith("tb_top.u_cover."):
-            points.append((fields["o"], int(match.group(2))))
+            points[fields["o"]] = points.get(fields["o"], 0) + int(match.group(2))
     return points
+
+
+# The test plan's points are the ones that hnv_tb_cover declares
+def planned_cover_points(errors):
+    if not COVER_POINTS.is_file():
+        errors.append(f"{COVER_POINTS.relative_to(ROOT)} is missing")
+        return []
+    names = re.findall(r"^\s*`HNV_TB_COVER\((\w+),", COVER_POINTS.read_text(), re.M)
+    if not names:
+        errors.append(f"{COVER_POINTS.relative_to(ROOT)} declares no cover point")
+    return names
 
 
 def percent(hit, total):
@@ -197,6 +229,8 @@ def coverage_report(tests, errors):
         return
     merged = BUILD / "merged.dat"
     info = BUILD / "merged.info"
+    merged.unlink(missing_ok=True)
+    info.unlink(missing_ok=True)
     for command in (["verilator_coverage", "--write", str(merged)] + data,
                     ["verilator_coverage", "--write-info", str(info), str(merged)],
                     ["verilator_coverage", "--annotate", str(BUILD / "annotate"), str(merged)]):
@@ -205,8 +239,15 @@ def coverage_report(tests, errors):
             errors.append(f"{command[1]} failed: {result.stderr.strip()[:200]}")
             return
 
+    if not info.is_file() or not merged.is_file():
+        errors.append("verilator_coverage wrote no merged data or lcov report")
+        return
     exclusions = read_exclusions(errors)
-    lines, branches = read_info(info)
+    lines, branches = read_info(info, errors)
+    if not lines:
+        errors.append(f"{info.name} holds no line record of a file under rtl/")
+    if not branches:
+        errors.append(f"{info.name} holds no branch record of a file under rtl/")
     for key, reason in sorted(exclusions.items()):
         if key not in lines:
             errors.append(f"coverage exclusion {key[0]}:{key[1]} names no coverage point")
@@ -235,13 +276,17 @@ def coverage_report(tests, errors):
     if branch_cov < COVERAGE_TARGET:
         errors.append(f"branch coverage {branch_cov:.1f}% is below {COVERAGE_TARGET:.0f}%")
 
-    points = read_cover_points(merged)
-    if not points:
-        errors.append("no cover points in the coverage data")
-    for name, count in sorted(points):
-        print(f"COVER  {name:32} {count}")
-        if count == 0:
+    points = read_cover_points(merged, errors)
+    planned = planned_cover_points(errors)
+    for name in planned:
+        count = points.get(name)
+        print(f"COVER  {name:32} {'missing' if count is None else count}")
+        if count is None:
+            errors.append(f"cover point {name} is not in the coverage data")
+        elif count == 0:
             errors.append(f"cover point {name} not hit")
+    for name in sorted(set(points) - set(planned)):
+        errors.append(f"cover point {name} is in the coverage data but not in the test plan")
 
 
 # ACCEPTANCE
@@ -285,6 +330,12 @@ def main():
     set_root(arguments.root, arguments.coverage)
 
     errors = []
+    tools = ["verilator"] + (["verilator_coverage"] if arguments.coverage else [])
+    missing = [tool for tool in tools if shutil.which(tool) is None]
+    if missing:
+        for tool in missing:
+            print(f"FAIL   {tool} is not installed")
+        return 1
     if arguments.acceptance:
         tests, _ = acceptance(arguments.acceptance, arguments.parts, arguments.jobs,
                               arguments.timeout, errors)
