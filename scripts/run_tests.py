@@ -138,26 +138,34 @@ def run(test, timeout):
 # verilator_coverage merges the data of every test and writes it as lcov
 # records: DA for lines and BRDA for branch arms. Only files under rtl/ count.
 
+# An entry names lines, whose line and branch records leave the count, or
+# one branch arm on a line that is itself hit.
 def read_exclusions(errors):
-    exclusions = {}
+    lines, arms = {}, {}
     if not COVERAGE_EXCLUSIONS.is_file():
         errors.append(f"{COVERAGE_EXCLUSIONS.relative_to(ROOT)} is missing")
-        return exclusions
+        return lines, arms
     for line in read_lines(COVERAGE_EXCLUSIONS):
         where, _, reason = line.partition(" ")
-        match = re.fullmatch(r"(rtl/\S+):(\d+)(?:-(\d+))?", where)
+        match = re.fullmatch(r"(rtl/\S+?):(\d+)(?:-(\d+)|:(\w+))?", where)
         if not match or not reason.strip():
-            errors.append(f"coverage exclusion needs rtl/<file>:<line>[-<line>] and a reason: {line}")
+            errors.append("coverage exclusion needs rtl/<file>:<line>[-<line>] or "
+                          f"rtl/<file>:<line>:<arm> and a reason: {line}")
             continue
-        first = int(match.group(2))
+        source, first = match.group(1), int(match.group(2))
+        if match.group(4):
+            if (source, first, match.group(4)) in arms:
+                errors.append(f"coverage exclusion {where} is listed twice")
+            arms[(source, first, match.group(4))] = reason.strip()
+            continue
         last = int(match.group(3) or first)
         if last < first:
             errors.append(f"coverage exclusion range runs backwards: {line}")
         for number in range(first, last + 1):
-            if (match.group(1), number) in exclusions:
-                errors.append(f"coverage exclusion {match.group(1)}:{number} is listed twice")
-            exclusions[(match.group(1), number)] = reason.strip()
-    return exclusions
+            if (source, number) in lines:
+                errors.append(f"coverage exclusion {source}:{number} is listed twice")
+            lines[(source, number)] = reason.strip()
+    return lines, arms
 
 
 def read_info(path, errors):
@@ -242,7 +250,7 @@ def coverage_report(tests, errors):
     if not info.is_file() or not merged.is_file():
         errors.append("verilator_coverage wrote no merged data or lcov report")
         return
-    exclusions = read_exclusions(errors)
+    exclusions, excluded_arms = read_exclusions(errors)
     lines, branches = read_info(info, errors)
     if not lines:
         errors.append(f"{info.name} holds no line record of a file under rtl/")
@@ -253,8 +261,16 @@ def coverage_report(tests, errors):
             errors.append(f"coverage exclusion {key[0]}:{key[1]} names no coverage point")
         elif lines[key] > 0:
             errors.append(f"coverage exclusion {key[0]}:{key[1]} is hit {lines[key]} times")
+    for (source, number, arm) in sorted(excluded_arms):
+        counts = [count for key, count in branches.items() if key[:2] == (source, number)
+                  and key[3] == arm]
+        if not counts:
+            errors.append(f"coverage exclusion {source}:{number}:{arm} names no branch arm")
+        elif any(counts):
+            errors.append(f"coverage exclusion {source}:{number}:{arm} is hit {sum(counts)} times")
     lines = {key: count for key, count in lines.items() if key not in exclusions}
-    branches = {key: count for key, count in branches.items() if key[:2] not in exclusions}
+    branches = {key: count for key, count in branches.items() if key[:2] not in exclusions
+                and (key[0], key[1], key[3]) not in excluded_arms}
 
     print(f"{'file':40} {'lines':>15} {'branches':>15}")
     for source in sorted({key[0] for key in lines}):
@@ -270,7 +286,7 @@ def coverage_report(tests, errors):
     branch_cov = percent(branch_hit, len(branches))
     print(f"COVERAGE lines {line_hit}/{len(lines)} {line_cov:.1f}%, "
           f"branches {branch_hit}/{len(branches)} {branch_cov:.1f}%, "
-          f"{len(exclusions)} lines excluded")
+          f"{len(exclusions)} lines and {len(excluded_arms)} branch arms excluded")
     if line_cov < COVERAGE_TARGET:
         errors.append(f"line coverage {line_cov:.1f}% is below {COVERAGE_TARGET:.0f}%")
     if branch_cov < COVERAGE_TARGET:
