@@ -176,6 +176,104 @@
     rw_one(1, OpcRead, Ns512, 4000, 7, layout_default());
   endtask
 
+  // SGL LENGTHS AND SUBTYPES
+
+  function automatic tb_cmd sgl_one_block(int unsigned q, bit [7:0] opcode, longint unsigned slba,
+                                          output hnv_sgl_desc_t whole);
+    layout_t layout;
+    tb_cmd cmd;
+    layout = layout_default();
+    layout.sgl = 1;
+    layout.sgl_blocks = 1;
+    cmd = build_rw(q, opcode, Ns512, slba, 7, layout);
+    whole = hnv_sgl_desc_t'(cmd.sqe.dptr);
+    return cmd;
+  endfunction
+
+  function automatic void expect_sgl_type(tb_cmd cmd);
+    cmd.exp_status = status_of(SctGeneric, ScSglTypeInvalid);
+    cmd.exp_backend = 0;
+    cmd.exp_data = 0;
+  endfunction
+
+  // Descriptors may describe more than the command's data, up to lengths
+  // near 4 GiB, and a segment descriptor must have subtype 0
+  task automatic test_sgl_lengths();
+    tb_cmd cmd;
+    hnv_sgl_desc_t whole, descs[$];
+    int unsigned counts[$];
+    bring_up();
+    host_create_pair(1, 64, 1);
+
+    // one Data Block far longer than the data
+    for (int i = 0; i < 2; i++) begin
+      cmd = sgl_one_block(1, (i == 0) ? OpcWrite : OpcRead, 5000, whole);
+      whole.length = 32'hffff_fffc;
+      cmd.sqe.dptr = hnv_dptr_t'(whole);
+      run_one(cmd);
+    end
+
+    // two Data Blocks whose lengths add up past 32 bits
+    cmd = sgl_one_block(1, OpcRead, 5100, whole);
+    sgl_split_blocks(cmd, 2, descs);
+    descs[1].length = 32'hffff_fffc;
+    counts.delete();
+    counts.push_back(2);
+    sgl_place_chain(cmd, descs, counts);
+    run_one(cmd);
+
+    // a Bit Bucket of 4 MiB takes all of a Read's data
+    cmd = sgl_one_block(1, OpcRead, 5200, whole);
+    whole.sgl_type = SglBitBucket;
+    whole.address = '0;
+    whole.length = 32'h0040_0000;
+    descs.delete();
+    descs.push_back(whole);
+    cmd.segs[0].bit_bucket = 1;
+    cmd.segs[0].addr = 0;
+    counts.delete();
+    counts.push_back(1);
+    sgl_place_chain(cmd, descs, counts);
+    run_one(cmd);
+
+    // subtype 1 on the Last Segment in the SQE, on a Segment in a segment,
+    // and on a Data Block
+    cmd = sgl_one_block(1, OpcRead, 5300, whole);
+    descs.delete();
+    descs.push_back(whole);
+    counts.delete();
+    counts.push_back(1);
+    sgl_place_chain(cmd, descs, counts);
+    cmd.sqe.dptr[123:120] = 4'h1;
+    expect_sgl_type(cmd);
+    run_one(cmd);
+
+    cmd = sgl_one_block(1, OpcWrite, 5400, whole);
+    sgl_split_blocks(cmd, 3, descs);
+    counts.delete();
+    counts.push_back(1);
+    counts.push_back(1);
+    counts.push_back(1);
+    sgl_place_chain(cmd, descs, counts);
+    begin
+      hnv_sgl_desc_t first, pointer;
+      first = hnv_sgl_desc_t'(cmd.sqe.dptr);
+      pointer = hnv_sgl_desc_t'(rd32(SpHost, first.address + 16)[127:0]);
+      pointer.subtype = 4'h1;
+      host_wr_desc(first.address + 16, pointer);
+    end
+    expect_sgl_type(cmd);
+    run_one(cmd);
+
+    cmd = sgl_one_block(1, OpcRead, 5500, whole);
+    whole.subtype = 4'h1;
+    cmd.sqe.dptr = hnv_dptr_t'(whole);
+    expect_sgl_type(cmd);
+    run_one(cmd);
+
+    rw_one(1, OpcRead, Ns512, 5500, 7, layout_default());
+  endtask
+
   // FIRMWARE WINDOW
 
   // One register access while the caller holds lite_lock, so that the
@@ -558,6 +656,16 @@
     fw_expect(FwQueueCmd, qcmd, "FwQueueCmd delete SQ");
     expect_event(EvtSqDeleted, 120, events_before);
 
+    // operation 0 names no command and changes no queue
+    events_before = fw_events.size();
+    fw_queue_cmd(QopNone, 1, 0, cfg);
+    qcmd.op = QopNone;
+    qcmd.qid = 8'd1;
+    fw_expect(FwQueueCmd, qcmd, "FwQueueCmd with operation 0");
+    repeat (200) @(posedge vif.clk);
+    if (fw_events.size() != events_before) tb_error("queue operation 0 raised an event");
+    qcmd.qid = 8'd120;
+
     events_before = fw_event_count(EvtCqDeleted);
     fw_queue_cmd(QopDeleteCq, 120, 0, cfg);
     qcmd.op = QopDeleteCq;
@@ -670,6 +778,7 @@
     case (name)
       "sgl_count": test_sgl_count();
       "fw_window_regs": test_fw_window_regs();
+      "sgl_lengths": test_sgl_lengths();
       default: found = 0;
     endcase
   endtask
