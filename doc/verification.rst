@@ -289,6 +289,14 @@ Each test is a ``+TEST`` name of ``tb_top``. The runner gives every entry of
    host_errors           SLVERR and DECERR on host data, buffer errors, back-end status and
                          descriptor read errors, each followed by a good command
    sgl                   SGL data blocks, segments, last segments and bit buckets
+   sgl_count             256 Data Blocks and 256 segments pass, 257 of either end with
+                         Invalid Number of SGL Descriptors on a Read and a Write, and 257
+                         Data Blocks on a firmware descriptor fetch give EvtFetchError with
+                         that status
+   sgl_lengths           Data Blocks and a Bit Bucket far longer than the data, lengths
+                         that add up past 32 bits, and subtype 1 on a Last Segment in the
+                         SQE, on a Segment inside a segment and on a Data Block, which end
+                         with SGL Descriptor Type Invalid
    cq_full               32 SQs feed one 64-entry CQ that the host stops draining, 1,024
                          commands
    random_one            Mixed Read, Write and Flush on one queue with random sizes, offsets,
@@ -373,6 +381,14 @@ Each test is a ``+TEST`` name of ``tb_top``. The runner gives every entry of
                          held in the routed FIFO while the mark is cleared stay with
                          firmware, and later commands on namespace 2 run in hardware and
                          read what firmware wrote.
+   fw_window_regs        Every firmware window register that firmware writes, read back
+                         after reset, after six patterns and a walking one, and after the
+                         requests of a routed Read and Write, a queue create and delete,
+                         a namespace load whose size is checked by commands, and a
+                         transfer and a completion for a free tag. Unmapped offsets
+                         answer SLVERR, reserved BAR0 offsets read 0, and 50 refused
+                         doorbells with firmware kept off the port set, clear and set
+                         again FwStatus bit 5
    fw_events             Back-end transfer requests of zero length, of a length or address
                          that is not a dword multiple, with a gap and past the data length,
                          each answered aborted with EvtBackendBreach while the command
