@@ -15,11 +15,6 @@ Failing tests
   port section of ``doc/interface.rst`` gives an abort with EvtBackendBreach,
   because the tag never had a command request. The same request before the
   fetch is refused with EvtDescNotReady as specified.
-- ``top_fw_window_regs``: FwXferOffset bits 31:20, FwXferLength bits 31:21
-  and FwFetchLength bits 31:21 always read 0. The Firmware window section of
-  ``doc/interface.rst`` says that reserved bits of the read-write registers
-  are stored and read back, and names only FwQueueBaseLo bits 11:0 as reading
-  0. The fields themselves read back as written.
 - ``top_cpl_early_cmd_response_waits_data_b`` and
   ``top_cpl_cmd_response_before_last_transfer_response``: when the back end
   sends a command response after the block has taken a transfer request of
