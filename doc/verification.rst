@@ -571,20 +571,43 @@ Coverage
 branch coverage (``--coverage-line``) and cover points (``--coverage-user``),
 runs every test of ``make test``, merges the data with ``verilator_coverage``
 and counts only the files under ``rtl/``. A line counts once whatever the
-number of instances or benches that hold it. A branch is one arm of an
-``if`` or ``case``. The target fails below 90 % of lines or of branches,
-when a test fails, and when a cover point is not hit. ``build/coverage/annotate``
-holds the annotated sources.
+number of instances or benches that hold it, and so does a branch arm, which
+is one arm of an ``if`` or ``case`` as Verilator reports it in its lcov
+output. ``build/coverage/annotate`` holds the annotated sources. The target
+fails when:
 
-A line that cannot be reached is excluded in ``dv/coverage_exclusions.txt``,
-one line or range with its reason per entry. The target fails when an
-excluded line is hit or is no longer a coverage point, so an entry never
-outlives its line.
+* fewer than 90 % of the lines or of the branch arms are hit,
+* a test fails that ``dv/known_issues.txt`` does not list, or a test writes
+  no coverage data (a time-out writes none),
+* a cover point that ``hnv_tb_cover`` declares is not hit or is missing from
+  the data, or the data holds a point that it does not declare,
+* ``verilator`` or ``verilator_coverage`` is missing, a ``verilator_coverage``
+  step fails, or a line of the merged data or of the lcov report cannot be
+  parsed,
+* an exclusion is malformed or listed twice, names a line that is hit or is
+  no longer a coverage point, or names a branch arm that is hit or does not
+  exist.
 
-Both targets run outside CI. ``make coverage`` repeats every build and test of
-``make test`` with instrumented models, so it would take CI past its half
-hour. On the shared machine of this session its builds alone took 48 minutes
-with ``JOBS=2``.
+A test listed in ``dv/known_issues.txt`` that fails is reported as in ``make
+test`` and its data is merged, because its stimulus ran to the end. Each
+test's data file is deleted before the test starts, so data from an earlier
+run never stands in for a test that wrote none.
+
+A line that cannot be reached through the ports is excluded in
+``dv/coverage_exclusions.txt``, one entry with its reason per line or range
+(``rtl/<file>:<line>[-<line>]``). A branch arm that cannot be taken on a line
+that is hit is excluded as ``rtl/<file>:<line>:<arm>``, with the arm name of
+the lcov report. Nothing that a test can reach is excluded.
+
+Verilator 5.052 never counts a branch arm whose statement is a ``return``, as
+in ``case`` items that return from a function. Such lines read 0 even where a
+test takes them. We leave them in the count as misses rather than exclude
+them, and list them with the results.
+
+``make coverage`` runs outside CI because of its wall time. It repeats every
+build and test of ``make test`` with instrumented models, and a full run with
+``JOBS=2`` on the shared machine took 69 minutes and then 42 minutes (see
+Results), while CI already takes about 27 of the 30 minutes it aims at.
 
 Cover points
 ------------
@@ -629,10 +652,9 @@ Results
    ==============================  ===============================  ====================
    Acceptance jobs ended           12 of 16, 8 passed (100,000      ``make acceptance``
                                    commands), 4 failed
-   RTL lines                       97.9 % (3,658 of 3,738), part    ``make coverage``
-                                   of an older suite
-   RTL branches                    97.9 % (4,244 of 4,333), part    ``make coverage``
-                                   of an older suite
+   RTL lines                       99.7 % (3,857 of 3,869)          ``make coverage``
+   RTL branch arms                 99.6 % (4,428 of 4,446)          ``make coverage``
+   Cover points hit                40 of 40                         ``make coverage``
    ==============================  ===============================  ====================
 
 ``make acceptance JOBS=6`` was run on ``fd4412c`` on a machine shared with
@@ -652,18 +674,79 @@ commands each. The four failures were:
   and the Create I/O SQ after it) took more than 200,000 cycles, so the host
   driver's completion time limit failed them. We have not found out why.
 
-The coverage figures come from one run on the design of ``12d2f3a``. It
-merged the unit tests and 26 of the 31 top-level tests of that time, all of
-which passed, and was stopped before the rest had finished. A second run on
-``3580df2`` was stopped during its builds to leave the machine to the
-acceptance run. ``top_random_many_a``
-and ``top_random_many_b`` ran into the 1,800-second limit on the loaded
-machine. No line is excluded. The lowest files are
-the RAM wrappers (``hnv_ram_sp`` 31 % of lines, ``hnv_ram_1r1w`` 37 %). Their
-macro shape choice is a constant function that runs at elaboration and never
-in simulation, so these lines are candidates for exclusion. Next come
-``hnv_regs`` (96 %), where no test reads back most firmware window registers
-that firmware writes, and ``hnv_sq_arbiter`` (96 %).
+The coverage figures come from ``make coverage JOBS=2`` on ``f150508``,
+which passed. All 146 tests ran, three of them failed as listed known
+issues, and their data is merged. Five lines and one branch arm are
+excluded. The run took 42 minutes of wall time on a machine shared with
+other builds and layouts, so it stays outside CI.
+
+.. table::
+
+   ============  ========================  ========================  ========  ==========  =========
+   Commit        Lines                     Branch arms               Excluded  Points hit  Wall time
+   ============  ========================  ========================  ========  ==========  =========
+   ``703f70f``   3,842 of 3,874 (99.2 %)   4,413 of 4,451 (99.1 %)   none      39 of 40    69 min
+   ``f150508``   3,857 of 3,869 (99.7 %)   4,428 of 4,446 (99.6 %)   5 and 1   40 of 40    42 min
+   ============  ========================  ========================  ========  ==========  =========
+
+The run on ``703f70f`` came first and found the holes. It failed only on
+``status_sgl_count``, which no test drove then. Its misses led to
+``top_sgl_count``, ``top_sgl_lengths`` and ``top_fw_window_regs``, which
+reach the read-back of twelve firmware window registers, the subtype check
+of a segment descriptor and queue operation 0, and to the exclusions below.
+The run on ``f150508`` has these tests and main up to ``f8a967b``.
+
+.. table::
+
+   ===================================  ===================================================
+   Excluded                             Reason
+   ===================================  ===================================================
+   ``hnv_cmd_parser.sv:318``,           Default arm of a state case. The state register is
+   ``hnv_desc_list.sv:315``,            reset and only ever assigned named states, each of
+   ``hnv_seg_walk.sv:441``,             which has an arm of its own.
+   ``hnv_sq_fetch.sv:204``
+   ``hnv_top.sv:834`` (``if`` arm),     Taken only when a CQE issues while a data write of
+   ``hnv_top.sv:835``                   its tag is open, which ``a_cqe_after_data_b``
+                                        forbids.
+   ===================================  ===================================================
+
+The 12 lines and 18 branch arms still counted as misses are all arms that
+begin with a ``return``, which Verilator does not count (see Coverage). Ten
+of the lines and 14 of the arms are the class, pool, next-class and weight
+functions of ``hnv_sq_arbiter``, which the weighted round robin tests take.
+The other two lines and four arms are the saturation of long descriptor
+lengths in ``hnv_desc_fill`` and ``hnv_seg_walk``, which ``top_sgl_lengths``
+drives with lengths near 4 GiB.
+
+Each cover point counts the cycles in which it was seen, in the run on
+``f150508``.
+
+.. table::
+
+   ==============================  =========  ==============================  =========
+   Point                           Hits       Point                           Hits
+   ==============================  =========  ==============================  =========
+   ``prp_chain_page_end``          148        ``status_sgl_type``             22
+   ``prp1_offset_two_pages``       3,836      ``status_prp_offset``           70
+   ``sgl_bucket_read``             212        ``status_sgl_granularity``      21
+   ``sq_tail_doorbell_wrap``       443        ``status_lba_out_of_range``     34
+   ``cq_head_doorbell_wrap``       513        ``status_media``                121
+   ``cq_full``                     19         ``event_doorbell_value``        5
+   ``cq_full_1024_open``           1          ``event_doorbell_reg``          39
+   ``cq_phase_wrap``               513        ``event_sqe_fetch_error``       24
+   ``host_r_interleave``           863,639    ``event_cqe_write_error``       1
+   ``host_b_reorder``              214,102    ``event_backend_breach``        24
+   ``status_success``              58,257     ``event_desc_not_ready``        3
+   ``status_invalid_opcode``       1,439      ``event_disable``               9
+   ``status_invalid_field``        57         ``event_shutdown``              2
+   ``status_data_transfer_error``  251        ``event_sq_deleted``            6
+   ``status_internal_error``       118        ``event_fetch_done``            20
+   ``status_abort_sq_deletion``    55         ``event_fetch_error``           5
+   ``status_invalid_namespace``    48         ``event_xfer_done``             71
+   ``status_sgl_segment``          24         ``event_sq_resumed``            24
+   ``status_sgl_count``            5          ``event_cq_deleted``            4
+   ``status_sgl_length``           25         ``event_drain_done``            9
+   ==============================  =========  ==============================  =========
 
 Unit testbenches
 ----------------
