@@ -58,15 +58,9 @@ Targets not yet measured or met
   pointers of the queue state (about 6,200 bits) stay in flops and are read
   at one index per cycle in places. Neither has been moved behind a RAM
   wrapper.
-- ``make coverage`` has not completed. One run on the design of ``12d2f3a``
-  was stopped after the unit tests and 26 of the then 31 top-level tests,
-  with 97.9 % of lines and 97.9 % of branches hit by those tests and no
-  exclusion. A later run was stopped during its builds to leave the machine
-  to the acceptance run. The target is therefore unmet.
-- The cover point counts of that run are not valid. ``hnv_tb_cover`` then
-  counted random initial values as hits in the first cycles of every test,
-  about one false hit per test and point, so no point can be shown hit from
-  them. The fault is fixed, but ``make coverage`` has not been run since.
+- ``make coverage`` passed on ``f150508`` (99.7 % of lines, 99.6 % of
+  branch arms, all 40 cover points hit). It has not been run to the end on
+  the RTL merged after that commit.
 
 Features not yet built or not yet verified at the top level
 -----------------------------------------------------------
@@ -106,6 +100,11 @@ Weaknesses found by reasoning or review
 - The descriptor walk bench checks that the pool is whole by reading its free
   count inside the prefetch after every phase. Only the pass-by and recovery
   tests also show it at the ports.
+- Verilator 5.052 does not count a branch arm that begins with a
+  ``return``. Twelve such lines and 18 arms, in the class and weight
+  functions of ``hnv_sq_arbiter`` and the length saturation of
+  ``hnv_desc_fill`` and ``hnv_seg_walk``, stay misses in ``make coverage``,
+  so no figure shows that a test takes them.
 - Mutant m28 is waived by argument, not by an ``eqy`` or ``mcy`` proof.
 - A back-end transfer request that names a routed command is served once
   firmware has fetched that command's descriptors, because the context
