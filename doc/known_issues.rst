@@ -55,19 +55,9 @@ Targets not yet measured or met
 - The per-SQ pointers of the queue state (about 6,200 bits) stay in flops
   and are read at one index per cycle in places. They have not been moved
   behind a RAM wrapper.
-- ``make coverage`` has not completed. One run on the design of ``12d2f3a``
-  was stopped after the unit tests and 26 of the then 31 top-level tests,
-  with 97.9 % of lines and 97.9 % of branches hit by those tests and no
-  exclusion. A later run was stopped during its builds to leave the machine
-  to the acceptance run. The target is therefore unmet.
-- No test reads back most of the firmware window registers that firmware
-  writes, so those read paths in ``hnv_regs`` are not covered.
-- The cover point counts of that run are not valid. ``hnv_tb_cover`` then
-  counted random initial values as hits in the first cycles of every test,
-  about one false hit per test and point, so no point can be shown hit from
-  them. The fault is fixed, but ``make coverage`` has not been run since.
-- The ``status_sgl_count`` point (more than 256 SGL descriptors) is driven by
-  no test.
+- ``make coverage`` passed on ``f150508`` (99.7 % of lines, 99.6 % of
+  branch arms, all 40 cover points hit). It has not been run to the end on
+  the RTL merged after that commit.
 
 Features not yet built or not yet verified at the top level
 -----------------------------------------------------------
@@ -103,6 +93,11 @@ Weaknesses found by reasoning or review
 - The descriptor walk bench checks that the pool is whole by reading its free
   count inside the prefetch after every phase. Only the pass-by and recovery
   tests also show it at the ports.
+- Verilator 5.052 does not count a branch arm that begins with a
+  ``return``. Twelve such lines and 18 arms, in the class and weight
+  functions of ``hnv_sq_arbiter`` and the length saturation of
+  ``hnv_desc_fill`` and ``hnv_seg_walk``, stay misses in ``make coverage``,
+  so no figure shows that a test takes them.
 - Mutant m28 is waived by argument, not by an ``eqy`` or ``mcy`` proof.
 - The formal check of the completion engine's CQE acknowledgement and
   crediting (``cpl_credit`` in ``make formal``) is bounded at 18 cycles and

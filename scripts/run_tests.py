@@ -2,6 +2,7 @@
 import argparse
 import os
 import re
+import shutil
 import subprocess
 import sys
 import time
@@ -18,17 +19,21 @@ VERILATOR = ["verilator", "--binary", "--timing", "--assert",
              "--x-initial", "unique", "--x-assign", "unique", WAIVERS]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 COVERAGE_EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
+COVER_POINTS = ROOT / "dv" / "top" / "hnv_tb_cover.sv"
 COVERAGE_TARGET = 90.0
+INFO_RECORDS = ("TN:", "SF:", "FN:", "FNDA:", "FNF:", "FNH:", "DA:", "BRDA:", "BRF:", "BRH:",
+                "LF:", "LH:", "end_of_record")
 coverage = False
 
 
 def set_root(root, with_coverage):
-    global ROOT, BUILD, KNOWN_ISSUES, COVERAGE_EXCLUSIONS, coverage
+    global ROOT, BUILD, KNOWN_ISSUES, COVERAGE_EXCLUSIONS, COVER_POINTS, coverage
     ROOT = root.resolve()
     coverage = with_coverage
     BUILD = ROOT / "build" / ("coverage" if coverage else "test")
     KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
     COVERAGE_EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
+    COVER_POINTS = ROOT / "dv" / "top" / "hnv_tb_cover.sv"
 
 
 class Test:
@@ -106,7 +111,10 @@ def run(test, timeout):
     command = [str(test.build_dir / f"V{test.top}"), "+verilator+rand+reset+2",
                f"+verilator+seed+{seed_of(test.name)}"] + test.plusargs
     if coverage:
-        command.append(f"+verilator+coverage+file+{test.build_dir / test.name}.dat")
+        # data left by an earlier run must not stand in for a test that wrote none
+        data = test.build_dir / f"{test.name}.dat"
+        data.unlink(missing_ok=True)
+        command.append(f"+verilator+coverage+file+{data}")
     try:
         with open(log_path, "w") as log:
             result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
@@ -131,54 +139,86 @@ def run(test, timeout):
 # verilator_coverage merges the data of every test and writes it as lcov
 # records: DA for lines and BRDA for branch arms. Only files under rtl/ count.
 
+# An entry names lines, whose line and branch records leave the count, or
+# one branch arm on a line that is itself hit.
 def read_exclusions(errors):
-    exclusions = {}
+    lines, arms = {}, {}
     if not COVERAGE_EXCLUSIONS.is_file():
         errors.append(f"{COVERAGE_EXCLUSIONS.relative_to(ROOT)} is missing")
-        return exclusions
+        return lines, arms
     for line in read_lines(COVERAGE_EXCLUSIONS):
         where, _, reason = line.partition(" ")
-        match = re.fullmatch(r"(rtl/\S+):(\d+)(?:-(\d+))?", where)
+        match = re.fullmatch(r"(rtl/\S+?):(\d+)(?:-(\d+)|:(\w+))?", where)
         if not match or not reason.strip():
-            errors.append(f"coverage exclusion needs rtl/<file>:<line>[-<line>] and a reason: {line}")
+            errors.append("coverage exclusion needs rtl/<file>:<line>[-<line>] or "
+                          f"rtl/<file>:<line>:<arm> and a reason: {line}")
             continue
-        first = int(match.group(2))
+        source, first = match.group(1), int(match.group(2))
+        if match.group(4):
+            if (source, first, match.group(4)) in arms:
+                errors.append(f"coverage exclusion {where} is listed twice")
+            arms[(source, first, match.group(4))] = reason.strip()
+            continue
         last = int(match.group(3) or first)
+        if last < first:
+            errors.append(f"coverage exclusion range runs backwards: {line}")
         for number in range(first, last + 1):
-            exclusions[(match.group(1), number)] = reason.strip()
-    return exclusions
+            if (source, number) in lines:
+                errors.append(f"coverage exclusion {source}:{number} is listed twice")
+            lines[(source, number)] = reason.strip()
+    return lines, arms
 
 
-def read_info(path):
+def read_info(path, errors):
     lines, branches = {}, {}
     source = None
-    for line in path.read_text().splitlines():
-        if line.startswith("SF:"):
-            source = Path(line[3:])
-            if source.is_absolute() and source.is_relative_to(ROOT):
-                source = source.relative_to(ROOT)
-            source = str(source)
-        elif line.startswith("DA:") and source.startswith("rtl/"):
-            number, count = line[3:].split(",")[:2]
-            key = (source, int(number))
-            lines[key] = lines.get(key, 0) + int(count)
-        elif line.startswith("BRDA:") and source.startswith("rtl/"):
-            number, block, arm, count = line[5:].split(",")
-            key = (source, int(number), block, arm)
-            branches[key] = branches.get(key, 0) + (0 if count == "-" else int(count))
+    for text in path.read_text().splitlines():
+        if not text.startswith(INFO_RECORDS):
+            errors.append(f"{path.name}: unparsed line: {text[:80]}")
+            continue
+        try:
+            if text.startswith("SF:"):
+                source = Path(text[3:])
+                if source.is_absolute() and source.is_relative_to(ROOT):
+                    source = source.relative_to(ROOT)
+                source = str(source)
+            elif text.startswith("DA:") and source.startswith("rtl/"):
+                number, count = text[3:].split(",")[:2]
+                key = (source, int(number))
+                lines[key] = lines.get(key, 0) + int(count)
+            elif text.startswith("BRDA:") and source.startswith("rtl/"):
+                number, block, arm, count = text[5:].split(",")
+                key = (source, int(number), block, arm)
+                branches[key] = branches.get(key, 0) + (0 if count == "-" else int(count))
+        except (ValueError, AttributeError):
+            errors.append(f"{path.name}: unparsed line: {text[:80]}")
     return lines, branches
 
 
-def read_cover_points(path):
-    points = []
-    for line in path.read_text(errors="replace").splitlines():
-        match = re.fullmatch(r"C '(.*)' (\d+)", line)
+def read_cover_points(path, errors):
+    points = {}
+    for text in path.read_text(errors="replace").splitlines():
+        if text.startswith("#"):
+            continue
+        match = re.fullmatch(r"C '(.*)' (\d+)", text)
         if not match:
+            errors.append(f"{path.name}: unparsed line: {text[:80]}")
             continue
         fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
         if fields.get("t") == "user" and fields.get("h", "").startswith("tb_top.u_cover."):
-            points.append((fields["o"], int(match.group(2))))
+            points[fields["o"]] = points.get(fields["o"], 0) + int(match.group(2))
     return points
+
+
+# The test plan's points are the ones that hnv_tb_cover declares
+def planned_cover_points(errors):
+    if not COVER_POINTS.is_file():
+        errors.append(f"{COVER_POINTS.relative_to(ROOT)} is missing")
+        return []
+    names = re.findall(r"^\s*`HNV_TB_COVER\((\w+),", COVER_POINTS.read_text(), re.M)
+    if not names:
+        errors.append(f"{COVER_POINTS.relative_to(ROOT)} declares no cover point")
+    return names
 
 
 def percent(hit, total):
@@ -198,6 +238,8 @@ def coverage_report(tests, errors):
         return
     merged = BUILD / "merged.dat"
     info = BUILD / "merged.info"
+    merged.unlink(missing_ok=True)
+    info.unlink(missing_ok=True)
     for command in (["verilator_coverage", "--write", str(merged)] + data,
                     ["verilator_coverage", "--write-info", str(info), str(merged)],
                     ["verilator_coverage", "--annotate", str(BUILD / "annotate"), str(merged)]):
@@ -206,15 +248,30 @@ def coverage_report(tests, errors):
             errors.append(f"{command[1]} failed: {result.stderr.strip()[:200]}")
             return
 
-    exclusions = read_exclusions(errors)
-    lines, branches = read_info(info)
+    if not info.is_file() or not merged.is_file():
+        errors.append("verilator_coverage wrote no merged data or lcov report")
+        return
+    exclusions, excluded_arms = read_exclusions(errors)
+    lines, branches = read_info(info, errors)
+    if not lines:
+        errors.append(f"{info.name} holds no line record of a file under rtl/")
+    if not branches:
+        errors.append(f"{info.name} holds no branch record of a file under rtl/")
     for key, reason in sorted(exclusions.items()):
         if key not in lines:
             errors.append(f"coverage exclusion {key[0]}:{key[1]} names no coverage point")
         elif lines[key] > 0:
             errors.append(f"coverage exclusion {key[0]}:{key[1]} is hit {lines[key]} times")
+    for (source, number, arm) in sorted(excluded_arms):
+        counts = [count for key, count in branches.items() if key[:2] == (source, number)
+                  and key[3] == arm]
+        if not counts:
+            errors.append(f"coverage exclusion {source}:{number}:{arm} names no branch arm")
+        elif any(counts):
+            errors.append(f"coverage exclusion {source}:{number}:{arm} is hit {sum(counts)} times")
     lines = {key: count for key, count in lines.items() if key not in exclusions}
-    branches = {key: count for key, count in branches.items() if key[:2] not in exclusions}
+    branches = {key: count for key, count in branches.items() if key[:2] not in exclusions
+                and (key[0], key[1], key[3]) not in excluded_arms}
 
     print(f"{'file':40} {'lines':>15} {'branches':>15}")
     for source in sorted({key[0] for key in lines}):
@@ -230,19 +287,23 @@ def coverage_report(tests, errors):
     branch_cov = percent(branch_hit, len(branches))
     print(f"COVERAGE lines {line_hit}/{len(lines)} {line_cov:.1f}%, "
           f"branches {branch_hit}/{len(branches)} {branch_cov:.1f}%, "
-          f"{len(exclusions)} lines excluded")
+          f"{len(exclusions)} lines and {len(excluded_arms)} branch arms excluded")
     if line_cov < COVERAGE_TARGET:
         errors.append(f"line coverage {line_cov:.1f}% is below {COVERAGE_TARGET:.0f}%")
     if branch_cov < COVERAGE_TARGET:
         errors.append(f"branch coverage {branch_cov:.1f}% is below {COVERAGE_TARGET:.0f}%")
 
-    points = read_cover_points(merged)
-    if not points:
-        errors.append("no cover points in the coverage data")
-    for name, count in sorted(points):
-        print(f"COVER  {name:32} {count}")
-        if count == 0:
+    points = read_cover_points(merged, errors)
+    planned = planned_cover_points(errors)
+    for name in planned:
+        count = points.get(name)
+        print(f"COVER  {name:32} {'missing' if count is None else count}")
+        if count is None:
+            errors.append(f"cover point {name} is not in the coverage data")
+        elif count == 0:
             errors.append(f"cover point {name} not hit")
+    for name in sorted(set(points) - set(planned)):
+        errors.append(f"cover point {name} is in the coverage data but not in the test plan")
 
 
 # ACCEPTANCE
@@ -302,6 +363,12 @@ def main():
     set_root(arguments.root, arguments.coverage)
 
     errors = []
+    tools = ["verilator"] + (["verilator_coverage"] if arguments.coverage else [])
+    missing = [tool for tool in tools if shutil.which(tool) is None]
+    if missing:
+        for tool in missing:
+            print(f"FAIL   {tool} is not installed")
+        return 1
     if arguments.acceptance:
         tests, _ = acceptance(arguments.acceptance, arguments.parts, arguments.jobs,
                               arguments.timeout, errors)
