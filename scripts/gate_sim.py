@@ -41,8 +41,9 @@ def main():
     build = ROOT / "build" / "gate" / args.top
     build.mkdir(parents=True, exist_ok=True)
     image = build / "sim.vvp"
-    command = ["iverilog", "-g2012", "-o", str(image), "-s", f"tb_gate_{unit}",
-               str(testbench), str(args.netlist), str(models)] + [str(p) for p in cell_files]
+    sources = [testbench, args.netlist, models] + cell_files
+    command = ["iverilog", "-g2012", "-I", str(testbench.parent), "-o", str(image),
+               "-s", f"tb_gate_{unit}"] + [str(path) for path in sources]
     with open(build / "build.log", "w") as log:
         if subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode != 0:
             fail(f"iverilog, see {build / 'build.log'}")

@@ -3,7 +3,6 @@
 
 module tb_gate_fw_queue;
 
-  localparam integer HalfPeriod = 1;
   localparam integer RcmdBits = 530;  // tag, SQID and SQE
   localparam integer CplBits = 57;  // tag, status, DW0
   localparam integer EvBits = 104;
@@ -12,29 +11,26 @@ module tb_gate_fw_queue;
   localparam [3:0] CtxEvFwCpl = 4'd7;
   localparam [2:0] CtrlEnabled = 3'b100;  // enabled, stop, reinit
 
-  reg                 clk;
-  reg                 rst_n;
-  reg  [         2:0] ctrl;
-  reg                 rcmd_valid;
-  reg  [RcmdBits-1:0] rcmd;
-  wire                rcmd_ready;
-  wire                head_valid;
-  wire [RcmdBits-1:0] head;
-  wire [         5:0] count;
-  reg                 pop;
-  reg                 cpl_valid;
-  reg  [ CplBits-1:0] cpl;
-  wire                cpl_ready;
-  wire                ev_valid;
-  wire [  EvBits-1:0] ev;
-  reg                 ev_ready;
-  wire                idle;
+  reg     [         2:0] ctrl;
+  reg                    rcmd_valid;
+  reg     [RcmdBits-1:0] rcmd;
+  wire                   rcmd_ready;
+  wire                   head_valid;
+  wire    [RcmdBits-1:0] head;
+  wire    [         5:0] count;
+  reg                    pop;
+  reg                    cpl_valid;
+  reg     [ CplBits-1:0] cpl;
+  wire                   cpl_ready;
+  wire                   ev_valid;
+  wire    [  EvBits-1:0] ev;
+  reg                    ev_ready;
+  wire                   idle;
 
-  integer             errors;
-  integer             cycle;
-  integer             i;
-  reg                 out_of_reset;
+  integer                i;
+  `include "gate_common.svh"
 
+  // UNIT UNDER TEST
   hnv_fw_queue dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),
@@ -55,12 +51,8 @@ module tb_gate_fw_queue;
       .idle_o           (idle)
   );
 
-  // CLOCK AND KNOWN OUTPUTS
-  initial clk = 1'b0;
-  always #HalfPeriod clk = !clk;
-
+  // KNOWN OUTPUTS
   always @(posedge clk) begin
-    cycle <= cycle + 1;
     if (out_of_reset && ^{rcmd_ready, head_valid, count, cpl_ready, ev_valid, idle} === 1'bx) begin
       $display("ERROR cycle %0d: unknown control output", cycle);
       errors = errors + 1;
@@ -77,36 +69,16 @@ module tb_gate_fw_queue;
     end
   endfunction
 
-  task automatic step;
-    @(negedge clk);
-  endtask
-
-  task automatic check(input condition, input [8*48-1:0] what);
-    if (!condition) begin
-      $display("ERROR cycle %0d: %0s", cycle, what);
-      errors = errors + 1;
-    end
-  endtask
-
   // SEQUENCE
   initial begin
-    errors       = 0;
-    cycle        = 0;
-    out_of_reset = 1'b0;
-    rst_n        = 1'b0;
-    ctrl         = 3'b000;
-    rcmd_valid   = 1'b0;
-    rcmd         = {RcmdBits{1'b0}};
-    pop          = 1'b0;
-    cpl_valid    = 1'b0;
-    cpl          = {CplBits{1'b0}};
-    ev_ready     = 1'b0;
-
-    // Every flop and macro row starts at X, and the outputs must be known once reset is applied.
-    repeat (4) step;
-    out_of_reset = 1'b1;
-    rst_n        = 1'b1;
-    step;
+    ctrl       = 3'b000;
+    rcmd_valid = 1'b0;
+    rcmd       = {RcmdBits{1'b0}};
+    pop        = 1'b0;
+    cpl_valid  = 1'b0;
+    cpl        = {CplBits{1'b0}};
+    ev_ready   = 1'b0;
+    apply_reset;
     ctrl = CtrlEnabled;
     repeat (4) step;
     check(head_valid === 1'b0 && count === 6'd0 && idle === 1'b1, "not empty after reset");
@@ -159,9 +131,7 @@ module tb_gate_fw_queue;
     repeat (4) step;
     check(ev_valid === 1'b0 && idle === 1'b1, "not idle at the end");
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED (%0d errors)", errors);
-    $finish;
+    finish_test;
   end
 
 endmodule

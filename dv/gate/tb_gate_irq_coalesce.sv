@@ -3,27 +3,22 @@
 
 module tb_gate_irq_coalesce;
 
-  localparam integer HalfPeriod = 1;
   localparam integer RequestWait = 16;  // credit to request, with slack
   localparam integer QuietCycles = 60;
   localparam [2:0] CtrlEnabled = 3'b100;  // enabled, stop, reinit
 
-  reg        clk;
-  reg        rst_n;
-  reg  [2:0] ctrl;
-  reg        credit_valid;
-  reg  [7:0] credit_vector;
-  reg        vec_valid;
-  reg [24:0] vec;  // vector, threshold, time, disable coalescing
-  wire       msix_valid;
-  wire [7:0] msix_vector;
-  reg        msix_ready;
-  wire       idle;
+  reg  [ 2:0] ctrl;
+  reg         credit_valid;
+  reg  [ 7:0] credit_vector;
+  reg         vec_valid;
+  reg  [24:0] vec;  // vector, threshold, time, disable coalescing
+  wire        msix_valid;
+  wire [ 7:0] msix_vector;
+  reg         msix_ready;
+  wire        idle;
+  `include "gate_common.svh"
 
-  integer    errors;
-  integer    cycle;
-  reg        out_of_reset;
-
+  // UNIT UNDER TEST
   hnv_irq_coalesce dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -38,12 +33,8 @@ module tb_gate_irq_coalesce;
       .idle_o         (idle)
   );
 
-  // CLOCK AND KNOWN OUTPUTS
-  initial clk = 1'b0;
-  always #HalfPeriod clk = !clk;
-
+  // KNOWN OUTPUTS
   always @(posedge clk) begin
-    cycle <= cycle + 1;
     if (out_of_reset && ^{msix_valid, msix_vector, idle} === 1'bx) begin
       $display("ERROR cycle %0d: unknown output valid %b vector %b idle %b", cycle, msix_valid,
                msix_vector, idle);
@@ -52,10 +43,6 @@ module tb_gate_irq_coalesce;
   end
 
   // STIMULUS TASKS
-  task automatic step;
-    @(negedge clk);
-  endtask
-
   task automatic configure(input [7:0] vector, input [7:0] threshold, input [7:0] time_units,
                            input no_coalescing);
     begin
@@ -120,27 +107,15 @@ module tb_gate_irq_coalesce;
 
   // SEQUENCE
   initial begin
-    errors        = 0;
-    cycle         = 0;
-    out_of_reset  = 1'b0;
-    rst_n         = 1'b0;
     ctrl          = 3'b000;
     credit_valid  = 1'b0;
     credit_vector = 8'd0;
     vec_valid     = 1'b0;
     vec           = 25'd0;
     msix_ready    = 1'b0;
-
-    // Every flop starts at X, and the outputs must be known once reset is applied.
-    repeat (4) step;
-    out_of_reset = 1'b1;
-    rst_n        = 1'b1;
-    step;
+    apply_reset;
     ctrl = CtrlEnabled;
-    if (idle !== 1'b1) begin
-      $display("ERROR: idle_o is %b after reset", idle);
-      errors = errors + 1;
-    end
+    check(idle === 1'b1, "not idle after reset");
     expect_quiet(QuietCycles);
 
     // THRESHOLD
@@ -167,13 +142,8 @@ module tb_gate_irq_coalesce;
     expect_request(8'd128);
     expect_quiet(QuietCycles);
 
-    if (idle !== 1'b1) begin
-      $display("ERROR: idle_o is %b at the end", idle);
-      errors = errors + 1;
-    end
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED (%0d errors)", errors);
-    $finish;
+    check(idle === 1'b1, "not idle at the end");
+    finish_test;
   end
 
 endmodule

@@ -1,0 +1,51 @@
+  // Shared by the gate-level benches, included inside the bench module.
+  localparam integer HalfPeriod = 1;
+
+  reg     clk;
+  reg     rst_n;
+  integer errors;
+  integer cycle;
+  reg     out_of_reset;
+
+  // CLOCK
+  initial begin
+    clk          = 1'b0;
+    cycle        = 0;
+    errors       = 0;
+    out_of_reset = 1'b0;
+    rst_n        = 1'b0;
+  end
+  always #HalfPeriod clk = !clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // STIMULUS TASKS
+  task automatic step;
+    @(negedge clk);
+  endtask
+
+  task automatic check(input condition, input [8*48-1:0] what);
+    if (condition !== 1'b1) begin
+      $display("ERROR cycle %0d: %0s", cycle, what);
+      errors = errors + 1;
+    end
+  endtask
+
+  // Every flop and macro row starts at X. The inputs must be known before
+  // this is called, and the outputs are checked from the release onwards.
+  task automatic apply_reset;
+    begin
+      rst_n = 1'b0;
+      repeat (4) step;
+      out_of_reset = 1'b1;
+      rst_n        = 1'b1;
+      step;
+    end
+  endtask
+
+  task automatic finish_test;
+    begin
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED (%0d errors)", errors);
+      $finish;
+    end
+  endtask
