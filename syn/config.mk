@@ -39,8 +39,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(HNV_BC_MACRO_LIBS)
 # OpenSTA refuses a second library of the same name, so BC reads renamed
 # copies of the macro Liberty under the work directory. A failed copy leaves
 # a missing file in the list, which stops the flow at read_liberty.
-HNV_BC_MACRO_LIBS = $(shell python3 $(HNV_ROOT)/syn/corner_libs.py \
-  $(WORK_HOME)/lib BC $(ADDITIONAL_LIBS) || echo $(WORK_HOME)/lib/copy_failed.lib)
+# The list is made once per make process and then kept, because make expands
+# exported variables for every recipe line and the copy script would
+# otherwise run about 80 times in each step.
+HNV_BC_MACRO_LIBS = $(eval HNV_BC_MACRO_LIBS := $(shell python3 \
+  $(HNV_ROOT)/syn/corner_libs.py $(WORK_HOME)/lib BC $(ADDITIONAL_LIBS) \
+  || echo $(WORK_HOME)/lib/copy_failed.lib))$(HNV_BC_MACRO_LIBS)
 
 # Every macro shape the RAM wrappers can pick. The fakeram Liberty files
 # carry one corner only, so both corners read the same tables.
