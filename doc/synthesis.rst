@@ -366,6 +366,26 @@ and 12 of ``fakeregfile_32x46``, with a Liberty area of 52,213 um2.
 Units synthesized alone
 -----------------------
 
+Every layout begins with the flow's synthesis of its unit alone, and the
+synthesis report (``synth_stat.txt``) gives the ASAP7 cells, flops, macros
+and Liberty area of that unit. The cells include the flops and macros.
+
+.. list-table:: ``make pnr SYN_TOP=<unit> SYN_F=rtl/hnv.f``, synthesis step
+   :header-rows: 1
+
+   * - Unit
+     - RTL of main
+     - Cells
+     - Flops
+     - Macros
+     - Area
+   * - ``hnv_recovery``
+     - ``703f70f``
+     - 537
+     - 105
+     - 0
+     - 78
+
 The slacks below are from ``syn/synth_timing.tcl`` on the unit's
 ``1_synth.odb``, or from OpenSTA with the flow's corners where the row is
 older than that script.
@@ -433,69 +453,74 @@ We lay out unit by unit at full size, with ``SYN_TOP`` set to one unit of
   much smaller queue and context counts, which change the tables and the
   macro shapes that the RAM wrappers pick, so it would not be the netlist
   that is taped out.
-- ``hnv_sq_arbiter`` alone was 90,298 cells at full size before its
-  restructure. Its generic cells have since fallen from 142,700 to 63,419,
-  and it has not been synthesized alone again.
 - A unit alone is small enough for two cores and a few hours.
 
 A unit alone sees the port budgets at its own ports, which is tighter than
 inside ``hnv_top`` for a path that crosses units. Paths between units are
 timed only in the whole-block synthesis.
 
+The units are laid out from a queue ordered from the smallest unit
+(``hnv_recovery``) to the largest (``hnv_queue_state``), each in a clean
+clone of its commit with ``NUM_CORES=2``. At most three runs go at once, and
+a run starts only when 10 GB of memory is free, because detail routing took
+5.5 to 8.8 GB per unit in earlier runs. ``hnv_irq_coalesce`` is laid out
+after its restructure lands.
+
+Each row names the commit of main whose RTL it holds. Units queued after
+``hnv_fw_queue`` run on commits of the layout branch that hold the same RTL
+and the once-per-process BC Liberty list of ``syn/config.mk``. Before that
+change, the flow ran ``syn/corner_libs.py`` about 80 times in every step,
+which added about 100 s of wall time to each step on the loaded machine.
+
 Unit layouts
 ------------
 
-Two units whose RTL was not under change were started with ``make pnr``
-at full size, ``hnv_irq_coalesce`` on main ``20cd269`` with two cores and
-``hnv_fw_queue`` on ``0069c03`` (RTL of main ``8412eba``) with one core.
-``hnv_host_port`` was started on ``3125f48`` (RTL of main ``ca0a3ce``) with
-one core and stopped in placement, to free its core for the per-unit
-statistics above. The machine ran far above its core count during these
-runs, so every stage took several times its usual length, and neither of the
-two finished detail routing. The ``hnv_fw_queue`` run was killed during
-detail routing, and we did not establish what killed it. We stopped the
-``hnv_irq_coalesce`` run to free the machine for the acceptance run and CI.
-The table gives the flow's figures up to the last finished stage. Its slacks
-are the worst of WC and BC, with the flow's parasitic estimates.
+Instances are the placed cells and macros after routing, fill cells
+excluded. The router's DRC count is after its last iteration. Run time is
+wall time from the start of synthesis to the end of ``make pnr``, on a
+machine with a load of 11 to 15 on its 8 cores, so it is several times the
+tools' own time. Peak memory is the largest of all steps.
 
-.. list-table:: ``make pnr SYN_TOP=<unit> SYN_F=rtl/hnv.f``, unfinished
+.. list-table:: ``make pnr SYN_TOP=<unit> SYN_F=rtl/hnv.f NUM_CORES=2``
    :header-rows: 1
 
-   * - Stage and figure
-     - ``hnv_irq_coalesce``
-     - ``hnv_fw_queue``
-   * - Floorplan, instances
-     - 33,437
-     - 15,034, 12 macros
-   * - Floorplan, core area and utilization
-     - 10,110, 42%
-     - 8,108, 41%
-   * - Floorplan, setup and hold slack
-     - 798.5, 18.6
-     - 596.3, 20.3
-   * - Clock tree, hold buffers added
-     - 21
-     - 1,499
-   * - Clock tree, setup and hold slack
-     - 318.8, 0.1
-     - 333.9, 0.0
-   * - Global route, instances and utilization
-     - 34,774, 44%
-     - 18,397, 44%
-   * - Global route, violations
+   * - Unit
+     - RTL of main
+     - Instances
+     - Utilization
+     - Nets routed
+     - Router DRC
+     - Antenna
+     - ``check_pnr.py``
+     - Run time
+     - Peak memory
+   * - ``hnv_recovery``
+     - ``703f70f``
+     - 994
+     - 53% of 192
+     - 1,095
+     - 0 after 4 iterations
      - 0
-     - 0
-   * - Global route, setup and hold slack
-     - 245.7, 39.5
-     - 312.1, 24.0
-   * - Detail route and final checks
-     - stopped in the first pass at 80%, with 3,915 violations, after 81 minutes
-     - ended in the first pass by the operating system (``Killed`` in the log)
+     - pass
+     - 72 min
+     - 1.2 GB
 
-The ``hnv_irq_coalesce`` run used the configuration of ``20cd269``, in which
-BC refused the macro Liberty, so ``scripts/check_pnr.py`` of this commit will
-fail it on ``STA-1140`` even though the unit holds no macro. The other two
-runs use the copies.
+The slacks are from ``syn/final_timing.tcl``, which times ``6_final.odb``
+with the extracted ``6_final.spef`` at each corner.
+
+.. list-table:: ``make pnr``, routed slacks with extracted parasitics
+   :header-rows: 1
+
+   * - Unit
+     - Setup, WC
+     - Hold, WC
+     - Setup, BC
+     - Hold, BC
+   * - ``hnv_recovery``
+     - 906.7
+     - 81.3
+     - 1,212.0
+     - 36.0
 
 Earlier layouts
 ---------------
@@ -503,7 +528,6 @@ Earlier layouts
 These two layouts were made before commit ``71bd0b3`` recorded them, with
 the configuration of that time (macro Liberty refused at BC). Both units have
 changed since.
-
 
 .. list-table:: ``make pnr SYN_TOP=<unit> SYN_F=rtl/hnv.f``, before ``71bd0b3``
    :header-rows: 1
@@ -555,13 +579,22 @@ and takes both port budgets, which it would not inside ``hnv_top``.
 The routed slacks are from OpenSTA on ``6_final.odb`` with the flow's
 extracted ``6_final.spef``.
 
+Two later runs at full size, ``hnv_irq_coalesce`` on main ``20cd269`` and
+``hnv_fw_queue`` on the RTL of main ``8412eba``, ended in the first pass of
+detail routing without a result. The first was stopped after 81 minutes with
+3,915 violations at 80% of the pass, and the second was killed by the
+operating system (``Killed`` in the log) while other jobs held most of the
+memory. Both reached global routing with no violation.
+
 Gate-level simulation
 ---------------------
 
 ``make gate SYN_TOP=hnv_<name>`` compiles ``dv/gate/tb_gate_<name>.sv`` with
 the unit's synthesized netlist (``1_2_yosys.v``), the ASAP7 RVT cell models and
 empty cells of the flow, and ``dv/gate/fakeram_models.v``, and runs it in
-Icarus. The cells' timing checks are not simulated (Icarus prints a
+Icarus. ``GATE_NETLIST`` selects another netlist, such as the routed
+``6_final.v`` of a layout. The benches share their clock, reset and check
+tasks through ``dv/gate/gate_common.svh``. The cells' timing checks are not simulated (Icarus prints a
 ``sorry`` line for each edge-sensitive ``ifnone`` path and drops it), so the
 run checks function and reset only.
 
@@ -583,6 +616,15 @@ as in the RTL view of the RAM tile.
      - Commit
      - Test
      - Result
+   * - ``hnv_recovery``, routed ``6_final.v``
+     - ``703f70f``
+     - Enable held off until tags clear, admin CQ and SQ commands with
+       their base, size, class and burst checked and held three cycles
+       before ``qcmd_ready_i``, CSTS.RDY, a shutdown event, and a disable
+       with one unit busy in which the drain waits for that unit after the
+       acknowledge, then the reinitialization pulse, EvtDrainDone and RDY
+       low
+     - pass, every control output known from reset
    * - ``hnv_irq_coalesce``, full size
      - ``20cd269``
      - Threshold, admin vector, coalescing disabled and zero time on
@@ -597,27 +639,23 @@ as in the RTL view of the RAM tile.
      - pass, every control output known from reset
 
 With the fakeregfile model changed to store inverted data, the
-``hnv_fw_queue`` test fails on the first word read back.
+``hnv_fw_queue`` test fails on the first word read back. With the expected
+admin SQ burst changed from 3 to 2, the ``hnv_recovery`` test fails on the
+admin SQ command. After the tasks were shared, the ``hnv_recovery`` and
+``hnv_fw_queue`` benches were run again on the synthesized netlists of
+``703f70f`` and passed. The ``hnv_irq_coalesce`` bench has been compiled
+since, but not run on a netlist.
 
 Not run
 -------
 
 - ASAP7 cells and area per unit for the whole block. The hierarchical
-  ``make synth`` did not finish (see above), so the per-unit table gives
-  generic cells.
-- Whole-block synthesis and timing on the current RTL, including the arbiter
-  restructure of main ``2f621c7``. The last figures are from the earlier
-  flat run.
+  ``make synth`` on main ``703f70f`` was still in ABC when this was written,
+  so the per-unit table of the whole block gives generic cells.
+- Whole-block timing on the current RTL. The last figures are from the
+  earlier flat run.
 - A reduced-size ``hnv_top``, which we decided against (see the layout plan).
-- Layout of ``hnv_seg_walk``, ``hnv_cpl_engine`` and ``hnv_host_port``
-  (stopped in placement), whose RTL was not under change, for lack of time
-  and cores.
-- Layout of the units whose RTL was under change: ``hnv_regs``,
-  ``hnv_recovery``, ``hnv_queue_state``, ``hnv_cmd_parser``,
-  ``hnv_dispatch`` and ``hnv_desc_fetch``, ``hnv_sq_arbiter``,
-  ``hnv_sq_fetch`` and ``hnv_ctx_table``, and ``hnv_dma_c2h`` and
-  ``hnv_dma_h2c``. ``hnv_queue_state`` and ``hnv_cpl_engine`` are the
-  largest units and may not fit one layout at full size.
-- Gate-level simulation of a routed netlist (``6_final.v``).
-- ``syn/final_timing.tcl`` and the per-corner checks of
-  ``scripts/check_pnr.py`` on a finished layout, since none finished.
+- Layout of every unit except ``hnv_recovery``. ``hnv_host_port`` and
+  ``hnv_fw_queue`` were in placement and routing when this was written, and
+  the other units were queued. ``hnv_queue_state`` and ``hnv_cpl_engine``
+  are the largest units and may not fit one layout at full size.
