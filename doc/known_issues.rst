@@ -9,12 +9,7 @@ hang entries.
 Failing tests
 -------------
 
-- ``top_fw_backend_tag``: a back-end transfer request for the tag of a routed
-  command, sent after the firmware descriptor fetch of that tag is done, is
-  accepted and moves data between the buffer and host memory. The Back-end
-  port section of ``doc/interface.rst`` gives an abort with EvtBackendBreach,
-  because the tag never had a command request. The same request before the
-  fetch is refused with EvtDescNotReady as specified.
+None.
 
 Targets not yet measured or met
 -------------------------------
@@ -45,10 +40,9 @@ Targets not yet measured or met
   only whole-block timing figures are from an older flat run. ``make
   unit-stat`` gives 500,162 generic cells and 75,741 flops for the block
   before technology mapping.
-- The interrupt coalescer (about 28,800 generic gates) and the per-SQ
-  pointers of the queue state (about 6,200 bits) stay in flops and are read
-  at one index per cycle in places. Neither has been moved behind a RAM
-  wrapper.
+- The per-SQ pointers of the queue state (about 6,200 bits) stay in flops
+  and are read at one index per cycle in places. They have not been moved
+  behind a RAM wrapper.
 - ``make coverage`` has not completed. One run on the design of ``12d2f3a``
   was stopped after the unit tests and 26 of the then 31 top-level tests,
   with 97.9 % of lines and 97.9 % of branches hit by those tests and no
@@ -81,16 +75,14 @@ Weaknesses found by reasoning or review
   drain-window assertion in ``hnv_top`` fires on it. The device-to-host lane
   shift takes no input in the cycle in which it ends a job whose output is
   one beat longer than its input. No test has hit this case.
-- The MSI-X sink still times a request that covers at most THR CQEs from the
-  previous request, not from the first CQE credited after it, so in the
-  random tests it allows a timer that fires early. Only ``top_coalesce``
-  checks the later start.
-- ``top_reset_stale_tag`` still takes either EvtBackendBreach or
-  EvtDescNotReady for its stale transfer request, while the specification
-  now gives one outcome for a tag whose descriptors are not ready.
-- ``top_cqe_write_error_delete`` takes the CQ tail when firmware reads
-  EvtCqeWriteError, so a CQE write whose AW was taken between the failed B
-  and that read would not be caught.
+- The MSI-X sink times a request that covers at most THR CQEs from the B of
+  the oldest CQE not yet covered. When a CQE B came less than 64 cycles
+  before the previous request, it cannot tell whether the block credited that
+  CQE before or after the handshake, so it times from the previous request
+  instead, which lets a timer started at the handshake pass. This is the
+  usual case after a request by threshold or CD. ``top_coalesce`` times its
+  timer requests from the first CQE B, so that it fails on such a timer. The
+  random tests use TIME = 1, for which the check has no floor.
 - The unit testbenches were written by the designers of their units. Only the
   top-level testbench was written without reading the RTL. The completion
   engine, host-to-device DMA and descriptor walk benches have been gone
@@ -104,15 +96,6 @@ Weaknesses found by reasoning or review
   count inside the prefetch after every phase. Only the pass-by and recovery
   tests also show it at the ports.
 - Mutant m28 is waived by argument, not by an ``eqy`` or ``mcy`` proof.
-- A back-end transfer request that names a routed command is served once
-  firmware has fetched that command's descriptors, because the context
-  table's transfer check does not look at where a request came from. The
-  back-end rules allow transfers only after a command request, which a
-  routed command never has, while the "Firmware and back end on one tag" row
-  of the interface specification checks both sources on one tag, so the
-  outcome is not settled. Routing whole namespaces makes such tags more
-  common. ``top_fw_backend_tag`` sends one and expects EvtBackendBreach (see
-  Failing tests).
 - The formal check of the completion engine's CQE acknowledgement and
   crediting (``cpl_credit`` in ``make formal``) is bounded at 18 cycles and
   does not reach a full CQE-B FIFO. The DMA's share of the CQE ordering has
@@ -120,10 +103,16 @@ Weaknesses found by reasoning or review
 - The SQ credit flags are updated by a broadcast of one CQ per cycle. When
   many CQs turn from no credit to credit at once, an SQ of the last CQ
   broadcast can become eligible up to 129 cycles late. No test forces this.
-- The interrupt coalescer keeps its per-vector settings, counts and timers in
-  flops and compares every vector in each cycle (about 28,800 generic gates
-  in a flattened Yosys synthesis). Moving them behind a RAM wrapper needs a
-  serial timer scan and has not been done.
+- The coalescer's tables are now behind ``hnv_ram_1r1w``, but each is below
+  the 4,096 bits at which the wrapper picks a macro, so they stay flop arrays.
+  The unit now holds more flops than the design it replaced, and fewer other
+  cells.
+- ``coal_random`` and ``coal_scan_same_cycle`` still pass with the
+  forwarding of a new count from the credit path to the coalescer's timer
+  scan removed, and no other test was tried on that probe. Without the
+  forwarding, the scan misses a credit counted in the two cycles before it
+  checks the vector, so a THR lowered just below that count is acted on one
+  scan round (33 cycles) later.
 - The back-end model matches a command request to a waiting command by its
   fields, so two commands in flight with equal fields are told apart only by
   FUA. When such twins differ in an injected fault (a data buffer error or a
