@@ -5,7 +5,7 @@ module tb_gate_fw_queue;
 
   localparam integer RcmdBits = 530;  // tag, SQID and SQE
   localparam integer CplBits = 57;  // tag, status, DW0
-  localparam integer EvBits = 104;
+  localparam integer EvBits = 105;
   localparam integer Entries = 32;
   localparam integer ReadyWait = 8;
   localparam [3:0] CtxEvFwCpl = 4'd7;
@@ -119,11 +119,12 @@ module tb_gate_fw_queue;
     cpl_valid = 1'b0;
     repeat (ReadyWait) if (ev_valid !== 1'b1) step;
     check(ev_valid === 1'b1, "no completion event");
-    check(ev[103:94] === 10'd517 && ev[93:90] === CtxEvFwCpl, "event tag or op differs");
-    check(ev[46:32] === 15'h1234 && ev[31:0] === 32'hCAFE_F00D, "event status or DW0 differs");
+    check(ev[104:95] === 10'd517 && ev[94:91] === CtxEvFwCpl, "event tag or op differs");
+    check(ev[47:33] === 15'h1234 && ev[32:1] === 32'hCAFE_F00D, "event status or DW0 differs");
+    check(ev[0] === 1'b0, "completion marked as a firmware transfer");
     repeat (3) begin
       step;
-      check(ev_valid === 1'b1 && ev[103:94] === 10'd517, "event not held");
+      check(ev_valid === 1'b1 && ev[104:95] === 10'd517, "event not held");
     end
     ev_ready = 1'b1;
     step;
