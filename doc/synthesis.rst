@@ -95,8 +95,8 @@ Full design by unit
 as a module and stops before technology mapping. The cells are therefore
 generic gates (AND, OR, XOR, NOT and MUX of Yosys), which do not map one to
 one onto ASAP7 cells. The flops are mapped to ASAP7 cells, so their count and
-area are exact. The run took 11 minutes and 1.6 GB, while the mapped run
-below did not finish in 58 minutes.
+area are exact. The run took 11 minutes and 1.6 GB, against 102 minutes for
+the mapped run below, which gives ASAP7 cells per unit.
 
 .. list-table:: ``make unit-stat`` (its script, run on main ``2f621c7``)
    :header-rows: 1
@@ -209,80 +209,151 @@ Whole-block synthesis
 
 Keeping the units as modules is the default of ``make synth`` for
 ``hnv_top`` (``syn/keep_units.tcl``), so that ``synth_stat.txt`` gives
-ASAP7 cells and area per unit. That run was started on the RTL of main
-``8412eba`` and stopped after 58 minutes. ABC had mapped
-``hnv_cmd_parser`` and had spent 38 minutes on ``hnv_cpl_engine`` without
-finishing, on a machine shared with other jobs. It gave no figures.
+ASAP7 cells and area per unit. The run on main ``703f70f`` (``NUM_CORES=2``,
+``TMPDIR=/tmp``, at ``nice -n 10`` beside three layouts) finished in
+102 minutes with a peak of 1.8 GB. Yosys took 94 of those minutes, and ABC
+spent about 47 of them on ``hnv_cpl_engine`` alone. An earlier run of the
+same target was stopped after 58 minutes in that mapping, which was slow
+rather than stalled.
 
-The figures below are from an earlier flat ``make synth``
-(``SYN_TOP=hnv_top``, ``SYN_F=rtl/hnv.f``), measured before commit
-``71bd0b3`` recorded them. Its exact commit was not recorded, and the RTL has
-changed since. It completed in 83 minutes, most of it in ABC technology
-mapping of the flattened netlist (525,323 nodes).
+.. list-table:: ``make synth`` on main ``703f70f``, per unit
+   :header-rows: 1
 
-.. list-table:: ``make synth``, flat, before ``71bd0b3``
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Area
+   * - ``hnv_cmd_parser``
+     - 20,588
+     - 4,480
+     - 0
+     - 3,053
+   * - ``hnv_cpl_engine``
+     - 93,885
+     - 10,620
+     - 24
+     - 18,270
+   * - ``hnv_ctx_table``
+     - 31,207
+     - 3,523
+     - 28
+     - 21,629
+   * - ``hnv_desc_fetch``
+     - 38,481
+     - 5,979
+     - 10
+     - 13,456
+   * - ``hnv_dispatch``
+     - 16,460
+     - 2,878
+     - 0
+     - 2,235
+   * - ``hnv_dma_c2h``
+     - 30,929
+     - 4,968
+     - 4
+     - 5,272
+   * - ``hnv_dma_h2c``
+     - 59,208
+     - 10,447
+     - 4
+     - 19,216
+   * - ``hnv_fw_queue``
+     - 14,318
+     - 2,744
+     - 12
+     - 3,035
+   * - ``hnv_host_port``
+     - 8,036
+     - 1,539
+     - 0
+     - 1,162
+   * - ``hnv_irq_coalesce``
+     - 28,372
+     - 5,040
+     - 0
+     - 4,052
+   * - ``hnv_queue_state``
+     - 109,303
+     - 12,581
+     - 8
+     - 14,845
+   * - ``hnv_recovery``
+     - 537
+     - 105
+     - 0
+     - 78
+   * - ``hnv_regs``
+     - 11,675
+     - 1,871
+     - 0
+     - 1,563
+   * - ``hnv_seg_walk``
+     - 12,349
+     - 2,045
+     - 8
+     - 4,447
+   * - ``hnv_sq_arbiter``
+     - 39,069
+     - 2,809
+     - 0
+     - 4,710
+   * - ``hnv_sq_fetch``
+     - 22,704
+     - 4,144
+     - 1
+     - 5,943
+   * - ``hnv_top``
+     - 3
+     - 0
+     - 0
+     - 0
+   * - Total
+     - 537,124
+     - 75,773
+     - 99
+     - 122,965
+
+The cells include flops and macros, and the area is Liberty area with the
+macros. The 99 macros are 11 of ``fakeram7_256x256``, 18 of
+``fakeram7_256x32``, 6 of ``fakeram7_64x28``, 52 of ``fakeregfile_128x64``
+and 12 of ``fakeregfile_32x46``, with an area of 52,232. ``hnv_irq_coalesce``
+is the flop version of ``703f70f``, and its restructure behind a RAM wrapper
+landed later. ``hnv_regs``, ``hnv_dispatch``, ``hnv_ctx_table`` and the
+context event type have also changed since.
+
+.. list-table:: ``make synth`` on main ``703f70f``, whole block
    :header-rows: 1
 
    * - Quantity
      - Value
-   * - Cells, macros included
-     - 563,040
-   * - Flops
-     - 74,344
-   * - Area, macros included
-     - 125,276
-   * - Area of flops
-     - 27,667
-   * - Macros
-     - 127
    * - Setup slack, WC
-     - 255.0
+     - 305.7
    * - Setup slack, BC
-     - 581.2
+     - 615.3
    * - Hold slack, WC
      - 47.9
    * - Hold slack, BC
-     - -1.9 (617 endpoints)
+     - -1.9
 
-No setup path fails at either corner. The BC hold failures are flops that
-drive macro write data directly (``u_dma_c2h.fill_data_q`` into
-``u_stage_ram``, and ``u_cmd_parser.ctx_new_o`` into ``u_fw_queue``). They
-are timed with an ideal clock and no hold buffers, which clock tree synthesis
-and the hold repair after it will add.
+No setup path fails at either corner. The worst BC hold endpoints are the
+write data pins of ``u_dma_c2h.u_stage_ram``, driven straight from flops.
+They are timed with an ideal clock and no hold buffers, which clock tree
+synthesis and the hold repair after it add, so this figure does not fail the
+target. The same pins failed by the same 1.9 ps in the older flat run.
 
-The ten worst setup endpoints at WC are in two units.
-
-.. list-table:: ``make synth``, WC corner
-   :header-rows: 1
-
-   * - Startpoint
-     - Endpoint
-     - Slack
-     - Unit
-   * - ``u_pick.index_o[0]``
-     - ``s1_q[25]``
-     - 255.0
-     - ``u_cpl_engine``
-   * - ``u_pick.index_o[0]``
-     - ``s1_q[23]``
-     - 259.8
-     - ``u_cpl_engine``
-   * - ``be_rsp_i[21]``
-     - ``be_req_o[2]``
-     - 309.1
-     - ``u_dispatch``
-   * - ``u_pick.index_o[0]``
-     - ``raddr_in[4]`` of seven ``u_entry_ram`` macros
-     - 381.1
-     - ``u_cpl_engine``
+Six of the ten worst setup endpoints at WC are the ``s1_q`` flops of
+``u_cpl_engine`` (305.7 to 367.2), three are read address pins of its
+``u_entry_ram`` macros (431.8), and one is ``be_req_o[2]`` (382.0), which
+``u_dispatch`` drives from ``be_rsp_i`` through the unit and so takes both
+port budgets.
 
 The ``u_cpl_engine`` paths start at the pick index of ``u_pick`` and pass a
-chain of twelve buffers, which ABC built for its fanout, before the read
-address mux of ``u_entry_ram``. The last gate (an ``OR5x1`` with 25 loads)
-takes 797 ps, so these slacks will change once the flow buffers that net
-after placement. The
-``u_dispatch`` path runs from a port to a port through the unit, so it takes
-both port budgets.
+chain of ten buffers, which ABC built for its fanout, before the read
+address mux of ``u_entry_ram``. The last gate (an ``AO221x1`` with 25 loads)
+takes 805 ps, so these slacks will change once the flow buffers that net
+after placement.
 
 The memory check reports 47 inferred memories. The largest is 3,264 bits
 (the 64 by 51 request descriptor RAM of ``u_dma_h2c``), below
@@ -290,78 +361,9 @@ The memory check reports 47 inferred memories. The largest is 3,264 bits
 memory is a FIFO, a register array or a RAM tile that the wrapper keeps in
 flops by design.
 
-The RAM wrappers place the following macros. The second column counts them
-in the elaborated netlist and the third in the synthesized one.
-
-.. list-table:: ``make synth``
-   :header-rows: 1
-
-   * - Unit and RAM
-     - Macro
-     - Elaborated
-     - Synthesized
-   * - ``u_sq_fetch.u_stage_ram``
-     - ``fakeram7_256x256``
-     - 1
-     - 1
-   * - ``u_desc_fetch.u_pool.u_pool_ram``
-     - ``fakeram7_256x256``
-     - 2
-     - 2
-   * - ``u_dma_h2c.u_reasm`` (four banks)
-     - ``fakeram7_256x256``
-     - 4
-     - 4
-   * - ``u_ctx_table.u_fields_ram``
-     - ``fakeram7_256x32``
-     - 36
-     - 32
-   * - ``u_desc_fetch.u_pool.u_map_ram``
-     - ``fakeram7_256x32``
-     - 8
-     - 8
-   * - ``u_seg_walk.u_cursor_ram``
-     - ``fakeram7_256x32``
-     - 8
-     - 8
-   * - ``u_queue_state.u_cq_ram``
-     - ``fakeram7_256x32``
-     - 2
-     - 2
-   * - ``u_queue_state.u_sq_ram``
-     - ``fakeram7_64x28``
-     - 6
-     - 6
-   * - ``u_cpl_engine.u_entry_ram``
-     - ``fakeregfile_128x64``
-     - 16
-     - 16
-   * - ``u_cpl_engine.u_link_ram``
-     - ``fakeregfile_128x64``
-     - 8
-     - 8
-   * - ``u_ctx_table.u_update.u_state_ram``
-     - ``fakeregfile_128x64``
-     - 16
-     - 16
-   * - ``u_ctx_table.u_tag_alloc`` free list
-     - ``fakeregfile_128x64``
-     - 8
-     - 8
-   * - ``u_dma_c2h.u_stage_ram``
-     - ``fakeregfile_128x64``
-     - 4
-     - 4
-   * - ``u_fw_queue.u_fifo.u_ram``
-     - ``fakeregfile_32x46``
-     - 12
-     - 12
-
-Synthesis removes the ninth column of ``u_ctx_table.u_fields_ram`` (four
-``fakeram7_256x32``), because nothing reads the context field bits that it
-holds. The remaining 127 macros are 7 of ``fakeram7_256x256``, 50 of
-``fakeram7_256x32``, 6 of ``fakeram7_64x28``, 52 of ``fakeregfile_128x64``
-and 12 of ``fakeregfile_32x46``, with a Liberty area of 52,213 um2.
+An older flat ``make synth``, measured before commit ``71bd0b3`` on RTL that
+has changed since (127 macros, 563,040 cells), finished in 83 minutes with
+setup slacks of 255.0 at WC and 581.2 at BC and the same worst paths.
 
 Units synthesized alone
 -----------------------
@@ -649,11 +651,8 @@ since, but not run on a netlist.
 Not run
 -------
 
-- ASAP7 cells and area per unit for the whole block. The hierarchical
-  ``make synth`` on main ``703f70f`` was still in ABC when this was written,
-  so the per-unit table of the whole block gives generic cells.
-- Whole-block timing on the current RTL. The last figures are from the
-  earlier flat run.
+- Whole-block synthesis of the RTL that landed after ``703f70f``, which
+  includes the coalescer restructure.
 - A reduced-size ``hnv_top``, which we decided against (see the layout plan).
 - Layout of every unit except ``hnv_recovery``. ``hnv_host_port`` and
   ``hnv_fw_queue`` were in placement and routing when this was written, and
