@@ -348,16 +348,18 @@ in the repository.
 
    * - variant
      - counterexample
-     - planned RTL test
+     - RTL test
    * - data phase ends at the command response, ignoring the open-transfer
        count
      - a transfer is accepted, the back end sends the command response early,
        and the CQE is issued before the data B
-     - ``cpl_early_cmd_response_waits_data_b``
+     - ``top_cpl_early_cmd_response_waits_data_b`` (fails, see the known
+       issues)
    * - the data phase is checked only at the command response
      - the command response arrives before the last transfer response, the
        count then reaches zero, and the command never completes (deadlock)
-     - ``cpl_cmd_response_before_last_transfer_response``
+     - ``top_cpl_cmd_response_before_last_transfer_response`` (fails, see
+       the known issues)
    * - (c) head doorbell checked against the B-acknowledged tail
      - the host reads a CQE that has landed but whose B is outstanding, and
        its head doorbell is rejected
@@ -388,7 +390,11 @@ in the repository.
    * - aborted transfer answered before its B
      - a transfer is aborted by the disable with a write outstanding, and the
        host B then reaches an idle transfer
-     - ``cpl_disable_aborts_after_data_b``
+     - none directed. The disable tests (``top_disable`` and its variants)
+       abort transfers with host writes outstanding. The assertions
+       ``a_drain_host_b`` and ``a_drain_buf_b`` of ``hnv_top`` require every
+       B of the drain to be taken, but no check looks at when the aborted
+       transfer is answered
    * - (a) removal of the last entry loads the head at R2
      - the last entry is removed, an add in the next cycle makes a new head,
        and R2 overwrites it with the stale link

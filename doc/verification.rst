@@ -268,142 +268,189 @@ Tests
 Each test is a ``+TEST`` name of ``tb_top``. The runner gives every entry of
 ``dv/top/tests.txt`` its own seed.
 
-.. table::
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
 
-   ====================  ========================================================================
-   Test                  What it does
-   ====================  ========================================================================
-   qd1_read              Admin queue, one I/O pair, one 4 KiB Read
-   qd1_write             4 KiB Write and the Read of the same LBA
-   qd1_flush             Flush on two namespaces
-   qd1                   The three above and 512-byte LBAs
-   prp_two_pages         PRP1 at an offset with exactly two pages, for 4 KiB and 512-byte LBAs
-   prp_list_chain        PRP lists whose last entry chains at the page end, one that fills
-                         its page exactly, a 1 MiB list that chains once, and chained list
-                         pages that start at an offset
-   xfer_1mib_4k          1 MiB Write and Read with 4 KiB LBAs, whole and split transfers
-   xfer_1mib_512         The same with 512-byte LBAs
-   prp1_offsets          Reads and Writes with PRP1 at every dword offset of a page
-   doorbell_wrap         SQs of 8 and 5 entries and CQs of 4 and 3, wrapping many times
-   doorbell_invalid      Tail and head values at or above the size, a head past the issued
-                         tail, an overrun of the head, doorbells of queues that do not exist,
-                         and doorbells while disabled
-   parser_errors         Every parser status, their priority, the PRP offset checks and the
-                         routed commands
-   host_errors           SLVERR and DECERR on host data, buffer errors, back-end status and
-                         descriptor read errors, each followed by a good command
-   sgl                   SGL data blocks, segments, last segments and bit buckets
-   cq_full               32 SQs feed one 64-entry CQ that the host stops draining, 1,024
-                         commands
-   random_one            Mixed Read, Write and Flush on one queue with random sizes, offsets,
-                         SGLs and errors, reordering host, backpressure on every port
-   random_many           The same on 4 to 16 queues that partly share CQs, RR or WRR
-   acceptance            The acceptance mix (see below), 2,000 commands in ``make test``
-   reset_only            Reset after bring-up, register values after reset, bring-up again
-   reset_first_cycle     Register accesses and a back-end transfer request offered through
-                         reset and in the first cycle after it. The request must raise
-                         EvtDescNotReady and no EvtBackendBreach
-   reset_mid_traffic     Reset in the middle of random traffic, then bring-up and traffic
-   disable               Disable with 64 host reads open, host writes owing W beats, open
-                         transfers, CQE writes in flight, three routed commands queued and a
-                         full CQ with more SQEs posted behind it. Checks ``N_stop`` and
-                         ``T_drain``, EvtDisable, EvtDrainDone, an empty routed-command FIFO
-                         and the recovery state, then enables again and runs the capacity
-                         check
-   disable_host,         The same with host R and B slow and AR, AW and W ready at 30 %,
-   disable_buffer,       with a slow buffer, with command and transfer-response ready at
-   disable_backend,      10 % and slow command responses, or with MSI-X ready at 3 %
-   disable_msix
-   disable_desc          The same with six PRP list reads answering 1,500 cycles late, so
-                         that a descriptor read is the last response owed
-   disable_routed_fifo   Twelve routed commands left in the FIFO at the disable. The FIFO
-                         must be empty after the drain and none of them may come back
-   disable_full_cq       A full CQ holding PRP list commands at the disable, then list
-                         commands on four queues with coalescing vectors
-   disable_enable\_      New admin queues and CC.EN = 1 written while the drain waits for
-   during_drain          the firmware acknowledge. The recovery state must stay draining,
-                         and the block must finish the drain and then create the new
-                         admin queues from scratch
-   reset_stale_tag       ``rst_ni`` alone while the back end and firmware hold tags, a CSTS
-                         read presented as reset ends, a stale transfer request, which must
-                         raise EvtDescNotReady and no EvtBackendBreach, and CC.EN = 1
-                         before the tags-clear bit, which must not set RDY until firmware
-                         sets the bit
-   delete_sq_in_flight   Delete SQ through the firmware window with one read of SQEs at the
-                         back end, six reads outstanding and one read not yet issued, then
-                         re-create the SQ on the same CQ and delete both SQs and the CQ
-                         through admin commands
-   cqe_write_error\_     SLVERR on one CQE write, the CQ halt with no CQE AW after the failed
-   delete                B, deletion of its SQ and CQ, and the capacity check
-   sqe_fetch_error       SLVERR, then DECERR, on the second of several outstanding SQE reads
-                         with slow SQE data, and a firmware resume written at once
-   full_cq_lists         A CQ of ten entries fills with 1 MiB PRP list reads while list
-                         commands of three other CQs complete
-   errors_directed       SLVERR and DECERR on data reads, data writes, PRP list reads, SGL
-                         segment reads, buffer reads and writes, and SQE reads
-   errors_random_a, _b   Random traffic in which a quarter of the commands meet an error and
-                         about one SQE in 50 fails to read, with firmware resuming
-   xfer_order            SGL Reads whose second transfer lies in a bit bucket while the
-                         first still reads the buffer, then the same with PRP
-   latency               The QD1 read latency measurement, one test line per seed index
-                         (``top_latency_s1`` to ``_s5``)
-   urgent_latency        The urgent fetch latency measurement, one test line per seed index
-                         (``top_urgent_latency_s1`` to ``_s5``)
-   perf_reads            The 4 KiB random read rate
-   perf_seq_read         The 128 KiB sequential read rate
-   perf_seq_write        The 128 KiB sequential write rate
-   fw_routed_list        Routed commands with data moved by firmware transfers after a
-                         descriptor fetch: Get Log Page of 16 KiB with a PRP list, and with
-                         PRP1 at an offset and a list that chains, vendor Reads and Writes on
-                         an I/O queue with SGL segments, bit buckets and PRP lists, and a
-                         256 KiB vendor Read beside hardware Reads
-   fw_xfer_errors        Firmware transfers sent before the fetch, of zero length, with a
-                         length, offset or buffer address that is not a dword multiple, with
-                         a gap and with an overlap, all answered status 3. Fetch errors (list
-                         read SLVERR, list entry offset, unknown SGL type, more than 256
-                         list entries) and a transfer after each. A host error and a buffer
-                         error on a transfer, which override the firmware status.
-   fw_routing            Unsupported I/O opcodes, admin opcodes, fused pairs (with Read and
-                         Write) and broadcast Flush reach firmware with their SQID and SQE,
-                         and the CQE carries the firmware status (DNR included) and DW0. 40
-                         routed commands beside hardware Reads fill the routed FIFO. A second
-                         completion and completions for free tags write no CQE.
-   fw_ns_route           Namespace 2 marked for routing in FwNsCtrl and read back. Reads
-                         and Writes on it reach firmware, which moves their data after a
-                         descriptor fetch, and a Flush and a Read get a firmware status and
-                         DW0, while Reads, Writes and Flushes on namespaces 1 and 32 run in
-                         hardware on the same queues. An out-of-range Read and a PSDT 11b
-                         Write on the marked namespace also reach firmware. The mark on an
-                         inactive namespace still gives Invalid Namespace. Three commands
-                         held in the routed FIFO while the mark is cleared stay with
-                         firmware, and later commands on namespace 2 run in hardware and
-                         read what firmware wrote.
-   fw_events             Back-end transfer requests of zero length, of a length or address
-                         that is not a dword multiple, with a gap and past the data length,
-                         each answered aborted with EvtBackendBreach while the command
-                         finishes with good data. CC.SHN 1 and 2 raise EvtShutdown, SHST and
-                         CFS written in FwCtrl show in CSTS, and CC.SHN = 0 raises nothing.
-   fw_backend_tag        A back-end transfer request for the tag of a routed command must
-                         be answered aborted, with EvtDescNotReady before the descriptor
-                         fetch of that tag and EvtBackendBreach after it
-   coalesce              One vector per case, commands one at a time, request count after
-                         each CQE against the model: THR 3, a CD write that sends the
-                         leftover CQEs, a burst of 24 after which at most THR CQEs wait,
-                         timers of 1 and 2 units below the threshold, started a full TIME
-                         after the previous request and timed from the first CQE B, CD,
-                         TIME 0, and a CQ with interrupts off on a vector with CD set
-   shared_vectors        Four CQs and a second SQ on one vector with THR 3, one CQ with
-                         interrupts off, and the admin CQ on vector 0 with THR 7 and TIME 255,
-                         which must still raise one request per admin CQE
-   wrr_weights           WRR with HPW 3, MPW 1, LPW 0 and bursts of 2, 4 and 8 SQEs on two
-                         queues per class, all loaded with Flushes, then with the medium class
-                         empty, then urgent and admin SQEs rung under that load
-   rr_shares             Round robin over six loaded queues of mixed priority and burst
-   hol_blocking          A 1 MiB Read cut into 512-byte transfers beside 4 KiB Reads at depth
-                         4 on four other queues
-   arb_burst             Reads of 8 SQEs for burst 8, one read of 5 when 5 are posted, bursts
-                         of 2, and reads cut at the 4 KiB page of a 128-entry SQ
-   ====================  ========================================================================
+   * - Test
+     - What it does
+   * - qd1_read
+     - Admin queue, one I/O pair, one 4 KiB Read
+   * - qd1_write
+     - 4 KiB Write and the Read of the same LBA
+   * - qd1_flush
+     - Flush on two namespaces
+   * - qd1
+     - The three above and 512-byte LBAs
+   * - prp_two_pages
+     - PRP1 at an offset with exactly two pages, for 4 KiB and 512-byte LBAs
+   * - prp_list_chain
+     - PRP lists whose last entry chains at the page end, one that fills its
+       page exactly, a 1 MiB list that chains once, and chained list pages that
+       start at an offset
+   * - xfer_1mib_4k
+     - 1 MiB Write and Read with 4 KiB LBAs, whole and split transfers
+   * - xfer_1mib_512
+     - The same with 512-byte LBAs
+   * - prp1_offsets
+     - Reads and Writes with PRP1 at every dword offset of a page
+   * - doorbell_wrap
+     - SQs of 8 and 5 entries and CQs of 4 and 3, wrapping many times
+   * - doorbell_invalid
+     - Tail and head values at or above the size, a head past the issued tail,
+       an overrun of the head, doorbells of queues that do not exist, and
+       doorbells while disabled
+   * - parser_errors
+     - Every parser status, their priority, the PRP offset checks and the
+       routed commands
+   * - host_errors
+     - SLVERR and DECERR on host data, buffer errors, back-end status and
+       descriptor read errors, each followed by a good command
+   * - sgl
+     - SGL data blocks, segments, last segments and bit buckets
+   * - cq_full
+     - 32 SQs feed one 64-entry CQ that the host stops draining, 1,024 commands
+   * - random_one
+     - Mixed Read, Write and Flush on one queue with random sizes, offsets,
+       SGLs and errors, reordering host, backpressure on every port
+   * - random_many
+     - The same on 4 to 16 queues that partly share CQs, RR or WRR
+   * - acceptance
+     - The acceptance mix (see below), 2,000 commands in ``make test``
+   * - reset_only
+     - Reset after bring-up, register values after reset, bring-up again
+   * - reset_first_cycle
+     - Register accesses and a back-end transfer request offered through reset
+       and in the first cycle after it. The request must raise EvtDescNotReady
+       and no EvtBackendBreach
+   * - reset_mid_traffic
+     - Reset in the middle of random traffic, then bring-up and traffic
+   * - disable
+     - Disable with 64 host reads open, host writes owing W beats, open
+       transfers, CQE writes in flight, three routed commands queued and a full
+       CQ with more SQEs posted behind it. Checks ``N_stop`` and ``T_drain``,
+       EvtDisable, EvtDrainDone, an empty routed-command FIFO and the recovery
+       state, then enables again and runs the capacity check
+   * - disable_host, disable_buffer, disable_backend, disable_msix
+     - The same with host R and B slow and AR, AW and W ready at 30 %, with a
+       slow buffer, with command and transfer-response ready at 10 % and slow
+       command responses, or with MSI-X ready at 3 %
+   * - disable_desc
+     - The same with six PRP list reads answering 1,500 cycles late, so that a
+       descriptor read is the last response owed
+   * - disable_routed_fifo
+     - Twelve routed commands left in the FIFO at the disable. The FIFO must be
+       empty after the drain and none of them may come back
+   * - disable_full_cq
+     - A full CQ holding PRP list commands at the disable, then list commands
+       on four queues with coalescing vectors
+   * - disable_enable_during_drain
+     - New admin queues and CC.EN = 1 written while the drain waits for the
+       firmware acknowledge. The recovery state must stay draining, and the
+       block must finish the drain and then create the new admin queues from
+       scratch
+   * - reset_stale_tag
+     - ``rst_ni`` alone while the back end and firmware hold tags, a CSTS read
+       presented as reset ends, a stale transfer request, which must raise
+       EvtDescNotReady and no EvtBackendBreach, and CC.EN = 1 before the tags-
+       clear bit, which must not set RDY until firmware sets the bit
+   * - delete_sq_in_flight
+     - Delete SQ through the firmware window with one read of SQEs at the back
+       end, six reads outstanding and one read not yet issued, then re-create
+       the SQ on the same CQ and delete both SQs and the CQ through admin
+       commands
+   * - cqe_write_error_delete
+     - SLVERR on one CQE write, the CQ halt with no CQE AW after the failed B,
+       deletion of its SQ and CQ, and the capacity check
+   * - sqe_fetch_error
+     - SLVERR, then DECERR, on the second of several outstanding SQE reads with
+       slow SQE data, and a firmware resume written at once
+   * - full_cq_lists
+     - A CQ of ten entries fills with 1 MiB PRP list reads while list commands
+       of three other CQs complete
+   * - errors_directed
+     - SLVERR and DECERR on data reads, data writes, PRP list reads, SGL
+       segment reads, buffer reads and writes, and SQE reads
+   * - errors_random_a, _b
+     - Random traffic in which a quarter of the commands meet an error and
+       about one SQE in 50 fails to read, with firmware resuming
+   * - xfer_order
+     - SGL Reads whose second transfer lies in a bit bucket while the first
+       still reads the buffer, then the same with PRP
+   * - latency
+     - The QD1 read latency measurement, one test line per seed index
+       (``top_latency_s1`` to ``_s5``)
+   * - urgent_latency
+     - The urgent fetch latency measurement, one test line per seed index
+       (``top_urgent_latency_s1`` to ``_s5``)
+   * - perf_reads
+     - The 4 KiB random read rate
+   * - perf_seq_read
+     - The 128 KiB sequential read rate
+   * - perf_seq_write
+     - The 128 KiB sequential write rate
+   * - fw_routed_list
+     - Routed commands with data moved by firmware transfers after a descriptor
+       fetch: Get Log Page of 16 KiB with a PRP list, and with PRP1 at an
+       offset and a list that chains, vendor Reads and Writes on an I/O queue
+       with SGL segments, bit buckets and PRP lists, and a 256 KiB vendor Read
+       beside hardware Reads
+   * - fw_xfer_errors
+     - Firmware transfers sent before the fetch, of zero length, with a length,
+       offset or buffer address that is not a dword multiple, with a gap and
+       with an overlap, all answered status 3. Fetch errors (list read SLVERR,
+       list entry offset, unknown SGL type, more than 256 list entries) and a
+       transfer after each. A host error and a buffer error on a transfer,
+       which override the firmware status.
+   * - fw_routing
+     - Unsupported I/O opcodes, admin opcodes, fused pairs (with Read and
+       Write) and broadcast Flush reach firmware with their SQID and SQE, and
+       the CQE carries the firmware status (DNR included) and DW0. 40 routed
+       commands beside hardware Reads fill the routed FIFO. A second completion
+       and completions for free tags write no CQE.
+   * - fw_ns_route
+     - Namespace 2 marked for routing in FwNsCtrl and read back. Reads and
+       Writes on it reach firmware, which moves their data after a descriptor
+       fetch, and a Flush and a Read get a firmware status and DW0, while
+       Reads, Writes and Flushes on namespaces 1 and 32 run in hardware on the
+       same queues. An out-of-range Read and a PSDT 11b Write on the marked
+       namespace also reach firmware. The mark on an inactive namespace still
+       gives Invalid Namespace. Three commands held in the routed FIFO while
+       the mark is cleared stay with firmware, and later commands on namespace
+       2 run in hardware and read what firmware wrote.
+   * - fw_events
+     - Back-end transfer requests of zero length, of a length or address that
+       is not a dword multiple, with a gap and past the data length, each
+       answered aborted with EvtBackendBreach while the command finishes with
+       good data. CC.SHN 1 and 2 raise EvtShutdown, SHST and CFS written in
+       FwCtrl show in CSTS, and CC.SHN = 0 raises nothing.
+   * - fw_backend_tag
+     - A back-end transfer request for the tag of a routed command must be
+       answered aborted, with EvtDescNotReady before the descriptor fetch of
+       that tag and EvtBackendBreach after it
+   * - coalesce
+     - One vector per case, commands one at a time, request count after each
+       CQE against the model: THR 3, a CD write that sends the leftover CQEs, a
+       burst of 24 after which at most THR CQEs wait, timers of 1 and 2 units
+       below the threshold, started a full TIME after the previous request and
+       timed from the first CQE B, CD, TIME 0, and a CQ with interrupts off on
+       a vector with CD set
+   * - shared_vectors
+     - Four CQs and a second SQ on one vector with THR 3, one CQ with
+       interrupts off, and the admin CQ on vector 0 with THR 7 and TIME 255,
+       which must still raise one request per admin CQE
+   * - wrr_weights
+     - WRR with HPW 3, MPW 1, LPW 0 and bursts of 2, 4 and 8 SQEs on two queues
+       per class, all loaded with Flushes, then with the medium class empty,
+       then urgent and admin SQEs rung under that load
+   * - rr_shares
+     - Round robin over six loaded queues of mixed priority and burst
+   * - hol_blocking
+     - A 1 MiB Read cut into 512-byte transfers beside 4 KiB Reads at depth 4
+       on four other queues
+   * - arb_burst
+     - Reads of 8 SQEs for burst 8, one read of 5 when 5 are posted, bursts of
+       2, and reads cut at the 4 KiB page of a 128-entry SQ
 
 Two more tests have a back end that sends each command response before its
 transfers are answered, 1 to a few hundred cycles after the block has taken
