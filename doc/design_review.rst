@@ -229,11 +229,11 @@ covers the same rule.
    * - data phase ignores the open-transfer count
      - CQE before its data B
      - ``ctx_table_random_1`` to ``_3`` at random, directed
-       ``top_cpl_early_cmd_response_waits_data_b`` (*fails*)
+       ``top_cpl_early_cmd_response_waits_data_b``
    * - data phase checked only at the command response
      - deadlock
      - ``ctx_table_random_1`` to ``_3`` at random, directed
-       ``top_cpl_cmd_response_before_last_transfer_response`` (*fails*)
+       ``top_cpl_cmd_response_before_last_transfer_response``
    * - doorbell checked against the acknowledged tail
      - legal doorbell rejected
      - ``cpl_head_doorbell_before_cqe_b``

@@ -353,13 +353,11 @@ in the repository.
        count
      - a transfer is accepted, the back end sends the command response early,
        and the CQE is issued before the data B
-     - ``top_cpl_early_cmd_response_waits_data_b`` (fails, see the known
-       issues)
+     - ``top_cpl_early_cmd_response_waits_data_b``
    * - the data phase is checked only at the command response
      - the command response arrives before the last transfer response, the
        count then reaches zero, and the command never completes (deadlock)
-     - ``top_cpl_cmd_response_before_last_transfer_response`` (fails, see
-       the known issues)
+     - ``top_cpl_cmd_response_before_last_transfer_response``
    * - (c) head doorbell checked against the B-acknowledged tail
      - the host reads a CQE that has landed but whose B is outstanding, and
        its head doorbell is rejected
