@@ -9,16 +9,7 @@ hang entries.
 Failing tests
 -------------
 
-- ``make acceptance`` job 1: a Create I/O CQ and the Create I/O SQ after it
-  reach the routed-command FIFO more than 200,000 cycles after their SQE data
-  arrives, so the host driver's wait fails them. Commands leave the parser in
-  SQE arrival order, and a command whose list fetch waits for pool space
-  holds the commands behind it, admin commands included. The pool is freed
-  only as data phases end, so the admin commands wait on the back end's pace.
-  The architecture lets commands without a list pass such a command and gives
-  admin commands resources of their own, and the specification states no
-  bound for an admin command (Waits behind descriptor fetches in
-  ``doc/verification.rst``).
+None.
 
 Targets not yet measured or met
 -------------------------------
@@ -35,13 +26,6 @@ Targets not yet measured or met
   written, and four of them failed (see Acceptance run in
   ``doc/verification.rst``). Three failures were one bench fault, fixed
   since. The fourth is job 1, listed under Failing tests.
-- A command whose PRP list or SGL is fetched holds every later command in
-  the parser until it issues its first list read, and a chained SGL is walked
-  one host read at a time. Commands without a list and routed commands
-  therefore wait for host round trips of other commands' lists (up to 14,826
-  cycles in the acceptance jobs traced), with few contexts in use. The
-  architecture's command-rate budget does not allow a unit to wait on a host
-  round trip one request at a time.
 - ``make pnr`` has passed on ``hnv_cmd_parser`` and ``hnv_dispatch`` only,
   on older RTL. The layouts of ``hnv_irq_coalesce`` and ``hnv_fw_queue`` were
   started and ended in detail routing without a result, and no other unit
@@ -134,3 +118,8 @@ Weaknesses found by reasoning or review
   from cycle 13,487 to 16,873, and the next list command issued its first read
   at 16,874. Commands without a list and routed commands are not held by
   this (``desc_walk_queue``), but list commands are.
+- Routed commands, admin commands included, can still wait behind hardware
+  commands while the back end takes no command requests, because the context
+  table takes a new context of any route only while its four-entry hardware
+  command FIFO has room. An admin command's wait then depends on the back
+  end. No test forces this.
