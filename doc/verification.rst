@@ -662,10 +662,15 @@ The bench holds none of these commands. The CQ-full phases hold only CQE
 writes, and the SQ credit rule acts before the fetch, so neither can hold a
 fetched command before its first step. The architecture lets a command
 without a list pass commands that wait for pool space, keeps contexts and
-staging of their own for admin commands, and names only a full routed-command
-FIFO as a reason for the parser to stall. We therefore treat the admin waits as a block fault
-(see ``doc/known_issues.rst``). Because the specification states no bound for
-an admin command, the host driver's limit stays in the test.
+staging of their own for admin commands, and names only a full
+routed-command FIFO as a reason for the parser to stall, so we treated the
+admin waits as a block fault. The descriptor prefetch has since been changed
+so that its list queue holds every list command, and commands without a list
+and routed commands now pass list commands that wait (``desc_walk_queue``).
+List commands still wait for each other, because the list walk serves one
+command at a time (see ``doc/known_issues.rst``). The specification states
+no bound for an admin command, so the host driver's limit of 200,000 cycles
+stays in the test.
 
 Coverage
 --------
