@@ -758,33 +758,47 @@ Results
    ==============================  ===============================  ====================
    Figure                          Result                           Measured by
    ==============================  ===============================  ====================
-   Acceptance jobs ended           12 of 16, 8 passed (100,000      ``make acceptance``
-                                   commands), 4 failed
+   Acceptance jobs ended           5 of 16 on ``bcba963``, all      ``make acceptance``
+                                   passed (62,500 commands)
    RTL lines                       99.7 % (3,857 of 3,869)          ``make coverage``
    RTL branch arms                 99.6 % (4,428 of 4,446)          ``make coverage``
    Cover points hit                40 of 40                         ``make coverage``
    ==============================  ===============================  ====================
 
-``make acceptance JOBS=6`` was run on ``fd4412c`` on a machine shared with
-CI. Jobs 0 to 7 and 10 to 13 ended before this was written, and jobs 8, 9,
-14 and 15 had not. Jobs 2, 3, 5, 6, 7, 10, 11 and 13 passed with 12,500
-commands each. The four failures were:
+``make acceptance JOBS=4`` was started at 19:43 on ``bcba963``, the RTL
+freeze, on a machine shared with other final runs (load average about 20 on
+eight cores). This was written at 20:28 while it still ran. Jobs 1 to 5 had
+ended and passed, 62,500 commands of the mix and 146 admin commands in all.
+Job 0 was still running at cycle 3.9 million, and jobs 6 to 15 were running
+or had not started, so neither the runner's summary nor its wall time is
+recorded here.
 
-* Jobs 0, 4 and 12 stalled. The back-end model matches a command request by
-  opcode, NSID, SLBA and NLB, and two Reads with the same key were open. It
-  took the request of the younger one for the older one, and the older one's
-  own request was later refused as not expected, so that command was never
-  served. The fault was in the bench, and ``fee5786`` fixed it. Jobs 0 and 4
-  then ran to the end and passed, 12,531 commands each, run as the runner
-  runs them (same binary, seed and plusargs) but outside ``make
-  acceptance``. Job 12 was later run the same way on ``703f70f`` and passed
-  with 12,500 commands in 2,991,587 cycles.
-* Job 1 completed all its commands, but two admin commands (a Create I/O CQ
-  and the Create I/O SQ after it) took more than 200,000 cycles, so the host
-  driver's completion time limit failed them. They waited in the block behind
-  list commands that waited for pool space (see Waits behind descriptor
-  fetches). Job 8, which had not ended, had already failed a Create I/O SQ in
-  the same way.
+.. table::
+
+   ===  ========  =========  =================  =====  ====================  =========
+   Job  Commands  Cycles     Worst SQE read to  Admin  Worst admin doorbell  Wall time
+                             CQE (cycles)              to CQE (cycles)
+   ===  ========  =========  =================  =====  ====================  =========
+   1    12,500    3,182,086  955,135            35     1,188                 16 min
+   2    12,500    2,655,693  714,354            26     1,129                 14 min
+   3    12,500    4,464,935  2,927,319          28     1,032                 27 min
+   4    12,500    2,448,223  746,753            33     1,172                 16 min
+   5    12,500    1,930,918  712,178            24     1,267                 12 min
+   ===  ========  =========  =================  =====  ====================  =========
+
+Each worst SQE-read-to-CQE time belongs to a Read or Write of 570 KiB to
+960 KiB in a round whose back end moved small transfers. Commands with a
+list now wait longer than before, up to 2.4 million cycles from their SQE
+data to their first list read in job 0, because commands without a list
+pass them and the list walk serves one command at a time. Admin commands no
+longer wait behind them.
+
+The earlier run, on ``fd4412c`` with ``JOBS=6``, ended 12 of its 16 jobs.
+Eight passed. Jobs 0, 4 and 12 stalled on a back-end model fault, which
+``fee5786`` fixed, and passed when run again alone (job 12 on ``703f70f``).
+Job 1 failed on the two admin commands described under Waits behind
+descriptor fetches. Job 8, which had not ended, had failed a Create I/O SQ
+in the same way.
 
 The coverage figures come from ``make coverage JOBS=2`` on ``f150508``,
 which passed. All 146 tests ran, three of them failed as listed known
