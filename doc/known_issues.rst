@@ -22,10 +22,9 @@ Targets not yet measured or met
   descriptor list read the last response owed, but the six results waiting
   ahead of it that set T_drain are not forced.
 - The 200,000-command acceptance run (``make acceptance``) has not been
-  completed. In the one run made, 12 of the 16 jobs ended before this was
-  written, and four of them failed (see Acceptance run in
-  ``doc/verification.rst``). Three failures were one bench fault, fixed
-  since. The fourth is job 1, listed under Failing tests.
+  completed. Of the run on ``bcba963``, jobs 1 to 5 had ended and passed
+  (62,500 commands) when this was written, and the other eleven jobs were
+  still running or waiting (see Acceptance run in ``doc/verification.rst``).
 - ``make pnr`` has passed on ``hnv_cmd_parser`` and ``hnv_dispatch`` only,
   on older RTL. The layouts of ``hnv_irq_coalesce`` and ``hnv_fw_queue`` were
   started and ended in detail routing without a result, and no other unit
@@ -118,6 +117,11 @@ Weaknesses found by reasoning or review
   from cycle 13,487 to 16,873, and the next list command issued its first read
   at 16,874. Commands without a list and routed commands are not held by
   this (``desc_walk_queue``), but list commands are.
+- A list command can wait for pool space for millions of cycles when the
+  back end moves small transfers. In acceptance job 0 on ``bcba963`` a Read
+  with a one-page PRP list waited 2,448,527 cycles from its SQE data to its
+  first list read, while 22 to 31 list commands held the pool. No bound is
+  stated for this wait.
 - Routed commands, admin commands included, can still wait behind hardware
   commands while the back end takes no command requests, because the context
   table takes a new context of any route only while its four-entry hardware
