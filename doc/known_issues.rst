@@ -22,8 +22,8 @@ Targets not yet measured or met
   descriptor list read the last response owed, but the six results waiting
   ahead of it that set T_drain are not forced.
 - The 200,000-command acceptance run (``make acceptance``) has not been
-  completed. Of the run on ``bcba963``, jobs 1 to 5 had ended and passed
-  (62,500 commands) when this was written, and the other eleven jobs were
+  completed. Of the run on ``bcba963``, jobs 0 to 5 had ended and passed
+  (75,000 commands) when this was written, and the other ten jobs were
   still running or waiting (see Acceptance run in ``doc/verification.rst``).
 - ``make pnr`` has passed on ``hnv_cmd_parser`` and ``hnv_dispatch`` only,
   on older RTL. The layouts of ``hnv_irq_coalesce`` and ``hnv_fw_queue`` were
