@@ -387,6 +387,12 @@ and Liberty area of that unit. The cells include the flops and macros.
      - 105
      - 0
      - 78
+   * - ``hnv_host_port``
+     - ``703f70f``
+     - 8,042
+     - 1,539
+     - 0
+     - 1,163
 
 The slacks below are from ``syn/synth_timing.tcl`` on the unit's
 ``1_synth.odb``, or from OpenSTA with the flow's corners where the row is
@@ -403,8 +409,8 @@ older than that script.
      - BC setup slack
      - Worst WC endpoint
    * - ``hnv_fw_queue``
-     - ``0069c03`` (RTL of main ``8412eba``)
-     - 14,323
+     - ``76ce8cc`` (RTL of main ``5690fe3``)
+     - 14,324
      - 3,018
      - 596.3
      - 804.1
@@ -506,6 +512,16 @@ tools' own time. Peak memory is the largest of all steps.
      - pass
      - 72 min
      - 1.2 GB
+   * - ``hnv_host_port``
+     - ``703f70f``
+     - 10,254
+     - 46% of 2,893
+     - 10,907
+     - 0 after 5 iterations
+     - 0
+     - pass
+     - 157 min
+     - 3.5 GB
 
 The slacks are from ``syn/final_timing.tcl``, which times ``6_final.odb``
 with the extracted ``6_final.spef`` at each corner.
@@ -523,6 +539,11 @@ with the extracted ``6_final.spef`` at each corner.
      - 81.3
      - 1,212.0
      - 36.0
+   * - ``hnv_host_port``
+     - 575.0
+     - 56.6
+     - 716.9
+     - 38.8
 
 Earlier layouts
 ---------------
