@@ -42,16 +42,13 @@ Targets not yet measured or met
   cycles in the acceptance jobs traced), with few contexts in use. The
   architecture's command-rate budget does not allow a unit to wait on a host
   round trip one request at a time.
-- ``make pnr`` has passed on ``hnv_cmd_parser`` and ``hnv_dispatch`` only,
-  on older RTL. The layouts of ``hnv_irq_coalesce`` and ``hnv_fw_queue`` were
-  started and ended in detail routing without a result, and no other unit
-  has been laid out (see ``doc/synthesis.rst``). No routed netlist has been
-  simulated.
-- The whole-block ``make synth`` has not been run on the current RTL. The run
-  with the units kept as modules was stopped after 58 minutes in ABC, and the
-  only whole-block timing figures are from an older flat run. ``make
-  unit-stat`` gives 500,162 generic cells and 75,741 flops for the block
-  before technology mapping.
+- ``make pnr`` has passed on ``hnv_recovery`` and ``hnv_host_port`` at full
+  size on the RTL of main ``703f70f``, and the routed ``hnv_recovery``
+  netlist passes its gate-level test. The other units have not finished a
+  layout on current RTL (see Unit layouts in ``doc/synthesis.rst``).
+- The whole-block ``make synth`` passed on main ``703f70f`` with setup slack
+  305.7 at WC and 615.3 at BC. It has not been run on the RTL that landed
+  after it, which includes the coalescer restructure.
 - The per-SQ pointers of the queue state (about 6,200 bits) stay in flops
   and are read at one index per cycle in places. They have not been moved
   behind a RAM wrapper.
