@@ -393,6 +393,30 @@ and Liberty area of that unit. The cells include the flops and macros.
      - 1,539
      - 0
      - 1,163
+   * - ``hnv_fw_queue``
+     - ``703f70f``
+     - 14,323
+     - 2,744
+     - 12
+     - 3,018
+   * - ``hnv_regs``
+     - ``2605c8a``
+     - 11,833
+     - 1,905
+     - 0
+     - 1,589
+   * - ``hnv_irq_coalesce``
+     - ``5690fe3``
+     - 44,338
+     - 8,455
+     - 0
+     - 6,216
+
+The restructured ``hnv_irq_coalesce`` has about 16,000 more cells and 3,400 more
+flops than the version of ``703f70f`` in the whole-block run (28,372 cells,
+5,040 flops). Its per-vector tables now sit behind ``hnv_ram_1r1w``, but
+every table is below 4,096 bits, so the wrapper keeps it in flops and no
+macro is placed.
 
 The slacks below are from ``syn/synth_timing.tcl`` on the unit's
 ``1_synth.odb``, or from OpenSTA with the flow's corners where the row is
