@@ -412,10 +412,10 @@ and Liberty area of that unit. The cells include the flops and macros.
      - 0
      - 6,216
 
-The restructured ``hnv_irq_coalesce`` has about 16,000 more cells and 3,400 more
-flops than the version of ``703f70f`` in the whole-block run (28,372 cells,
-5,040 flops). Its per-vector tables now sit behind ``hnv_ram_1r1w``, but
-every table is below 4,096 bits, so the wrapper keeps it in flops and no
+The restructured ``hnv_irq_coalesce`` has about 16,000 more cells and 3,400
+more flops than the version of ``703f70f`` in the whole-block run (28,372
+cells, 5,040 flops). Its per-vector tables now sit behind ``hnv_ram_1r1w``,
+but every table is below 4,096 bits, so the wrapper keeps it in flops and no
 macro is placed.
 
 The slacks below are from ``syn/synth_timing.tcl`` on the unit's
