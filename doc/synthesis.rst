@@ -495,14 +495,15 @@ The units are laid out from a queue ordered from the smallest unit
 (``hnv_recovery``) to the largest (``hnv_queue_state``), each in a clean
 clone of its commit with ``NUM_CORES=2``. At most three runs go at once, and
 a run starts only when 10 GB of memory is free, because detail routing took
-5.5 to 8.8 GB per unit in earlier runs. ``hnv_irq_coalesce`` is laid out
-after its restructure lands.
+5.5 to 8.8 GB per unit in earlier runs. ``hnv_irq_coalesce`` was moved ahead
+of the queue once its restructure landed, and each unit not yet started was
+moved to the newest main whenever RTL landed.
 
-Each row names the commit of main whose RTL it holds. Units queued after
-``hnv_fw_queue`` run on commits of the layout branch that hold the same RTL
-and the once-per-process BC Liberty list of ``syn/config.mk``. Before that
-change, the flow ran ``syn/corner_libs.py`` about 80 times in every step,
-which added about 100 s of wall time to each step on the loaded machine.
+The first three units ran on ``703f70f``. The later ones run on commits that
+also carry the once-per-process BC Liberty list of ``syn/config.mk``. Before
+that change the flow ran ``syn/corner_libs.py`` about 80 times in every
+step, which added about 100 s of wall time to each step on the loaded
+machine.
 
 Unit layouts
 ------------
