@@ -549,7 +549,11 @@ tools' own time. Peak memory is the largest of all steps.
      - 3.5 GB
 
 The slacks are from ``syn/final_timing.tcl``, which times ``6_final.odb``
-with the extracted ``6_final.spef`` at each corner.
+with the extracted ``6_final.spef`` at each corner. The worst WC setup path
+of ``hnv_recovery`` runs from ``cc_i[0]`` into the ``qcmd_o`` register. That
+of ``hnv_host_port`` runs from ``ar_valid_i`` to ``ar_ready_o`` through the
+AR arbiter, so it takes both port budgets, which it would not inside
+``hnv_top``.
 
 .. list-table:: ``make pnr``, routed slacks with extracted parasitics
    :header-rows: 1
@@ -697,10 +701,15 @@ since, but not run on a netlist.
 Not run
 -------
 
+- Layout of every unit other than ``hnv_recovery`` and ``hnv_host_port``.
+  When this was written, ``hnv_fw_queue`` (``703f70f``) and ``hnv_regs``
+  (``2605c8a``) were in detail routing and ``hnv_irq_coalesce``
+  (``5690fe3``) in clock tree synthesis, with no failure so far. The other
+  units were queued on main ``bcba963``. ``hnv_queue_state`` and
+  ``hnv_cpl_engine`` are the largest units (about 109,000 and 94,000 cells)
+  and may not fit one layout at full size in the memory of these machines.
+- Gate-level simulation of the routed ``hnv_fw_queue`` and
+  ``hnv_irq_coalesce`` netlists, which waits for their layouts.
 - Whole-block synthesis of the RTL that landed after ``703f70f``, which
   includes the coalescer restructure.
 - A reduced-size ``hnv_top``, which we decided against (see the layout plan).
-- Layout of every unit except ``hnv_recovery``. ``hnv_host_port`` and
-  ``hnv_fw_queue`` were in placement and routing when this was written, and
-  the other units were queued. ``hnv_queue_state`` and ``hnv_cpl_engine``
-  are the largest units and may not fit one layout at full size.
