@@ -493,9 +493,11 @@ timed only in the whole-block synthesis.
 
 The units are laid out from a queue ordered from the smallest unit
 (``hnv_recovery``) to the largest (``hnv_queue_state``), each in a clean
-clone of its commit with ``NUM_CORES=2``. At most three runs go at once, and
-a run starts only when 10 GB of memory is free, because detail routing took
-5.5 to 8.8 GB per unit in earlier runs. ``hnv_irq_coalesce`` was moved ahead
+clone of its commit with ``NUM_CORES=2``. A run starts only when 10 GB of
+memory is free, because detail routing took 5.5 to 8.8 GB per unit in
+earlier runs. Up to three runs went at once for the small units. From
+``hnv_seg_walk`` on the limit is two, because three units of 20,000 to
+60,000 cells in detail routing together could exhaust the memory. ``hnv_irq_coalesce`` was moved ahead
 of the queue once its restructure landed, and each unit not yet started was
 moved to the newest main whenever RTL landed.
 
