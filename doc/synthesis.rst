@@ -648,9 +648,9 @@ the unit's synthesized netlist (``1_2_yosys.v``), the ASAP7 RVT cell models and
 empty cells of the flow, and ``dv/gate/fakeram_models.v``, and runs it in
 Icarus. ``GATE_NETLIST`` selects another netlist, such as the routed
 ``6_final.v`` of a layout. The benches share their clock, reset and check
-tasks through ``dv/gate/gate_common.svh``. The cells' timing checks are not simulated (Icarus prints a
-``sorry`` line for each edge-sensitive ``ifnone`` path and drops it), so the
-run checks function and reset only.
+tasks through ``dv/gate/gate_common.svh``. The cells' timing checks are not
+simulated (Icarus prints a ``sorry`` line for each edge-sensitive ``ifnone``
+path and drops it), so the run checks function and reset only.
 
 Every flop and macro row starts at X. Each test holds ``rst_ni`` low for four
 cycles with the inputs known, and from the release of reset onwards it fails
@@ -686,19 +686,19 @@ as in the RTL view of the RAM tile.
        ``msix_ready_i``, and no request in the quiet windows
      - pass, every output known from reset
    * - ``hnv_fw_queue``, full size, twelve ``fakeregfile_32x46``
-     - ``8412eba``
+     - ``5690fe3``
      - 32 routed commands in, full flag, 32 out in order with the same
-       530 bits, and one firmware completion event held until
-       ``ev_ready_i``
+       530 bits, and one firmware completion event, with the firmware
+       transfer bit clear, held until ``ev_ready_i``
      - pass, every control output known from reset
 
 With the fakeregfile model changed to store inverted data, the
 ``hnv_fw_queue`` test fails on the first word read back. With the expected
 admin SQ burst changed from 3 to 2, the ``hnv_recovery`` test fails on the
-admin SQ command. After the tasks were shared, the ``hnv_recovery`` and
-``hnv_fw_queue`` benches were run again on the synthesized netlists of
-``703f70f`` and passed. The ``hnv_irq_coalesce`` bench has been compiled
-since, but not run on a netlist.
+admin SQ command. The ``hnv_recovery`` bench also passes on the synthesized
+netlist (``1_2_yosys.v``) of ``703f70f``. The ``hnv_irq_coalesce`` bench
+was moved onto the shared tasks and compiled against a model of its ports,
+but it has not been run on a netlist since.
 
 Not run
 -------
