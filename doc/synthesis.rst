@@ -636,9 +636,10 @@ extracted ``6_final.spef``.
 Two later runs at full size, ``hnv_irq_coalesce`` on main ``20cd269`` and
 ``hnv_fw_queue`` on the RTL of main ``8412eba``, ended in the first pass of
 detail routing without a result. The first was stopped after 81 minutes with
-3,915 violations at 80% of the pass, and the second was killed by the
-operating system (``Killed`` in the log) while other jobs held most of the
-memory. Both reached global routing with no violation.
+3,915 violations at 80% of the pass. The second ended with ``Killed`` in
+the log, and what killed it was not established. Both reached global
+routing with no violation. The same ``hnv_fw_queue`` netlist was routed
+again in the queue above.
 
 Gate-level simulation
 ---------------------
