@@ -638,8 +638,8 @@ Two later runs at full size, ``hnv_irq_coalesce`` on main ``20cd269`` and
 detail routing without a result. The first was stopped after 81 minutes with
 3,915 violations at 80% of the pass. The second ended with ``Killed`` in
 the log, and what killed it was not established. Both reached global
-routing with no violation. The same ``hnv_fw_queue`` netlist was routed
-again in the queue above.
+routing with no violation. Both units are laid out again on later RTL (see
+Not run).
 
 Gate-level simulation
 ---------------------
