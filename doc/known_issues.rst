@@ -25,16 +25,13 @@ Targets not yet measured or met
   completed. Of the run on ``bcba963``, jobs 0 to 5 had ended and passed
   (75,000 commands) when this was written, and the other ten jobs were
   still running or waiting (see Acceptance run in ``doc/verification.rst``).
-- ``make pnr`` has passed on ``hnv_cmd_parser`` and ``hnv_dispatch`` only,
-  on older RTL. The layouts of ``hnv_irq_coalesce`` and ``hnv_fw_queue`` were
-  started and ended in detail routing without a result, and no other unit
-  has been laid out (see ``doc/synthesis.rst``). No routed netlist has been
-  simulated.
-- The whole-block ``make synth`` has not been run on the current RTL. The run
-  with the units kept as modules was stopped after 58 minutes in ABC, and the
-  only whole-block timing figures are from an older flat run. ``make
-  unit-stat`` gives 500,162 generic cells and 75,741 flops for the block
-  before technology mapping.
+- ``make pnr`` has passed on ``hnv_recovery`` and ``hnv_host_port`` at full
+  size on the RTL of main ``703f70f``, and the routed ``hnv_recovery``
+  netlist passes its gate-level test. The other units have not finished a
+  layout on current RTL (see Unit layouts in ``doc/synthesis.rst``).
+- The whole-block ``make synth`` passed on main ``703f70f`` with setup slack
+  305.7 at WC and 615.3 at BC. It has not been run on the RTL that landed
+  after it, which includes the coalescer restructure.
 - The per-SQ pointers of the queue state (about 6,200 bits) stay in flops
   and are read at one index per cycle in places. They have not been moved
   behind a RAM wrapper.
@@ -90,9 +87,13 @@ Weaknesses found by reasoning or review
   many CQs turn from no credit to credit at once, an SQ of the last CQ
   broadcast can become eligible up to 129 cycles late. No test forces this.
 - The coalescer's tables are now behind ``hnv_ram_1r1w``, but each is below
-  the 4,096 bits at which the wrapper picks a macro, so they stay flop arrays.
-  The unit now holds more flops than the design it replaced, and fewer other
-  cells.
+  the 4,096 bits at which the wrapper picks a macro, so they stay flop arrays
+  with four read ports for the scan. After synthesis the restructured unit
+  has 44,338 cells, 8,455 flops and an area of 6,216, against 28,372 cells,
+  5,040 flops and 4,052 for the design it replaced (``make synth``, see
+  ``doc/synthesis.rst``), so the restructure made the unit larger. The tables
+  have to be merged into one RAM of macro size, or the earlier design
+  restored.
 - ``coal_random`` and ``coal_scan_same_cycle`` still pass with the
   forwarding of a new count from the credit path to the coalescer's timer
   scan removed, and no other test was tried on that probe. Without the

@@ -387,6 +387,36 @@ and Liberty area of that unit. The cells include the flops and macros.
      - 105
      - 0
      - 78
+   * - ``hnv_host_port``
+     - ``703f70f``
+     - 8,042
+     - 1,539
+     - 0
+     - 1,163
+   * - ``hnv_fw_queue``
+     - ``703f70f``
+     - 14,323
+     - 2,744
+     - 12
+     - 3,018
+   * - ``hnv_regs``
+     - ``2605c8a``
+     - 11,833
+     - 1,905
+     - 0
+     - 1,589
+   * - ``hnv_irq_coalesce``
+     - ``5690fe3``
+     - 44,338
+     - 8,455
+     - 0
+     - 6,216
+
+The restructured ``hnv_irq_coalesce`` has about 16,000 more cells and 3,400
+more flops than the version of ``703f70f`` in the whole-block run (28,372
+cells, 5,040 flops). Its per-vector tables now sit behind ``hnv_ram_1r1w``,
+but every table is below 4,096 bits, so the wrapper keeps it in flops and no
+macro is placed.
 
 The slacks below are from ``syn/synth_timing.tcl`` on the unit's
 ``1_synth.odb``, or from OpenSTA with the flow's corners where the row is
@@ -403,8 +433,8 @@ older than that script.
      - BC setup slack
      - Worst WC endpoint
    * - ``hnv_fw_queue``
-     - ``0069c03`` (RTL of main ``8412eba``)
-     - 14,323
+     - ``76ce8cc`` (RTL of main ``5690fe3``)
+     - 14,324
      - 3,018
      - 596.3
      - 804.1
@@ -463,16 +493,19 @@ timed only in the whole-block synthesis.
 
 The units are laid out from a queue ordered from the smallest unit
 (``hnv_recovery``) to the largest (``hnv_queue_state``), each in a clean
-clone of its commit with ``NUM_CORES=2``. At most three runs go at once, and
-a run starts only when 10 GB of memory is free, because detail routing took
-5.5 to 8.8 GB per unit in earlier runs. ``hnv_irq_coalesce`` is laid out
-after its restructure lands.
+clone of its commit with ``NUM_CORES=2``. A run starts only when 10 GB of
+memory is free, because detail routing took 5.5 to 8.8 GB per unit in
+earlier runs. Up to three runs went at once for the small units. From
+``hnv_seg_walk`` on the limit is two, because three units of 20,000 to
+60,000 cells in detail routing together could exhaust the memory. ``hnv_irq_coalesce`` was moved ahead
+of the queue once its restructure landed, and each unit not yet started was
+moved to the newest main whenever RTL landed.
 
-Each row names the commit of main whose RTL it holds. Units queued after
-``hnv_fw_queue`` run on commits of the layout branch that hold the same RTL
-and the once-per-process BC Liberty list of ``syn/config.mk``. Before that
-change, the flow ran ``syn/corner_libs.py`` about 80 times in every step,
-which added about 100 s of wall time to each step on the loaded machine.
+The first three units ran on ``703f70f``. The later ones run on commits that
+also carry the once-per-process BC Liberty list of ``syn/config.mk``. Before
+that change the flow ran ``syn/corner_libs.py`` about 80 times in every
+step, which added about 100 s of wall time to each step on the loaded
+machine.
 
 Unit layouts
 ------------
@@ -506,9 +539,23 @@ tools' own time. Peak memory is the largest of all steps.
      - pass
      - 72 min
      - 1.2 GB
+   * - ``hnv_host_port``
+     - ``703f70f``
+     - 10,254
+     - 46% of 2,893
+     - 10,907
+     - 0 after 5 iterations
+     - 0
+     - pass
+     - 157 min
+     - 3.5 GB
 
 The slacks are from ``syn/final_timing.tcl``, which times ``6_final.odb``
-with the extracted ``6_final.spef`` at each corner.
+with the extracted ``6_final.spef`` at each corner. The worst WC setup path
+of ``hnv_recovery`` runs from ``cc_i[0]`` into the ``qcmd_o`` register. That
+of ``hnv_host_port`` runs from ``ar_valid_i`` to ``ar_ready_o`` through the
+AR arbiter, so it takes both port budgets, which it would not inside
+``hnv_top``.
 
 .. list-table:: ``make pnr``, routed slacks with extracted parasitics
    :header-rows: 1
@@ -523,6 +570,11 @@ with the extracted ``6_final.spef`` at each corner.
      - 81.3
      - 1,212.0
      - 36.0
+   * - ``hnv_host_port``
+     - 575.0
+     - 56.6
+     - 716.9
+     - 38.8
 
 Earlier layouts
 ---------------
@@ -584,9 +636,10 @@ extracted ``6_final.spef``.
 Two later runs at full size, ``hnv_irq_coalesce`` on main ``20cd269`` and
 ``hnv_fw_queue`` on the RTL of main ``8412eba``, ended in the first pass of
 detail routing without a result. The first was stopped after 81 minutes with
-3,915 violations at 80% of the pass, and the second was killed by the
-operating system (``Killed`` in the log) while other jobs held most of the
-memory. Both reached global routing with no violation.
+3,915 violations at 80% of the pass. The second ended with ``Killed`` in
+the log, and what killed it was not established. Both reached global
+routing with no violation. Both units are laid out again on later RTL (see
+Not run).
 
 Gate-level simulation
 ---------------------
@@ -596,9 +649,9 @@ the unit's synthesized netlist (``1_2_yosys.v``), the ASAP7 RVT cell models and
 empty cells of the flow, and ``dv/gate/fakeram_models.v``, and runs it in
 Icarus. ``GATE_NETLIST`` selects another netlist, such as the routed
 ``6_final.v`` of a layout. The benches share their clock, reset and check
-tasks through ``dv/gate/gate_common.svh``. The cells' timing checks are not simulated (Icarus prints a
-``sorry`` line for each edge-sensitive ``ifnone`` path and drops it), so the
-run checks function and reset only.
+tasks through ``dv/gate/gate_common.svh``. The cells' timing checks are not
+simulated (Icarus prints a ``sorry`` line for each edge-sensitive ``ifnone``
+path and drops it), so the run checks function and reset only.
 
 Every flop and macro row starts at X. Each test holds ``rst_ni`` low for four
 cycles with the inputs known, and from the release of reset onwards it fails
@@ -634,27 +687,32 @@ as in the RTL view of the RAM tile.
        ``msix_ready_i``, and no request in the quiet windows
      - pass, every output known from reset
    * - ``hnv_fw_queue``, full size, twelve ``fakeregfile_32x46``
-     - ``8412eba``
+     - ``5690fe3``
      - 32 routed commands in, full flag, 32 out in order with the same
-       530 bits, and one firmware completion event held until
-       ``ev_ready_i``
+       530 bits, and one firmware completion event, with the firmware
+       transfer bit clear, held until ``ev_ready_i``
      - pass, every control output known from reset
 
 With the fakeregfile model changed to store inverted data, the
 ``hnv_fw_queue`` test fails on the first word read back. With the expected
 admin SQ burst changed from 3 to 2, the ``hnv_recovery`` test fails on the
-admin SQ command. After the tasks were shared, the ``hnv_recovery`` and
-``hnv_fw_queue`` benches were run again on the synthesized netlists of
-``703f70f`` and passed. The ``hnv_irq_coalesce`` bench has been compiled
-since, but not run on a netlist.
+admin SQ command. The ``hnv_recovery`` bench also passes on the synthesized
+netlist (``1_2_yosys.v``) of ``703f70f``. The ``hnv_irq_coalesce`` bench
+was moved onto the shared tasks and compiled against a model of its ports,
+but it has not been run on a netlist since.
 
 Not run
 -------
 
+- Layout of every unit other than ``hnv_recovery`` and ``hnv_host_port``.
+  When this was written, ``hnv_fw_queue`` (``703f70f``) and ``hnv_regs``
+  (``2605c8a``) were in detail routing and ``hnv_irq_coalesce``
+  (``5690fe3``) in clock tree synthesis, with no failure so far. The other
+  units were queued on main ``bcba963``. ``hnv_queue_state`` and
+  ``hnv_cpl_engine`` are the largest units (about 109,000 and 94,000 cells)
+  and may not fit one layout at full size in the memory of these machines.
+- Gate-level simulation of the routed ``hnv_fw_queue`` and
+  ``hnv_irq_coalesce`` netlists, which waits for their layouts.
 - Whole-block synthesis of the RTL that landed after ``703f70f``, which
   includes the coalescer restructure.
 - A reduced-size ``hnv_top``, which we decided against (see the layout plan).
-- Layout of every unit except ``hnv_recovery``. ``hnv_host_port`` and
-  ``hnv_fw_queue`` were in placement and routing when this was written, and
-  the other units were queued. ``hnv_queue_state`` and ``hnv_cpl_engine``
-  are the largest units and may not fit one layout at full size.
