@@ -111,10 +111,7 @@ def run(test, timeout):
     command = [str(test.build_dir / f"V{test.top}"), "+verilator+rand+reset+2",
                f"+verilator+seed+{seed_of(test.name)}"] + test.plusargs
     if coverage:
-        # data left by an earlier run must not stand in for a test that wrote none
-        data = test.build_dir / f"{test.name}.dat"
-        data.unlink(missing_ok=True)
-        command.append(f"+verilator+coverage+file+{data}")
+        command.append(f"+verilator+coverage+file+{test.build_dir / test.name}.dat")
     try:
         with open(log_path, "w") as log:
             result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
@@ -383,6 +380,12 @@ def main():
         errors = [f"no test named {name}" for name in arguments.only if name not in names]
         tests = [test for test in tests if test.name in arguments.only]
     known = read_known_issues()
+
+    # Data left by an earlier run must not stand in for a test that does not
+    # build or writes none
+    if coverage:
+        for test in tests:
+            (test.build_dir / f"{test.name}.dat").unlink(missing_ok=True)
 
     # BUILD
     keys = sorted({(test.directory, test.top) for test in tests})
