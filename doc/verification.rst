@@ -676,8 +676,10 @@ runs every test of ``make test``, merges the data with ``verilator_coverage``
 and counts only the files under ``rtl/``. A line counts once whatever the
 number of instances or benches that hold it, and so does a branch arm, which
 is one arm of an ``if`` or ``case`` as Verilator reports it in its lcov
-output. ``build/coverage/annotate`` holds the annotated sources. The target
-fails when:
+output. ``build/coverage/annotate`` holds the annotated sources. Coverage
+builds also drop Verilator's UNOPTFLAT warning, which the coverage counters
+raise in ``hnv_irq_coalesce`` and the plain build of ``make test`` and
+``make lint`` does not. The target fails when:
 
 * fewer than 90 % of the lines or of the branch arms are hit,
 * a test fails that ``dv/known_issues.txt`` does not list, or a test writes
@@ -782,7 +784,14 @@ commands each. The four failures were:
   the same way.
 
 The coverage figures come from ``make coverage JOBS=2`` on ``f150508``,
-which passed. All 146 tests ran, three of them failed as listed known
+which passed. The last run, ``make coverage JOBS=3`` on ``bcba963`` with the
+RTL as frozen, failed and gave no figure. The coverage builds of
+``tb_irq_coalesce`` and ``tb_top`` stopped on two UNOPTFLAT warnings in
+``hnv_irq_coalesce``, which the builds of ``make test`` do not report, so
+none of their 81 tests ran. The 73 tests of the other unit benches passed.
+Its printed coverage figure also merged data left by the run on ``f150508``
+for the tests that did not build, which the runner now prevents, so that
+figure is not reported. All 146 tests ran, three of them failed as listed known
 issues, and their data is merged. Five lines and one branch arm are
 excluded. The run took 42 minutes of wall time on a machine shared with
 other builds and layouts, so it stays outside CI.
@@ -794,6 +803,8 @@ other builds and layouts, so it stays outside CI.
    ============  ========================  ========================  ========  ==========  =========
    ``703f70f``   3,842 of 3,874 (99.2 %)   4,413 of 4,451 (99.1 %)   none      39 of 40    69 min
    ``f150508``   3,857 of 3,869 (99.7 %)   4,428 of 4,446 (99.6 %)   5 and 1   40 of 40    42 min
+   ``bcba963``   no figure, two benches    no figure                 5 and 1   no figure   10 min
+                 did not build
    ============  ========================  ========================  ========  ==========  =========
 
 The run on ``703f70f`` came first and found the holes. It failed only on
