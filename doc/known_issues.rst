@@ -55,12 +55,14 @@ Targets not yet measured or met
 - The per-SQ pointers of the queue state (about 6,200 bits) stay in flops
   and are read at one index per cycle in places. They have not been moved
   behind a RAM wrapper.
-- ``make coverage`` fails on ``bcba963``, the RTL as frozen. With the
+- ``make coverage`` failed on ``bcba963``, the RTL as frozen. With the
   coverage flags, Verilator stops the builds of ``tb_irq_coalesce`` and
   ``tb_top`` on two UNOPTFLAT warnings in ``hnv_irq_coalesce``, so the
-  top-level tests give no coverage data. The last passing run is on
-  ``f150508`` (99.7 % of lines, 99.6 % of branch arms, all 40 cover points
-  hit), before the coalescer's tables moved behind the RAM wrapper.
+  top-level tests give no coverage data. Coverage builds now drop that
+  warning, and the rerun on ``0ee8aa4`` had not ended when this was
+  written. The last passing run is on ``f150508`` (99.7 % of lines, 99.6 % of
+  branch arms, all 40 cover points hit), before the coalescer's tables moved
+  behind the RAM wrapper.
 
 Features not yet built or not yet verified at the top level
 -----------------------------------------------------------
