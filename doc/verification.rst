@@ -757,8 +757,8 @@ Results
    ==============================  ===============================  ====================
    Acceptance jobs ended           12 of 16, 8 passed (100,000      ``make acceptance``
                                    commands), 4 failed
-   RTL lines                       99.7 % (3,857 of 3,869)          ``make coverage``
-   RTL branch arms                 99.6 % (4,428 of 4,446)          ``make coverage``
+   RTL lines                       99.6 % (3,948 of 3,962)          ``make coverage``
+   RTL branch arms                 99.6 % (4,527 of 4,547)          ``make coverage``
    Cover points hit                40 of 40                         ``make coverage``
    ==============================  ===============================  ====================
 
@@ -792,9 +792,9 @@ none of their 81 tests ran. The 73 tests of the other unit benches passed.
 Its printed coverage figure also merged data left by the run on ``f150508``
 for the tests that did not build, which the runner now prevents, so that
 figure is not reported. A rerun that drops the warning, ``make coverage
-JOBS=3`` on ``0ee8aa4`` (the frozen RTL), was still going when this was
-written. All 82 unit tests and 41 of the 72 top-level tests had ended, every
-one of them passed, and the rest had not ended, so it gives no figure here. All 146 tests ran, three of them failed as listed known
+JOBS=3`` on ``0ee8aa4`` (the frozen RTL), passed with all 154 tests. Its
+misses are the return arms below and two lines of ``hnv_cmd_parser`` that
+the run on ``f150508`` hit. All 146 tests ran, three of them failed as listed known
 issues, and their data is merged. Five lines and one branch arm are
 excluded. The run took 42 minutes of wall time on a machine shared with
 other builds and layouts, so it stays outside CI.
@@ -808,7 +808,7 @@ other builds and layouts, so it stays outside CI.
    ``f150508``   3,857 of 3,869 (99.7 %)   4,428 of 4,446 (99.6 %)   5 and 1   40 of 40    42 min
    ``bcba963``   no figure, two benches    no figure                 5 and 1   no figure   10 min
                  did not build
-   ``0ee8aa4``   not ended                 not ended                 5 and 1   not ended   over 25 min
+   ``0ee8aa4``   3,948 of 3,962 (99.6 %)   4,527 of 4,547 (99.6 %)   5 and 1   40 of 40    33 min
    ============  ========================  ========================  ========  ==========  =========
 
 The run on ``703f70f`` came first and found the holes. It failed only on
