@@ -59,10 +59,8 @@ Targets not yet measured or met
   coverage flags, Verilator stops the builds of ``tb_irq_coalesce`` and
   ``tb_top`` on two UNOPTFLAT warnings in ``hnv_irq_coalesce``, so the
   top-level tests give no coverage data. Coverage builds now drop that
-  warning, and the rerun on ``0ee8aa4`` had not ended when this was
-  written. The last passing run is on ``f150508`` (99.7 % of lines, 99.6 % of
-  branch arms, all 40 cover points hit), before the coalescer's tables moved
-  behind the RAM wrapper.
+  warning, and the rerun on ``0ee8aa4`` passed (99.6 % of lines and of
+  branch arms, all 40 cover points hit).
 
 Features not yet built or not yet verified at the top level
 -----------------------------------------------------------
