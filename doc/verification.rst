@@ -783,8 +783,8 @@ commands each. The four failures were:
   fetches). Job 8, which had not ended, had already failed a Create I/O SQ in
   the same way.
 
-The coverage figures come from ``make coverage JOBS=2`` on ``f150508``,
-which passed. The last run, ``make coverage JOBS=3`` on ``bcba963`` with the
+The coverage figures in the table above come from the last run below, on
+``0ee8aa4``. Before it, ``make coverage JOBS=2`` on ``f150508`` passed. The last run, ``make coverage JOBS=3`` on ``bcba963`` with the
 RTL as frozen, failed and gave no figure. The coverage builds of
 ``tb_irq_coalesce`` and ``tb_top`` stopped on two UNOPTFLAT warnings in
 ``hnv_irq_coalesce``, which the builds of ``make test`` do not report, so
