@@ -681,8 +681,10 @@ runs every test of ``make test``, merges the data with ``verilator_coverage``
 and counts only the files under ``rtl/``. A line counts once whatever the
 number of instances or benches that hold it, and so does a branch arm, which
 is one arm of an ``if`` or ``case`` as Verilator reports it in its lcov
-output. ``build/coverage/annotate`` holds the annotated sources. The target
-fails when:
+output. ``build/coverage/annotate`` holds the annotated sources. Coverage
+builds also drop Verilator's UNOPTFLAT warning, which the coverage counters
+raise in ``hnv_irq_coalesce`` and the plain build of ``make test`` and
+``make lint`` does not. The target fails when:
 
 * fewer than 90 % of the lines or of the branch arms are hit,
 * a test fails that ``dv/known_issues.txt`` does not list, or a test writes
@@ -760,8 +762,8 @@ Results
    ==============================  ===============================  ====================
    Acceptance jobs ended           6 of 16 on ``bcba963``, all      ``make acceptance``
                                    passed (75,000 commands)
-   RTL lines                       99.7 % (3,857 of 3,869)          ``make coverage``
-   RTL branch arms                 99.6 % (4,428 of 4,446)          ``make coverage``
+   RTL lines                       99.6 % (3,948 of 3,962)          ``make coverage``
+   RTL branch arms                 99.6 % (4,527 of 4,547)          ``make coverage``
    Cover points hit                40 of 40                         ``make coverage``
    ==============================  ===============================  ====================
 
@@ -800,11 +802,26 @@ Job 1 failed on the two admin commands described under Waits behind
 descriptor fetches. Job 8, which had not ended, had failed a Create I/O SQ
 in the same way.
 
-The coverage figures come from ``make coverage JOBS=2`` on ``f150508``,
-which passed. All 146 tests ran, three of them failed as listed known
-issues, and their data is merged. Five lines and one branch arm are
-excluded. The run took 42 minutes of wall time on a machine shared with
-other builds and layouts, so it stays outside CI.
+The coverage figures in the table above come from ``make coverage JOBS=3``
+on ``0ee8aa4``, which holds the RTL as frozen in ``bcba963``. It passed with
+all 154 tests in 33 minutes of wall time. Its misses are the return arms
+below and two lines of ``hnv_cmd_parser`` that the run on ``f150508`` hit.
+Five lines and one branch arm are excluded. The runs are listed below.
+
+* ``703f70f``, ``JOBS=2``: failed only on ``status_sgl_count``, which no test
+  drove then.
+* ``f150508``, ``JOBS=2``: passed. All 146 tests ran, three of them failed as
+  listed known issues, and their data is merged.
+* ``bcba963``, ``JOBS=3``: failed and gave no figure. The coverage builds of
+  ``tb_irq_coalesce`` and ``tb_top`` stopped on two UNOPTFLAT warnings in
+  ``hnv_irq_coalesce``, which the builds of ``make test`` do not report, so
+  none of their 81 tests ran. Its printed figure merged data left by the
+  run on ``f150508``, which the runner now prevents.
+* ``0ee8aa4``, ``JOBS=3``: the coverage builds drop UNOPTFLAT, and the run
+  passed.
+
+Each run took 33 to 69 minutes on a machine shared with other builds and
+layouts, so ``make coverage`` stays outside CI.
 
 .. table::
 
@@ -813,6 +830,9 @@ other builds and layouts, so it stays outside CI.
    ============  ========================  ========================  ========  ==========  =========
    ``703f70f``   3,842 of 3,874 (99.2 %)   4,413 of 4,451 (99.1 %)   none      39 of 40    69 min
    ``f150508``   3,857 of 3,869 (99.7 %)   4,428 of 4,446 (99.6 %)   5 and 1   40 of 40    42 min
+   ``bcba963``   no figure, two benches    no figure                 5 and 1   no figure   10 min
+                 did not build
+   ``0ee8aa4``   3,948 of 3,962 (99.6 %)   4,527 of 4,547 (99.6 %)   5 and 1   40 of 40    33 min
    ============  ========================  ========================  ========  ==========  =========
 
 The run on ``703f70f`` came first and found the holes. It failed only on

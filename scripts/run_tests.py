@@ -17,7 +17,10 @@ KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
 FAILURE = re.compile(r"%Error|%Fatal|FAIL|Assertion failed")
 VERILATOR = ["verilator", "--binary", "--timing", "--assert",
              "--x-initial", "unique", "--x-assign", "unique", WAIVERS]
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+# With the coverage counters in, Verilator reports UNOPTFLAT in
+# hnv_irq_coalesce, which the plain build does not. Drop it here only, since
+# lint and make test still check the plain build.
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "-Wno-UNOPTFLAT"]
 COVERAGE_EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
 COVER_POINTS = ROOT / "dv" / "top" / "hnv_tb_cover.sv"
 COVERAGE_TARGET = 90.0
@@ -111,10 +114,7 @@ def run(test, timeout):
     command = [str(test.build_dir / f"V{test.top}"), "+verilator+rand+reset+2",
                f"+verilator+seed+{seed_of(test.name)}"] + test.plusargs
     if coverage:
-        # data left by an earlier run must not stand in for a test that wrote none
-        data = test.build_dir / f"{test.name}.dat"
-        data.unlink(missing_ok=True)
-        command.append(f"+verilator+coverage+file+{data}")
+        command.append(f"+verilator+coverage+file+{test.build_dir / test.name}.dat")
     try:
         with open(log_path, "w") as log:
             result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
@@ -383,6 +383,12 @@ def main():
         errors = [f"no test named {name}" for name in arguments.only if name not in names]
         tests = [test for test in tests if test.name in arguments.only]
     known = read_known_issues()
+
+    # Data left by an earlier run must not stand in for a test that does not
+    # build or writes none
+    if coverage:
+        for test in tests:
+            (test.build_dir / f"{test.name}.dat").unlink(missing_ok=True)
 
     # BUILD
     keys = sorted({(test.directory, test.top) for test in tests})
