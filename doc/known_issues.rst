@@ -35,12 +35,11 @@ Targets not yet measured or met
 - The per-SQ pointers of the queue state (about 6,200 bits) stay in flops
   and are read at one index per cycle in places. They have not been moved
   behind a RAM wrapper.
-- ``make coverage`` failed on ``bcba963``, the RTL as frozen. With the
-  coverage flags, Verilator stops the builds of ``tb_irq_coalesce`` and
-  ``tb_top`` on two UNOPTFLAT warnings in ``hnv_irq_coalesce``, so the
-  top-level tests give no coverage data. Coverage builds now drop that
-  warning, and the rerun on ``0ee8aa4`` passed (99.6 % of lines and of
-  branch arms, all 40 cover points hit).
+- With the coverage flags, Verilator reports UNOPTFLAT on two signals of
+  ``hnv_irq_coalesce`` (``scan_fire`` and ``credit_counted``), which the
+  builds of ``make lint`` and ``make test`` do not report. The coverage
+  builds drop that warning. Whether the loop runs through the same bits or
+  only through other bits of the same vectors has not been checked.
 
 Features not yet built or not yet verified at the top level
 -----------------------------------------------------------

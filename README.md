@@ -113,9 +113,9 @@ run time (see `doc/verification.rst`). Open items are listed in
 | Disable, last response owed to the last CSTS poll with RDY = 1 | at most 82 cycles (`T_drain`) | 15 cycles, worst of the same eight tests | `make test`, the same eight tests |
 | 4 KiB Read behind a 1 MiB Read split into 512-byte transfers, added wait | at most 420 cycles | 368 cycles | `make test`, `top_hol_blocking` |
 | Acceptance, random commands with every check passing | 200,000 | not reached: 75,000 in the 6 of 16 jobs that had ended on `bcba963`, all passed | `make acceptance` |
-| RTL line coverage | 90 % | 99.7 % on `f150508`, not yet repeated on the RTL that landed after it | `make coverage` |
-| RTL branch coverage | 90 % | 99.6 % on `f150508`, not yet repeated on the RTL that landed after it | `make coverage` |
-| Cover points of the test plan hit | all | 40 of 40 on `f150508` | `make coverage` |
+| RTL line coverage | 90 % | 99.6 % (3,948 of 3,962) on `0ee8aa4`, RTL of `bcba963` | `make coverage` |
+| RTL branch coverage | 90 % | 99.6 % (4,527 of 4,547 arms) on `0ee8aa4`, RTL of `bcba963` | `make coverage` |
+| Cover points of the test plan hit | all | 40 of 40 on `0ee8aa4` | `make coverage` |
 | Synthesis setup slack, whole block | 0 or more | WC +305.7 ps, BC +615.3 ps on `703f70f` (537,124 cells), not repeated on the RTL that landed after it | `make synth` (see `doc/synthesis.rst`) |
 | Unit layouts at full size with every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | 2 of 16 units pass (`hnv_recovery`, `hnv_host_port`, on `703f70f`), the others not finished | `make pnr SYN_TOP=<unit>` (see `doc/synthesis.rst`) |
 
