@@ -104,13 +104,13 @@ run time (see `doc/verification.rst`). Open items are listed in
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| QD1 4 KiB read, cycles added by the block, worst of five seeds | at most 120 | 116 (116 on each seed) | `make test`, `top_latency_s1` to `_s5` |
+| QD1 4 KiB read, cycles added by the block, worst of five seeds | at most 120 | 119 (119 on each seed) | `make test`, `top_latency_s1` to `_s5` |
 | Urgent SQE, doorbell to fetch, full WRR load, worst of five seeds | at most 256 cycles | 24 cycles (19 to 24) | `make test`, `top_urgent_latency_s1` to `_s5` |
-| 4 KiB random reads, 64 queues at QD 32, back end 60 us | 3.0 M/s | 3.73 M/s | `make test`, `top_perf_reads` |
+| 4 KiB random reads, 64 queues at QD 32, back end 60 us | 3.0 M/s | 3.72 M/s | `make test`, `top_perf_reads` |
 | 128 KiB sequential reads, host latency 1 us | 13.5 GB/s | 15.36 GB/s | `make test`, `top_perf_seq_read` |
 | 128 KiB sequential writes, host latency 1 us | 13.5 GB/s | 15.32 GB/s | `make test`, `top_perf_seq_write` |
-| Disable, last request start after the CC.EN = 0 B | at most 2 cycles (`N_stop`) | 2 cycles, worst of eight disable tests | `make test`, `top_disable`, its five port variants, `top_disable_full_cq`, `top_disable_routed_fifo` |
-| Disable, last response owed to the last CSTS poll with RDY = 1 | at most 82 cycles (`T_drain`) | 15 cycles, worst of the same eight tests | `make test`, the same eight tests |
+| Disable, last request start after the CC.EN = 0 B | at most 2 cycles (`N_stop`) | 0 cycles, worst of eight disable tests | `make test`, `top_disable`, its five port variants, `top_disable_full_cq`, `top_disable_routed_fifo` |
+| Disable, last response owed to the last CSTS poll with RDY = 1 | at most 82 cycles (`T_drain`) | 21 cycles, worst of the same eight tests | `make test`, the same eight tests |
 | 4 KiB Read behind a 1 MiB Read split into 512-byte transfers, added wait | at most 420 cycles | 368 cycles | `make test`, `top_hol_blocking` |
 | Acceptance, random commands with every check passing | 200,000 | not reached: 75,000 in the 6 of 16 jobs that had ended on `bcba963`, all passed | `make acceptance` |
 | RTL line coverage | 90 % | 99.6 % (3,948 of 3,962) on `0ee8aa4`, RTL of `bcba963` | `make coverage` |
@@ -120,7 +120,9 @@ run time (see `doc/verification.rst`). Open items are listed in
 | Unit layouts at full size with every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | 2 of 16 units pass (`hnv_recovery`, `hnv_host_port`, on `703f70f`), the others not finished | `make pnr SYN_TOP=<unit>` (see `doc/synthesis.rst`) |
 
 
-The definitions of the top-level figures are in `doc/verification.rst`. DMA
+The `make test` figures come from one `.ci/run` on a clean clone of
+`bcba963`. The definitions of the top-level figures are in
+`doc/verification.rst`. DMA
 throughput in data beats per cycle on the 256-bit path, from the unit
 testbenches:
 
