@@ -21,10 +21,16 @@ Targets not yet measured or met
   its five variants on one fixed seed each. ``top_disable_desc`` makes a
   descriptor list read the last response owed, but the six results waiting
   ahead of it that set T_drain are not forced.
-- The 200,000-command acceptance run (``make acceptance``) has not been
-  completed. Of the run on ``bcba963``, jobs 0 to 5 had ended and passed
-  (75,000 commands) when this was written, and the other ten jobs were
-  still running or waiting (see Acceptance run in ``doc/verification.rst``).
+- The 200,000-command acceptance run (``make acceptance``) is not met. On
+  ``bcba963`` 14 of its 16 jobs passed (175,000 commands), six under the
+  runner and eight run directly with the runner's seeds and plusargs (see
+  Acceptance run in ``doc/verification.rst``).
+- Acceptance jobs 7 and 9 stop completing commands at the end of a round
+  (job 7 after 8,990 commands at cycle 1,294,915, job 9 after 3,747 at cycle
+  657,741) and print nothing more while the simulation runs on. The stop is
+  the same in repeated runs and with the coalescer of ``703f70f``. Job 7
+  passed on ``fd4412c``. Whether the block or the bench stops has not been
+  analysed.
 - ``make pnr`` has passed on ``hnv_recovery`` and ``hnv_host_port`` at full
   size on the RTL of main ``703f70f``, and the routed ``hnv_recovery``
   netlist passes its gate-level test. The other units have not finished a

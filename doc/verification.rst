@@ -760,8 +760,8 @@ Results
    ==============================  ===============================  ====================
    Figure                          Result                           Measured by
    ==============================  ===============================  ====================
-   Acceptance jobs ended           6 of 16 on ``bcba963``, all      ``make acceptance``
-                                   passed (75,000 commands)
+   Acceptance jobs passed          14 of 16 on ``bcba963``          ``make acceptance``
+                                   (175,000 commands), 2 stop
    RTL lines                       99.6 % (3,948 of 3,962)          ``make coverage``
    RTL branch arms                 99.6 % (4,527 of 4,547)          ``make coverage``
    Cover points hit                40 of 40                         ``make coverage``
@@ -769,23 +769,43 @@ Results
 
 ``make acceptance JOBS=4`` was started at 19:43 on ``bcba963``, the RTL
 freeze, on a machine shared with other final runs (load average about 20 on
-eight cores). This was written at 20:28 while it still ran. Jobs 0 to 5 had
-ended and passed, 75,000 commands of the mix and 172 admin commands in all.
-Jobs 6 to 15 were running or had not started, so neither the runner's
-summary nor its wall time is recorded here.
+eight cores). Jobs 0 to 5 ended and passed under the runner. The runner was
+then stopped with its jobs 6 to 9 unfinished, so its summary line was not
+printed. Jobs 6 to 15 were then run directly with the runner's binary, seed
+and plusargs (``+TEST=acceptance +COUNT=12500 +JOB=<k>
++MAX_CYCLES=200000000``), which is what the runner runs. Fourteen jobs
+passed with 12,500 commands each, 175,000 in all, so the target of 200,000
+is not met.
+
+Jobs 7 and 9 stop. Job 7 completes 8,990 commands and job 9 completes 3,747,
+each at the end of a round (round 9 and round 5), and then neither prints
+anything more while the simulation runs on. Both stopped at the same point in
+the runner's run and in the direct run, and job 9 stopped there again with
+the interrupt coalescer of ``703f70f``, so the coalescer restructure is not
+the cause. The cause has not been analysed.
 
 .. table::
 
    ===  ========  =========  =================  =====  ====================  =========
-   Job  Commands  Cycles     Worst SQE read to  Admin  Worst admin doorbell  Wall time
+   Job  Commands  Cycles     Worst SQE read to  Admin  Worst admin doorbell  Run
                              CQE (cycles)              to CQE (cycles)
    ===  ========  =========  =================  =====  ====================  =========
-   0    12,500    5,861,891  3,291,315          26     1,433                 35 min
-   1    12,500    3,182,086  955,135            35     1,188                 16 min
-   2    12,500    2,655,693  714,354            26     1,129                 14 min
-   3    12,500    4,464,935  2,927,319          28     1,032                 27 min
-   4    12,500    2,448,223  746,753            33     1,172                 16 min
-   5    12,500    1,930,918  712,178            24     1,267                 12 min
+   0    12,500    5,861,891  3,291,315          26     1,433                 runner
+   1    12,500    3,182,086  955,135            35     1,188                 runner
+   2    12,500    2,655,693  714,354            26     1,129                 runner
+   3    12,500    4,464,935  2,927,319          28     1,032                 runner
+   4    12,500    2,448,223  746,753            33     1,172                 runner
+   5    12,500    1,930,918  712,178            24     1,267                 runner
+   6    12,500    4,590,481  1,989,267          28     1,009                 direct
+   7    8,990     1,294,915  stopped            n/a    n/a                   direct
+   8    12,500    4,268,239  1,414,739          31     1,063                 direct
+   9    3,747     657,741    stopped            n/a    n/a                   direct
+   10   12,500    1,920,743  583,805            21     2,264                 direct
+   11   12,500    2,209,060  669,028            21     1,245                 direct
+   12   12,500    2,563,866  1,237,900          28     1,188                 direct
+   13   12,500    2,208,876  903,316            35     1,232                 direct
+   14   12,500    2,208,959  863,747            24     1,082                 direct
+   15   12,500    3,253,656  1,444,452          21     1,102                 direct
    ===  ========  =========  =================  =====  ====================  =========
 
 Each worst SQE-read-to-CQE time belongs to a Read or Write of 472 KiB to
