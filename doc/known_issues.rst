@@ -31,8 +31,9 @@ Targets not yet measured or met
   the same in repeated runs and with the coalescer of ``703f70f``. Job 7
   passed on ``fd4412c``. Whether the block or the bench stops has not been
   analysed.
-- ``make pnr`` has passed on ``hnv_recovery`` and ``hnv_host_port`` at full
-  size on the RTL of main ``703f70f``, and the routed ``hnv_recovery``
+- ``make pnr`` has passed at full size on ``hnv_recovery`` and
+  ``hnv_host_port`` (RTL of main ``703f70f``) and on ``hnv_regs`` (RTL of
+  ``2605c8a``), and the routed ``hnv_recovery``
   netlist passes its gate-level test. The other units have not finished a
   layout on current RTL (see Unit layouts in ``doc/synthesis.rst``).
 - The whole-block ``make synth`` passed on main ``703f70f`` with setup slack

@@ -549,6 +549,16 @@ tools' own time. Peak memory is the largest of all steps.
      - pass
      - 157 min
      - 3.5 GB
+   * - ``hnv_regs``
+     - ``2605c8a``
+     - 14,171
+     - 44% of 3,961
+     - 14,242
+     - 0 after 5 iterations
+     - 0
+     - pass
+     - 166 min
+     - 4.4 GB
 
 The slacks are from ``syn/final_timing.tcl``, which times ``6_final.odb``
 with the extracted ``6_final.spef`` at each corner. The worst WC setup path
@@ -575,6 +585,11 @@ AR arbiter, so it takes both port budgets, which it would not inside
      - 56.6
      - 716.9
      - 38.8
+   * - ``hnv_regs``
+     - 355.8
+     - 37.5
+     - 623.7
+     - 37.4
 
 Earlier layouts
 ---------------
@@ -704,11 +719,13 @@ but it has not been run on a netlist since.
 Not run
 -------
 
-- Layout of every unit other than ``hnv_recovery`` and ``hnv_host_port``.
-  When this was written, ``hnv_fw_queue`` (``703f70f``) and ``hnv_regs``
-  (``2605c8a``) were in detail routing and ``hnv_irq_coalesce``
-  (``5690fe3``) in clock tree synthesis, with no failure so far. The other
-  units were queued on main ``bcba963``. ``hnv_queue_state`` and
+- Layout of every unit other than ``hnv_recovery``, ``hnv_host_port`` and
+  ``hnv_regs`` (whose RTL is unchanged from ``2605c8a`` to ``bcba963``).
+  ``hnv_fw_queue`` (``703f70f``) was in detail routing and
+  ``hnv_irq_coalesce`` (``5690fe3``) in clock tree synthesis when the
+  session ended, after being paused for about 30 minutes for the final
+  acceptance and CI runs, so neither has a result. The other units were
+  queued on main ``bcba963`` and not started. ``hnv_queue_state`` and
   ``hnv_cpl_engine`` are the largest units (about 109,000 and 94,000 cells)
   and may not fit one layout at full size in the memory of these machines.
 - Gate-level simulation of the routed ``hnv_fw_queue`` and

@@ -117,7 +117,7 @@ run time (see `doc/verification.rst`). Open items are listed in
 | RTL branch coverage | 90 % | 99.6 % (4,527 of 4,547 arms) on `0ee8aa4`, RTL of `bcba963` | `make coverage` |
 | Cover points of the test plan hit | all | 40 of 40 on `0ee8aa4` | `make coverage` |
 | Synthesis setup slack, whole block | 0 or more | WC +305.7 ps, BC +615.3 ps on `703f70f` (537,124 cells), not repeated on the RTL that landed after it | `make synth` (see `doc/synthesis.rst`) |
-| Unit layouts at full size with every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | 2 of 16 units pass (`hnv_recovery`, `hnv_host_port`, on `703f70f`), the others not finished | `make pnr SYN_TOP=<unit>` (see `doc/synthesis.rst`) |
+| Unit layouts at full size with every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | 3 of 16 units pass (`hnv_recovery` and `hnv_host_port` on `703f70f`, `hnv_regs` on `2605c8a`), the others not finished | `make pnr SYN_TOP=<unit>` (see `doc/synthesis.rst`) |
 
 
 The `make test` figures come from one `.ci/run` on a clean clone of
