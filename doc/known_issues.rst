@@ -137,7 +137,7 @@ Weaknesses found by reasoning or review
   table takes a new context of any route only while its four-entry hardware
   command FIFO has room. An admin command's wait then depends on the back
   end. No test forces this.
-- Two fixes of this round add area that ``doc/synthesis.rst`` does not show
+- Two fixes add area that ``doc/synthesis.rst`` does not show
   yet, because the whole-block synthesis ran before them. The drain skid of
   ``hnv_dma_c2h`` holds eight beats of 258 bits in flops (about 2,064) for a
   case that occurs only during a disable, and the list queue of the
