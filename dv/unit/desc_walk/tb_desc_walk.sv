@@ -1130,11 +1130,8 @@ module tb_desc_walk;
     wait_all("prp errors");
   endtask
 
-  // Eight 257-page lists take all 32 chunks. A list command behind them
-  // waits, and commands without a list pass it.
-  task automatic pass_by();
-    int waiting_tag = 200;
-    int done_before;
+  // Eight 1 MiB lists on held tags 100 to 107 take all 32 chunks of the pool.
+  task automatic hold_pool();
     longint unsigned start = cycle;
     for (int k = 0; k < 8; k++) begin
       cmd_hold[100+k] = 1;
@@ -1153,6 +1150,14 @@ module tb_desc_walk;
       end
     end
     repeat (50) @(posedge clk);
+  endtask
+
+  // Eight 257-page lists take all 32 chunks. A list command behind them
+  // waits, and commands without a list pass it.
+  task automatic pass_by();
+    int waiting_tag = 200;
+    int done_before;
+    hold_pool();
     build_prp(waiting_tag, 0, 3 * 4096, 0, 0, 0, 0, PrpOk);
     done_before = done_count;
     for (int k = 0; k < 12; k++) begin
@@ -1171,22 +1176,8 @@ module tb_desc_walk;
   task automatic queue_pass_by();
     int list_tags[$];
     int done_before;
-    longint unsigned start = cycle;
-    for (int k = 0; k < 8; k++) begin
-      cmd_hold[100+k] = 1;
-      build_prp(100 + k, 0, 1 << 20, 0, 4, 0, 0, PrpOk);
-    end
-    for (int k = 0; k < 8; k++) begin
-      while (tag_state[100+k] == TagIssued) begin
-        @(posedge clk);
-        if (cycle - start > 200_000) begin
-          $display("TEST FAILED: eight 4-chunk lists did not all fit in the pool, tag %0d waits",
-                   100 + k);
-          $finish;
-        end
-      end
-    end
-    repeat (50) @(posedge clk);
+    longint unsigned start;
+    hold_pool();
 
     // waiting list commands, PRP lists and SGL segments from both sources
     for (int k = 0; k < 40; k++) begin
