@@ -559,6 +559,16 @@ tools' own time. Peak memory is the largest of all steps.
      - pass
      - 166 min
      - 4.4 GB
+   * - ``hnv_fw_queue``
+     - ``703f70f``
+     - 18,397
+     - 44% of 8,108
+     - 18,211
+     - 0 after 7 iterations
+     - 0
+     - pass
+     - see below
+     - 7.8 GB
 
 The slacks are from ``syn/final_timing.tcl``, which times ``6_final.odb``
 with the extracted ``6_final.spef`` at each corner. The worst WC setup path
@@ -590,6 +600,17 @@ AR arbiter, so it takes both port budgets, which it would not inside
      - 37.5
      - 623.7
      - 37.4
+   * - ``hnv_fw_queue``
+     - 390.5
+     - 48.0
+     - 780.5
+     - 10.9
+
+The ``hnv_fw_queue`` run was stopped after its fill step when a session
+ended, and ``make pnr`` was started again in the same build folder, so the
+flow went on from the routed database with the finish step and the final
+timing. Its tools took 203 minutes in all. Its RTL is the same in main
+``2c8793c`` apart from an assertion in ``hnv_ram_1r1w``.
 
 Earlier layouts
 ---------------
