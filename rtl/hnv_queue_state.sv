@@ -74,29 +74,6 @@ module hnv_queue_state
     logic             ien;
   } cq_ram_t;
 
-  // RING ARITHMETIC
-  // Pointers live in [0, size] with size the 0's based entry count.
-
-  function automatic logic [QPtrW-1:0] ring_add(
-      input logic [QPtrW-1:0] ptr, input logic [SqeBurstW-1:0] count, input logic [QPtrW-1:0] size);
-    logic [QPtrW:0] sum;
-    logic [QPtrW:0] wrapped;
-    sum     = {1'b0, ptr} + (QPtrW + 1)'(count);
-    wrapped = sum - {1'b0, size} - 1'b1;
-    return wrapped[QPtrW] ? sum[QPtrW-1:0] : wrapped[QPtrW-1:0];
-  endfunction
-
-  // (a - b - borrow) modulo (size + 1)
-  function automatic logic [QPtrW-1:0] ring_diff(input logic [QPtrW-1:0] a,
-                                                 input logic [QPtrW-1:0] b, input logic borrow,
-                                                 input logic [QPtrW-1:0] size);
-    logic [  QPtrW:0] diff;
-    logic [QPtrW-1:0] wrapped;
-    diff    = {1'b0, a} - {1'b0, b} - (QPtrW + 1)'(borrow);
-    wrapped = diff[QPtrW-1:0] + size + 1'b1;
-    return diff[QPtrW] ? wrapped : diff[QPtrW-1:0];
-  endfunction
-
   function automatic logic in_range(input logic [QidW-1:0] qid);
     return 32'(qid) < NumQueues;
   endfunction
@@ -106,103 +83,56 @@ module hnv_queue_state
   endfunction
 
   // PER-QUEUE STATE
+  // The ring pointers and sizes are kept in hnv_queue_ptrs.
 
   typedef struct packed {
-    logic             valid;
-    logic             halted;
-    logic             deleting;
-    logic             resume_pending;
-    logic             delete_pending;
-    logic             ready;           // registered fetch request to the arbiter
-    logic             candidate;       // deletion or resume can finish
-    logic [QPtrW-1:0] size;
-    logic [QPtrW-1:0] tail;
-    logic [QPtrW-1:0] fetch;
-    logic [QPtrW-1:0] head;
-    hnv_qprio_e       prio;
-    logic [2:0]       burst;
-    logic [QidW-1:0]  cqid;
+    logic            valid;
+    logic            halted;
+    logic            deleting;
+    logic            resume_pending;
+    logic            delete_pending;
+    logic            ready;           // registered fetch request to the arbiter
+    logic            candidate;       // deletion or resume can finish
+    hnv_qprio_e      prio;
+    logic [2:0]      burst;
+    logic [QidW-1:0] cqid;
   } sq_state_t;
 
-  typedef struct packed {
-    logic             valid;
-    logic [QPtrW-1:0] size;
-    logic [QPtrW-1:0] head;
-  } cq_state_t;
-
   sq_state_t sq_q[NumQueues];
-  cq_state_t cq_q[NumQueues];
+  logic [NumQueuesMax-1:0] sq_valid;
+  logic [NumQueuesMax-1:0] sq_halted;
+  logic [NumQueuesMax-1:0] sq_posted;
+  logic cq_valid_q[NumQueues];
+  logic [NumQueuesMax-1:0] cq_valid;
 
   function automatic logic sq_exists(input logic [QidW-1:0] qid);
     return in_range(qid) && sq_q[index(qid)].valid;
   endfunction
 
   function automatic logic cq_exists(input logic [QidW-1:0] qid);
-    return in_range(qid) && cq_q[index(qid)].valid;
+    return in_range(qid) && cq_valid_q[index(qid)];
   endfunction
 
-  // Next values, also used to forward a write into a pipeline that selects
-  // the same queue in the same cycle
-  logic [QPtrW-1:0] sq_tail_d[NumQueues];
-  logic [QPtrW-1:0] sq_fetch_d[NumQueues];
-  logic [QPtrW-1:0] sq_head_d[NumQueues];
-  logic [QPtrW-1:0] cq_head_d[NumQueues];
+  // DOORBELL RESULT
 
-  // DOORBELL PIPELINE
-
-  logic db1_valid_q;
-  logic [QidW-1:0] db1_qid_q;
-  logic db1_is_cq_q;
-  logic [QPtrW-1:0] db1_value_q;
-  logic db1_value_high_q;  // bits beyond any pointer
-  logic db1_exists_q;
-  logic [QPtrW-1:0] db1_size_q;
-  logic [QPtrW-1:0] db1_pointer_q;  // SQ tail or CQ head
-  logic [QPtrW-1:0] db1_limit_q;  // SQ head or issued CQ tail
-
-  logic db2_valid_q;
-  logic [QidW-1:0] db2_qid_q;
-  logic db2_is_cq_q;
-  logic [QPtrW-1:0] db2_value_q;
-  logic db2_exists_q;
-  logic db2_in_size_q;
-  logic [QPtrW-1:0] db2_step_q;
-  logic [QPtrW-1:0] db2_room_q;
-
-  logic db_write;
   logic db_bad_queue;
   logic db_bad_value;
+  logic [QidW-1:0] db_qid;
+  logic db_is_cq;
 
-  // FETCH POINTER, HALT AND HEAD PIPELINES
+  // HALT AND LOOKUPS
 
-  logic adv_valid_q;
-  logic [QidW-1:0] adv_qid_q;
-  logic [SqeBurstW-1:0] adv_count_q;
-  logic [QPtrW-1:0] adv_pointer_q;
-  logic [QPtrW-1:0] adv_size_q;
-  logic [QPtrW-1:0] adv_value;
-
-  logic halt_valid_q;
-  hnv_sq_halt_t halt_q;
-
-  logic head_valid_q;
-  logic [QidW-1:0] head_qid_q;
-  logic [SqeBurstW-1:0] head_count_q;
-  logic [QPtrW-1:0] head_pointer_q;
-  logic [QPtrW-1:0] head_size_q;
-  logic [QPtrW-1:0] head_value;
-
-  // LOOKUPS
+  logic halt_valid;
+  logic [QidW-1:0] halt_qid;
 
   logic sq_look1_valid_q;
-  logic [QidW-1:0] sq_look1_qid_q;
   logic sq_look2_valid_q;
+  logic [QidW-1:0] sq_look1_qid_q;
   logic [QidW-1:0] sq_look2_qid_q;
-  logic [QPtrW-1:0] sq_look2_size_q;
-  logic [QPtrW-1:0] sq_look2_tail_q;
-  logic [QPtrW-1:0] sq_look2_fetch_q;
   logic [BaseW-1:0] sq_ram_rdata;
-  logic sq_look1_empty;
+  logic [QPtrW-1:0] sq_info_size;
+  logic [QPtrW-1:0] sq_info_tail;
+  logic [QPtrW-1:0] sq_info_fetch;
 
   logic cq_look1_valid_q;
   logic cq_look2_valid_q;
@@ -217,6 +147,8 @@ module hnv_queue_state
   logic cmd_apply;
   logic cmd_accept;
   logic cmd_needs_event;
+  logic create_sq;
+  logic create_cq;
   logic [SettleW-1:0] settle_q;
   logic [QidW-1:0] settle_qid_q;
   logic settle_done;
@@ -240,6 +172,7 @@ module hnv_queue_state
   logic finish;
   logic finish_delete;
   logic finish_resume;
+  logic resume;
 
   // EVENTS
 
@@ -345,172 +278,68 @@ module hnv_queue_state
       .rdata_o(cq_ram_rdata)
   );
 
-  // DOORBELL CHECKS
-  // Stage 1 selects the queue, stage 2 takes the ring distances, stage 3
-  // compares them and writes the pointer. Doorbells are ignored silently
-  // while the controller is not enabled.
+  // RING POINTERS
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      db1_valid_q      <= 1'b0;
-      db1_qid_q        <= '0;
-      db1_is_cq_q      <= 1'b0;
-      db1_value_q      <= '0;
-      db1_value_high_q <= 1'b0;
-      db1_exists_q     <= 1'b0;
-      db1_size_q       <= '0;
-      db1_pointer_q    <= '0;
-      db1_limit_q      <= '0;
-      db2_valid_q      <= 1'b0;
-      db2_qid_q        <= '0;
-      db2_is_cq_q      <= 1'b0;
-      db2_value_q      <= '0;
-      db2_exists_q     <= 1'b0;
-      db2_in_size_q    <= 1'b0;
-      db2_step_q       <= '0;
-      db2_room_q       <= '0;
-    end else begin
-      db1_valid_q      <= db_valid_i && ctrl_i.enabled && !ctrl_i.reinit;
-      db1_qid_q        <= db_i.qid;
-      db1_is_cq_q      <= db_i.is_cq;
-      db1_value_q      <= db_i.value[QPtrW-1:0];
-      db1_value_high_q <= db_i.value[15:QPtrW] != '0;
-      if (db_i.is_cq) begin
-        db1_exists_q  <= cq_exists(db_i.qid);
-        db1_size_q    <= cq_q[index(db_i.qid)].size;
-        db1_pointer_q <= cq_head_d[index(db_i.qid)];
-        db1_limit_q   <= cq_tail_i[index(db_i.qid)];
-      end else begin
-        db1_exists_q  <= sq_exists(db_i.qid);
-        db1_size_q    <= sq_q[index(db_i.qid)].size;
-        db1_pointer_q <= sq_tail_d[index(db_i.qid)];
-        db1_limit_q   <= sq_q[index(db_i.qid)].head;
-      end
+  assign create_sq = cmd_apply && cmd_q.op == QopCreateSq;
+  assign create_cq = cmd_apply && cmd_q.op == QopCreateCq;
+  assign resume    = finish_resume && sq_q[index(pick_qid_q)].halted;
 
-      db2_valid_q <= db1_valid_q && !ctrl_i.reinit;
-      db2_qid_q <= db1_qid_q;
-      db2_is_cq_q <= db1_is_cq_q;
-      db2_value_q <= db1_value_q;
-      db2_exists_q <= db1_exists_q;
-      db2_in_size_q <= !db1_value_high_q && db1_value_q <= db1_size_q;
-      db2_step_q <= ring_diff(db1_value_q, db1_pointer_q, 1'b0, db1_size_q);
-      // An SQ keeps one slot empty, so its room ends one before the head.
-      db2_room_q <= ring_diff(db1_limit_q, db1_pointer_q, !db1_is_cq_q, db1_size_q);
-    end
-  end
-
-  assign db_bad_queue = db2_valid_q && !db2_exists_q;
-  assign db_bad_value = db2_valid_q && db2_exists_q && !(db2_in_size_q && db2_step_q <= db2_room_q);
-  assign db_write = db2_valid_q && !db_bad_queue && !db_bad_value && !ctrl_i.reinit;
-
-  // CQ HEAD ADVANCE
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cq_free_valid_o <= 1'b0;
-      cq_free_qid_o   <= '0;
-      cq_free_count_o <= '0;
-    end else begin
-      cq_free_valid_o <= db_write && db2_is_cq_q && db2_step_q != '0;
-      cq_free_qid_o   <= db2_qid_q;
-      cq_free_count_o <= db2_step_q;
-    end
-  end
-
-  // FETCH POINTER AND HEAD ADVANCE
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      adv_valid_q    <= 1'b0;
-      adv_qid_q      <= '0;
-      adv_count_q    <= '0;
-      adv_pointer_q  <= '0;
-      adv_size_q     <= '0;
-      halt_valid_q   <= 1'b0;
-      halt_q         <= '0;
-      head_valid_q   <= 1'b0;
-      head_qid_q     <= '0;
-      head_count_q   <= '0;
-      head_pointer_q <= '0;
-      head_size_q    <= '0;
-    end else begin
-      adv_valid_q    <= fetch_adv_valid_i && in_range(fetch_adv_i.qid) && !ctrl_i.reinit;
-      adv_qid_q      <= fetch_adv_i.qid;
-      adv_count_q    <= fetch_adv_i.count;
-      adv_pointer_q  <= sq_fetch_d[index(fetch_adv_i.qid)];
-      adv_size_q     <= sq_q[index(fetch_adv_i.qid)].size;
-
-      halt_valid_q   <= sq_halt_valid_i && in_range(sq_halt_i.qid) && !ctrl_i.reinit;
-      halt_q         <= sq_halt_i;
-
-      head_valid_q   <= head_adv_valid_i && in_range(head_adv_i.qid) && !ctrl_i.reinit;
-      head_qid_q     <= head_adv_i.qid;
-      head_count_q   <= head_adv_i.count;
-      head_pointer_q <= sq_head_d[index(head_adv_i.qid)];
-      head_size_q    <= sq_q[index(head_adv_i.qid)].size;
-    end
-  end
-
-  assign adv_value  = ring_add(adv_pointer_q, adv_count_q, adv_size_q);
-  assign head_value = ring_add(head_pointer_q, head_count_q, head_size_q);
+  hnv_queue_ptrs #(
+      .Cfg(Cfg)
+  ) u_ptrs (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ctrl_i           (ctrl_i),
+      .sq_valid_i       (sq_valid),
+      .sq_halted_i      (sq_halted),
+      .sq_deleting_i    (sq_deleting_o),
+      .cq_valid_i       (cq_valid),
+      .create_sq_i      (create_sq),
+      .create_cq_i      (create_cq),
+      .create_qid_i     (cmd_q.qid),
+      .create_size_i    (cmd_q.size),
+      .resume_i         (resume),
+      .resume_qid_i     (pick_qid_q),
+      .db_valid_i       (db_valid_i),
+      .db_i             (db_i),
+      .db_bad_queue_o   (db_bad_queue),
+      .db_bad_value_o   (db_bad_value),
+      .db_qid_o         (db_qid),
+      .db_is_cq_o       (db_is_cq),
+      .sq_lookup_qid_i  (sq_lookup_qid_i),
+      .sq_info_size_o   (sq_info_size),
+      .sq_info_tail_o   (sq_info_tail),
+      .sq_info_fetch_o  (sq_info_fetch),
+      .fetch_adv_valid_i(fetch_adv_valid_i),
+      .fetch_adv_i      (fetch_adv_i),
+      .head_adv_valid_i (head_adv_valid_i),
+      .head_adv_i       (head_adv_i),
+      .sq_halt_valid_i  (sq_halt_valid_i),
+      .sq_halt_i        (sq_halt_i),
+      .halt_valid_o     (halt_valid),
+      .halt_qid_o       (halt_qid),
+      .sq_posted_o      (sq_posted),
+      .sq_head_o        (sq_head_o),
+      .cq_size_o        (cq_size_o),
+      .cq_head_o        (cq_head_o),
+      .cq_free_valid_o  (cq_free_valid_o),
+      .cq_free_qid_o    (cq_free_qid_o),
+      .cq_free_count_o  (cq_free_count_o),
+      .cq_tail_i        (cq_tail_i)
+  );
 
   // PER-QUEUE UPDATE
 
-  always_comb begin
-    for (int unsigned q = 0; q < NumQueues; q++) begin
-      logic create_sq;
-      logic create_cq;
-      logic resume;
-      create_sq = cmd_apply && cmd_q.op == QopCreateSq && 32'(cmd_q.qid) == q;
-      create_cq = cmd_apply && cmd_q.op == QopCreateCq && 32'(cmd_q.qid) == q;
-      resume    = finish_resume && 32'(pick_qid_q) == q && sq_q[q].halted;
-
-      sq_tail_d[q] = sq_q[q].tail;
-      if (create_sq) begin
-        sq_tail_d[q] = '0;
-      end else if (db_write && !db2_is_cq_q && 32'(db2_qid_q) == q) begin
-        sq_tail_d[q] = db2_value_q;
-      end
-
-      // A halt wins over an advance in the same cycle, and an advance for a
-      // halted SQ is dropped because its read is discarded.
-      sq_fetch_d[q] = sq_q[q].fetch;
-      if (create_sq) begin
-        sq_fetch_d[q] = '0;
-      end else if (resume) begin
-        sq_fetch_d[q] = sq_q[q].head;
-      end else if (halt_valid_q && 32'(halt_q.qid) == q) begin
-        sq_fetch_d[q] = halt_q.slot;
-      end else if (adv_valid_q && 32'(adv_qid_q) == q && !sq_q[q].halted) begin
-        sq_fetch_d[q] = adv_value;
-      end
-
-      sq_head_d[q] = sq_q[q].head;
-      if (create_sq) begin
-        sq_head_d[q] = '0;
-      end else if (head_valid_q && 32'(head_qid_q) == q) begin
-        sq_head_d[q] = head_value;
-      end
-
-      cq_head_d[q] = cq_q[q].head;
-      if (create_cq) begin
-        cq_head_d[q] = '0;
-      end else if (db_write && db2_is_cq_q && 32'(db2_qid_q) == q) begin
-        cq_head_d[q] = db2_value_q;
-      end
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned q = 0; q < NumQueues; q++) begin
-        sq_q[q] <= '0;
-        cq_q[q] <= '0;
+        sq_q[q]       <= '0;
+        cq_valid_q[q] <= 1'b0;
       end
     end else if (ctrl_i.reinit) begin
       for (int unsigned q = 0; q < NumQueues; q++) begin
-        sq_q[q] <= '0;
-        cq_q[q] <= '0;
+        sq_q[q]       <= '0;
+        cq_valid_q[q] <= 1'b0;
       end
     end else begin
       for (int unsigned q = 0; q < NumQueues; q++) begin
@@ -519,17 +348,12 @@ module hnv_queue_state
         command  = cmd_apply && 32'(cmd_q.qid) == q;
         finished = finish && 32'(pick_qid_q) == q;
 
-        sq_q[q].tail <= sq_tail_d[q];
-        sq_q[q].fetch <= sq_fetch_d[q];
-        sq_q[q].head <= sq_head_d[q];
-        cq_q[q].head <= cq_head_d[q];
-
         sq_q[q].ready <= sq_q[q].valid && !sq_q[q].halted && !sq_q[q].deleting &&
-            ctrl_i.enabled && !ctrl_i.stop && sq_q[q].tail != sq_q[q].fetch;
+            ctrl_i.enabled && !ctrl_i.stop && sq_posted[q];
         sq_q[q].candidate <= !sq_drop_busy_i[q] &&
             (sq_q[q].resume_pending || (sq_q[q].delete_pending && sq_idle_i[q]));
 
-        if (halt_valid_q && 32'(halt_q.qid) == q) begin
+        if (halt_valid && 32'(halt_qid) == q) begin
           sq_q[q].halted <= 1'b1;
         end
         if (finished && finish_resume) begin
@@ -555,20 +379,18 @@ module hnv_queue_state
               sq_q[q].deleting       <= 1'b0;
               sq_q[q].resume_pending <= 1'b0;
               sq_q[q].delete_pending <= 1'b0;
-              sq_q[q].size           <= cmd_q.size;
               sq_q[q].prio           <= cmd_q.prio;
               sq_q[q].burst          <= cmd_q.burst;
               sq_q[q].cqid           <= cmd_q.cqid;
             end
             QopCreateCq: begin
-              cq_q[q].valid <= 1'b1;
-              cq_q[q].size  <= cmd_q.size;
+              cq_valid_q[q] <= 1'b1;
             end
             QopDeleteSq: begin
               sq_q[q].deleting <= 1'b1;
             end
             QopDeleteCq: begin
-              cq_q[q].valid <= 1'b0;
+              cq_valid_q[q] <= 1'b0;
             end
             QopResumeSq: begin
               sq_q[q].resume_pending <= !sq_q[q].deleting;
@@ -581,17 +403,6 @@ module hnv_queue_state
   end
 
   // SQ LOOKUP
-  // Tail and fetch pointer are the values the flops hold when the answer
-  // appears. An SQ that cannot be fetched from answers with tail equal to its
-  // fetch pointer, so a stale grant sizes its read to zero.
-
-  assign sq_look1_empty = !sq_q[index(
-      sq_look1_qid_q
-  )].valid || sq_q[index(
-      sq_look1_qid_q
-  )].halted || sq_q[index(
-      sq_look1_qid_q
-  )].deleting || !ctrl_i.enabled || ctrl_i.stop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -599,26 +410,13 @@ module hnv_queue_state
       sq_look1_qid_q   <= '0;
       sq_look2_valid_q <= 1'b0;
       sq_look2_qid_q   <= '0;
-      sq_look2_size_q  <= '0;
-      sq_look2_tail_q  <= '0;
-      sq_look2_fetch_q <= '0;
       cq_look1_valid_q <= 1'b0;
       cq_look2_valid_q <= 1'b0;
     end else begin
       sq_look1_valid_q <= sq_lookup_valid_i && !ctrl_i.reinit;
-      sq_look1_qid_q <= sq_lookup_qid_i;
+      sq_look1_qid_q   <= sq_lookup_qid_i;
       sq_look2_valid_q <= sq_look1_valid_q && !ctrl_i.reinit;
-      sq_look2_qid_q <= sq_look1_qid_q;
-      sq_look2_size_q <= sq_q[index(sq_look1_qid_q)].size;
-      sq_look2_fetch_q <= sq_fetch_d[index(sq_look1_qid_q)];
-      sq_look2_tail_q <= sq_look1_empty || !in_range(
-          sq_look1_qid_q
-      ) ? sq_fetch_d[index(
-          sq_look1_qid_q
-      )] : sq_tail_d[index(
-          sq_look1_qid_q
-      )];
-
+      sq_look2_qid_q   <= sq_look1_qid_q;
       cq_look1_valid_q <= cq_lookup_valid_i && !ctrl_i.reinit;
       cq_look2_valid_q <= cq_look1_valid_q && !ctrl_i.reinit;
     end
@@ -627,9 +425,9 @@ module hnv_queue_state
   assign sq_info_valid_o     = sq_look2_valid_q;
   assign sq_info_o.qid       = sq_look2_qid_q;
   assign sq_info_o.base      = {sq_ram_rdata, PageOffW'(0)};
-  assign sq_info_o.size      = sq_look2_size_q;
-  assign sq_info_o.tail      = sq_look2_tail_q;
-  assign sq_info_o.fetch_ptr = sq_look2_fetch_q;
+  assign sq_info_o.size      = sq_info_size;
+  assign sq_info_o.tail      = sq_info_tail;
+  assign sq_info_o.fetch_ptr = sq_info_fetch;
 
   // CQ LOOKUP
 
@@ -688,8 +486,8 @@ module hnv_queue_state
       .rst_ni              (rst_ni),
       .db_bad_queue_i      (db_bad_queue),
       .db_bad_value_i      (db_bad_value),
-      .db_qid_i            (db2_qid_q),
-      .db_is_cq_i          (db2_is_cq_q),
+      .db_qid_i            (db_qid),
+      .db_is_cq_i          (db_is_cq),
       .cq_delete_wait_i    (cq_delete_wait),
       .cq_delete_room_o    (cq_delete_room),
       .cq_delete_push_i    (cq_delete_push),
@@ -706,26 +504,26 @@ module hnv_queue_state
 
   // OUTPUTS
 
+  assign cq_valid_o = cq_valid;
+
   always_comb begin
     sq_ready_o    = '0;
     sq_prio_o     = '{default: QprioUrgent};
     sq_burst_o    = '0;
     sq_deleting_o = '0;
     sq_cqid_o     = '0;
-    sq_head_o     = '0;
-    cq_valid_o    = '0;
-    cq_size_o     = '0;
-    cq_head_o     = '0;
+    sq_valid      = '0;
+    sq_halted     = '0;
+    cq_valid      = '0;
     for (int unsigned q = 0; q < NumQueues; q++) begin
       sq_ready_o[q]    = sq_q[q].ready;
       sq_prio_o[q]     = sq_q[q].prio;
       sq_burst_o[q]    = sq_q[q].burst;
       sq_deleting_o[q] = sq_q[q].deleting;
       sq_cqid_o[q]     = sq_q[q].cqid;
-      sq_head_o[q]     = sq_q[q].head;
-      cq_valid_o[q]    = cq_q[q].valid;
-      cq_size_o[q]     = cq_q[q].size;
-      cq_head_o[q]     = cq_q[q].head;
+      sq_valid[q]      = sq_q[q].valid;
+      sq_halted[q]     = sq_q[q].halted;
+      cq_valid[q]      = cq_valid_q[q];
     end
   end
 
@@ -735,26 +533,11 @@ module hnv_queue_state
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(qcmd_admin_valid_i && qcmd_admin_ready_o && qcmd_fw_valid_i && qcmd_fw_ready_o));
 
-  a_doorbell_spacing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) db_valid_i |=> !db_valid_i);
-
   a_create_sq_no_lookup :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sq_ram_we |-> !sq_lookup_valid_i);
 
   a_create_cq_no_lookup :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cq_ram_we |-> !cq_lookup_valid_i);
-
-  a_head_adv_valid_queue :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ctrl_i.reinit)
-    head_adv_valid_i |-> sq_exists(
-      head_adv_i.qid
-  ));
-
-  a_fetch_adv_valid_queue :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ctrl_i.reinit)
-    fetch_adv_valid_i |-> sq_exists(
-      fetch_adv_i.qid
-  ));
 
   a_sq_lookup_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sq_lookup_valid_i |-> in_range(
@@ -765,24 +548,6 @@ module hnv_queue_state
   assert property (@(posedge clk_i) disable iff (!rst_ni) cq_lookup_valid_i |-> in_range(
       cq_lookup_qid_i
   ));
-
-  for (genvar q = 0; q < NumQueues; q++) begin : g_queue_checks
-    a_tail_in_ring :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sq_q[q].valid |-> sq_q[q].tail <= sq_q[q].size);
-
-    a_fetch_in_ring :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sq_q[q].valid |-> sq_q[q].fetch <= sq_q[q].size);
-
-    a_head_in_ring :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sq_q[q].valid |-> sq_q[q].head <= sq_q[q].size);
-
-    a_cq_head_in_ring :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cq_q[q].valid |-> cq_q[q].head <= cq_q[q].size);
-  end
 `endif
 
 endmodule

@@ -1,5 +1,6 @@
 rtl/hnv_pkg.sv
 -f rtl/hnv_common.f
 rtl/hnv_queue_events.sv
+rtl/hnv_queue_ptrs.sv
 rtl/hnv_queue_state.sv
 dv/unit/queue_state/tb_queue_state.sv
