@@ -85,9 +85,9 @@ module hnv_queue_ptrs
   endfunction
 
   // POINTER TABLES
-  // Only the CQ size is cleared by a reinitialization, because the credit
-  // unit loads it for every CQ. The other fields are written by the create
-  // and are not read while their queue does not exist.
+  // Only the CQ size has a reset, because the credit unit loads it for every
+  // CQ. The other fields are written by the create of their queue and, like
+  // RAM words, are not read while the queue does not exist.
 
   logic [QPtrW-1:0] sq_size_q [NumQueues];
   logic [QPtrW-1:0] sq_tail_q [NumQueues];
@@ -316,24 +316,14 @@ module hnv_queue_ptrs
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned q = 0; q < NumQueues; q++) begin
-        sq_size_q[q]  <= '0;
-        sq_tail_q[q]  <= '0;
-        sq_fetch_q[q] <= '0;
-        sq_head_q[q]  <= '0;
-        cq_head_q[q]  <= '0;
-      end
-    end else begin
-      for (int unsigned q = 0; q < NumQueues; q++) begin
-        sq_tail_q[q]  <= sq_tail_d[q];
-        sq_fetch_q[q] <= sq_fetch_d[q];
-        sq_head_q[q]  <= sq_head_d[q];
-        cq_head_q[q]  <= cq_head_d[q];
-        if (create_sq_i && 32'(create_qid_i) == q) begin
-          sq_size_q[q] <= create_size_i;
-        end
+  always_ff @(posedge clk_i) begin
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      sq_tail_q[q]  <= sq_tail_d[q];
+      sq_fetch_q[q] <= sq_fetch_d[q];
+      sq_head_q[q]  <= sq_head_d[q];
+      cq_head_q[q]  <= cq_head_d[q];
+      if (create_sq_i && 32'(create_qid_i) == q) begin
+        sq_size_q[q] <= create_size_i;
       end
     end
   end
