@@ -105,9 +105,10 @@ Units
                          firmware event queue.
    ``hnv_recovery``      Controller enable (admin queue creation, CSTS.RDY),
                          disable drain and the reinitialization pulse.
-   ``hnv_queue_state``   SQ and CQ configuration, SQ tail, fetch pointer and head,
-                         CQ head, doorbell checks, queue commands, deletion and
-                         resume, and its event queue (``hnv_queue_events``).
+   ``hnv_queue_state``   SQ and CQ configuration, queue commands, deletion and
+                         resume, the ring pointers with the doorbell checks
+                         (``hnv_queue_ptrs``) and the event queue
+                         (``hnv_queue_events``).
    ``hnv_sq_arbiter``    Round robin, or weighted round robin with strict admin and
                          urgent classes, per-queue bursts, context and staging
                          reservations, and CQ slot credits (``hnv_cq_credit``).
@@ -269,8 +270,39 @@ has not written since reset.
    Host read request table       64 x 51        ``hnv_ram_1r1w``  flops
    ============================  =============  ================  ========================
 
-Queue pointers, sizes, valid bits and the ready vector stay in flops, since
-several units read them in each cycle.
+The per-queue tables of the queue state stay in flops. Each is below the
+2,048 bits above which we put a table behind a wrapper, and each has a reader
+that a two-cycle RAM read cannot serve.
+
+.. table::
+
+   ========================  ===========  ==================================================
+   Table                     Bits         Kept in flops because
+   ========================  ===========  ==================================================
+   SQ tail, fetch pointer    2 x 1,548    compared per SQ in every cycle for the ready
+                                          vector, and read by the doorbell check and the
+                                          fetch advance one cycle after their request
+   SQ head                   1,548        read by the doorbell check and the head advance
+                                          one cycle after their request
+   SQ size                   1,548        read by the doorbell check and both advance
+                                          pipelines one cycle after their request
+   CQ head, CQ size          2 x 1,548    read per CQ in parallel by the completion
+                                          engine's full check and by the CQ credit
+   SQ CQID, priority, burst  1,032 + 645  read per SQ in parallel by the arbiter and the
+                                          CQ credit broadcast
+   ========================  ===========  ==================================================
+
+The four SQ fields reach a macro only as one word. That word would need one
+write port for the doorbell, the fetch advance, the head advance and the halt,
+which update different queues in the same cycle and cannot be held back,
+because none of their inputs has a ready. Kept apart, each field stays below
+the 4,096 bits at which the wrapper places a macro, so a wrapper would still
+hold it in flops and add its read latency.
+
+The pointers and SQ sizes are flops without a reset. The create of a queue
+writes them, and until then they decide nothing, because the queue's valid bit
+refuses its doorbells, gates its ready bit and its CQE writes, and sizes its
+lookups to zero.
 
 Filling and draining a staging RAM do not share a port. The host write staging
 is a 1R1W RAM. The reassembly RAM is banked by row (row modulo 4) with a
