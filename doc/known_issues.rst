@@ -39,9 +39,18 @@ Targets not yet measured or met
 - The whole-block ``make synth`` passed on main ``703f70f`` with setup slack
   305.7 at WC and 615.3 at BC. It has not been run on the RTL that landed
   after it, which includes the coalescer restructure.
-- The per-SQ pointers of the queue state (about 6,200 bits) stay in flops
-  and are read at one index per cycle in places. They have not been moved
-  behind a RAM wrapper.
+- The ring pointers of the queue state (SQ tail, fetch pointer, head and
+  size, and CQ head, 7,740 bits) stay in flops for the reasons given under
+  RAMs in ``doc/architecture.rst``, and the unit is still the largest after
+  synthesis. Synthesized alone (``make synth SYN_TOP=hnv_queue_state``) it
+  has 99,851 cells, 12,581 flops, 8 macros and an area of 13,942, against
+  109,706 cells and an area of 14,867 before the pointers lost their reset
+  and their clear on ``reinit``. Most of the remaining logic should be the
+  read multiplexers and next-value selection of the pointer tables, but it has
+  not been measured per table. Moving the SQ pointers into a macro needs an
+  update pipeline with one pointer write per cycle that forwards pending
+  writes to the doorbell check and the SQ lookup, and that has not been
+  built.
 - With the coverage flags, Verilator reports UNOPTFLAT on two signals of
   ``hnv_irq_coalesce`` (``scan_fire`` and ``credit_counted``), which the
   builds of ``make lint`` and ``make test`` do not report. The coverage
