@@ -411,6 +411,12 @@ When the coalescer's tables moved into RAM, the line of m24 moved to 415 of
 ``hnv_irq_coalesce.sv``. The row was run again with ``scripts/mutants.py run
 m24 m34`` and was killed by ``coal_disabled``.
 
+When the ring pointers of the queue state moved into ``hnv_queue_ptrs``, the
+line of m11 moved to 168 of ``hnv_queue_ptrs.sv`` and the line of m33 to 457
+of ``hnv_queue_state.sv``, and no drawn line was deleted. Both rows were run
+again with ``scripts/mutants.py run m11 m33`` and both were killed by
+``queue_state_random_1``.
+
 Survivors of the first run
 --------------------------
 
