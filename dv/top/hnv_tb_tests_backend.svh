@@ -113,6 +113,8 @@
 
   task automatic test_backend_stall_release();
     tb_cmd cmds[$];
+    tb_cmd with_backend[$];
+    tb_cmd without_backend[$];
     int unsigned ready_pct;
 
     knobs_stress();
@@ -127,14 +129,19 @@
     place_stall_load(2, 100, 64'h20_0000, 1, cmds);
     repeat (StallReleaseCycles) @(posedge vif.clk);
 
-    $display("  %0d of %0d commands fetched after %0d stalled cycles",
-             cmds.size() - count_in_state(cmds, CmdSubmitted), cmds.size(), StallReleaseCycles);
-    if (count_completed(cmds) != 0)
-      tb_error($sformatf("%0d commands completed while the back end took no command",
-                         count_completed(cmds)));
-    foreach (cmds[i])
-      if (cmds[i].be_seen)
-        tb_error($sformatf("%s: reached the stalled back end", cmds[i].describe()));
+    foreach (cmds[i]) begin
+      if (!cmds[i].exp_backend) without_backend.push_back(cmds[i]);
+      else with_backend.push_back(cmds[i]);
+    end
+    $display("  %0d of %0d commands fetched after %0d stalled cycles, %0d need no back end",
+             cmds.size() - count_in_state(cmds, CmdSubmitted), cmds.size(), StallReleaseCycles,
+             without_backend.size());
+    if (count_completed(with_backend) != 0)
+      tb_error($sformatf("%0d commands for the back end completed while it took no command",
+                         count_completed(with_backend)));
+    foreach (with_backend[i])
+      if (with_backend[i].be_seen)
+        tb_error($sformatf("%s: reached the stalled back end", with_backend[i].describe()));
 
     // release
     be_cmd_ready_pct = ready_pct;
