@@ -503,6 +503,10 @@ buffer. The transfer responses of one tag come back in the order of its
 transfer requests, because a response names only the tag. Responses of
 different tags come back in any order.
 
+Routed commands and command requests keep no order between them, even within
+one SQ, because a routed command goes to the routed-command FIFO without
+waiting for the hardware commands parsed before it to reach the back end.
+
 Rules the back end must follow:
 
 * Transfer requests of a tag come only between its command request and its

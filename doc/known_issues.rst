@@ -132,11 +132,12 @@ Weaknesses found by reasoning or review
   with a one-page PRP list waited 2,448,527 cycles from its SQE data to its
   first list read, while 22 to 31 list commands held the pool. No bound is
   stated for this wait.
-- Routed commands, admin commands included, can still wait behind hardware
-  commands while the back end takes no command requests, because the context
-  table takes a new context of any route only while its four-entry hardware
-  command FIFO has room. An admin command's wait then depends on the back
-  end. No test forces this.
+- The context table now takes a routed command while its four-entry
+  hardware command FIFO is full (``ctx_table_routed_bypass``), but the parser
+  hands out new contexts in arrival order. While the back end takes no command
+  requests, a hardware command that finds that FIFO full holds the parser, and
+  a routed command parsed after it, admin commands included, waits for the back
+  end. No top-level test forces this.
 - Two fixes add area that ``doc/synthesis.rst`` does not show
   yet, because the whole-block synthesis ran before them. The drain skid of
   ``hnv_dma_c2h`` holds eight beats of 258 bits in flops (about 2,064) for a

@@ -128,11 +128,18 @@ module hnv_ctx_table
   logic                              init_ready;
   logic                              hw_in_ready;
   logic [$clog2(HwCmdDepth + 1)-1:0] unused_hw_count;
+  logic                              new_is_hw;
+  logic                              new_room;
   logic                              init_valid;
   logic                              new_accept;
 
-  assign init_valid = ctx_new_valid_i && hw_in_ready;
-  assign ctx_new_ready_o = hw_in_ready && init_ready;
+  // Only a hardware command needs a place in the prefetch FIFO. Routed and
+  // error commands pass a full FIFO to avoid holding firmware behind a back
+  // end that takes no command requests.
+  assign new_is_hw = ctx_new_i.route == RouteHw;
+  assign new_room = hw_in_ready || !new_is_hw;
+  assign init_valid = ctx_new_valid_i && new_room;
+  assign ctx_new_ready_o = new_room && init_ready;
   assign new_accept = ctx_new_valid_i && ctx_new_ready_o;
 
   // The tag reaches the prefetch a cycle after the fields write, so its first
@@ -144,7 +151,7 @@ module hnv_ctx_table
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (reinit),
-      .in_valid_i (new_accept && ctx_new_i.route == RouteHw),
+      .in_valid_i (new_accept && new_is_hw),
       .in_ready_o (hw_in_ready),
       .in_data_i  (ctx_new_i.tag),
       .out_valid_o(hw_cmd_valid_o),
@@ -341,6 +348,11 @@ module hnv_ctx_table
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ctx_new_valid_i |-> CountW'(ctx_new_i.tag) < fresh_count);
+
+  // a full prefetch FIFO holds hardware commands only
+  assert property (@(posedge clk_i) disable iff (!rst_ni) new_accept && new_is_hw |-> hw_in_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctx_new_valid_i && !new_is_hw && init_ready |-> ctx_new_ready_o);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       hw_cmd_valid_o && !hw_cmd_ready_i && !reinit |=> hw_cmd_valid_o && $stable(

@@ -31,6 +31,9 @@ module tb_ctx_table;
   localparam int unsigned Watchdog = 200000;
   localparam int unsigned FieldLatency = 2;
   localparam int unsigned IdleLag = 2;
+  localparam int unsigned HwCmdDepth = 4;  // hardware commands waiting for the prefetch
+  localparam int unsigned HoldCycles = 50;
+  localparam int unsigned BurstLength = 8;
 
   typedef struct {
     hnv_ctx_phase_e  phase;
@@ -152,6 +155,16 @@ module tb_ctx_table;
   int unsigned new_delay;
   bit traffic;
   bit quiet;
+  bit directed;  // the sequence drives the parser and event ports itself
+  bit hw_stall;  // prefetch takes no hardware command
+  bit hw_always;  // prefetch takes one every cycle
+  bit seq_tag_ready;
+  bit seq_new_valid;
+  hnv_ctx_new_t seq_new;
+  bit seq_inc_valid;
+  hnv_sq_adv_t seq_inc;
+  bit seq_ev_valid[NumCtxSrc];
+  hnv_ctx_ev_t seq_ev[NumCtxSrc];
   int unsigned cycle;
   int unsigned errors;
   int unsigned count_cpl;
@@ -165,6 +178,7 @@ module tb_ctx_table;
   bit last_ev_valid;
   bit taken_tag;
   int unsigned taken_value;
+  string test_name;
 
   // handshakes seen at the last edge, for the drivers
   bit hs_ctx_new;
@@ -463,6 +477,10 @@ module tb_ctx_table;
 
       // new contexts
       hs_ctx_new = ctx_new_valid && ctx_new_ready;
+      if (hs_ctx_new && ctx_new.route == RouteHw && exp_hw_cmd.size() >= HwCmdDepth) begin
+        fail($sformatf(
+             "hardware command tag %0d taken with %0d waiting", ctx_new.tag, exp_hw_cmd.size()));
+      end
       if (hs_ctx_new) begin
         model_init(ctx_new);
         held[int'(ctx_new.tag)] = 0;
@@ -604,31 +622,42 @@ module tb_ctx_table;
       for (int t = 0; t < NumTags; t++) if (live[t] || held[t]) in_use++;
 
       // parser, with the SQ count the fetcher would have raised
-      sq_count_inc_valid <= 0;
-      if (taken_tag) begin
-        pending_new = make_new(taken_value);
-        pending_new_valid = 1;
-        new_delay = $urandom_range(3);
-        sq_count_inc_valid <= 1;
-        sq_count_inc.qid   <= pending_new.fields.sqid;
-        sq_count_inc.count <= 1;
-      end
-      tag_ready <= traffic && !pending_new_valid && in_use < live_max && $urandom_range(3) != 0;
-      if (hs_ctx_new) begin
-        pending_new_valid = 0;
-        ctx_new_valid <= 0;
-      end else if (pending_new_valid) begin
-        if (new_delay > 0) begin
-          new_delay--;
-        end else begin
-          ctx_new_valid <= 1;
-          ctx_new <= pending_new;
+      if (directed) begin
+        tag_ready <= seq_tag_ready;
+        ctx_new_valid <= seq_new_valid;
+        ctx_new <= seq_new;
+        sq_count_inc_valid <= seq_inc_valid;
+        sq_count_inc <= seq_inc;
+      end else begin
+        sq_count_inc_valid <= 0;
+        if (taken_tag) begin
+          pending_new = make_new(taken_value);
+          pending_new_valid = 1;
+          new_delay = $urandom_range(3);
+          sq_count_inc_valid <= 1;
+          sq_count_inc.qid   <= pending_new.fields.sqid;
+          sq_count_inc.count <= 1;
+        end
+        tag_ready <= traffic && !pending_new_valid && in_use < live_max && $urandom_range(3) != 0;
+        if (hs_ctx_new) begin
+          pending_new_valid = 0;
+          ctx_new_valid <= 0;
+        end else if (pending_new_valid) begin
+          if (new_delay > 0) begin
+            new_delay--;
+          end else begin
+            ctx_new_valid <= 1;
+            ctx_new <= pending_new;
+          end
         end
       end
 
       // event sources
       for (int s = 0; s < NumCtxSrc; s++) begin
-        if (!ev_valid[s] || hs_ev[s]) begin
+        if (directed) begin
+          ev_valid[s] <= seq_ev_valid[s];
+          ev[s] <= seq_ev[s];
+        end else if (!ev_valid[s] || hs_ev[s]) begin
           int unsigned t;
           t = pick_live();
           if (traffic && t < NumTags && $urandom_range(9) < 8) begin
@@ -653,7 +682,7 @@ module tb_ctx_table;
       // consumers
       cpl_ready <= $urandom_range(3) != 0;
       data_done_ready <= $urandom_range(3) != 0;
-      hw_cmd_ready <= $urandom_range(4) != 0;
+      hw_cmd_ready <= !hw_stall && (hw_always || $urandom_range(4) != 0);
 
       // CQE done, once no source still holds an event for the tag
       cqe_done_valid <= 0;
@@ -675,7 +704,7 @@ module tb_ctx_table;
 
       // SQ counts without contexts, as for dropped SQE reads
       sq_count_dec_valid <= 0;
-      if (!taken_tag && $urandom_range(7) == 0) begin
+      if (!directed && !taken_tag && $urandom_range(7) == 0) begin
         int unsigned q;
         int unsigned amount;
         q = $urandom_range(NumQueues - 1);
@@ -717,9 +746,175 @@ module tb_ctx_table;
     repeat (400) @(posedge clk);
   endtask
 
+  task automatic random_run();
+    // one tag at a time puts every event on the same context
+    run_phase(4000, 1);
+    run_phase(6000, 3);
+    run_phase(6000, NumTags);
+
+    // reinitialization with contexts in flight
+    quiet = 1;
+    @(posedge clk);
+    @(negedge clk);
+    ctrl.reinit = 1;
+    @(negedge clk);
+    ctrl.reinit = 0;
+    model_clear();
+    quiet = 0;
+    if (cpl_valid || data_done_valid || hw_cmd_valid || !idle) fail("outputs after reinit");
+    run_phase(6000, 4);
+
+    // asynchronous reset in mid-traffic
+    #2 rst_n = 0;
+    model_clear();
+    repeat (2) @(posedge clk);
+    #1 rst_n = 1;
+    run_phase(6000, NumTags);
+  endtask
+
+  // DIRECTED DRIVERS
+
+  // The sequence sets its requests just after a rising edge, once the monitor
+  // has recorded the handshakes, and the driver applies them at the falling edge.
+  task automatic step();
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic take_tag(output int unsigned t);
+    seq_tag_ready = 1;
+    do step(); while (!taken_tag);
+    seq_tag_ready = 0;
+    t = taken_value;
+  endtask
+
+  // Offer a new context for up to the given number of edges. One that is not
+  // taken stays offered.
+  task automatic offer_new(input int unsigned t, input hnv_route_e route, input int unsigned edges,
+                           output bit taken);
+    hnv_ctx_new_t req;
+    req = make_new(t);
+    req.route = route;
+    req.fields.routed = route == RouteFw;
+    seq_new = req;
+    seq_new_valid = 1;
+    seq_inc_valid = 1;
+    seq_inc.qid = req.fields.sqid;
+    seq_inc.count = 1;
+    taken = 0;
+    for (int k = 0; k < edges && !taken; k++) begin
+      step();
+      seq_inc_valid = 0;
+      taken = hs_ctx_new;
+    end
+    if (taken) seq_new_valid = 0;
+  endtask
+
+  task automatic wait_new(input int unsigned edges, output bit taken);
+    taken = 0;
+    for (int k = 0; k < edges && !taken; k++) begin
+      step();
+      taken = hs_ctx_new;
+    end
+    if (taken) seq_new_valid = 0;
+  endtask
+
+  task automatic send_event(input int unsigned src, input hnv_ctx_ev_t e);
+    seq_ev[src] = e;
+    seq_ev_valid[src] = 1;
+    do step(); while (!hs_ev[src]);
+    seq_ev_valid[src] = 0;
+  endtask
+
+  // ROUTED COMMANDS PAST A FULL PREFETCH FIFO
+
+  // The prefetch FIFO holds hardware commands only. With it full, routed and
+  // error contexts are taken on the edge they are offered, a hardware one
+  // waits, and a firmware completion still finishes the routed command.
+  task automatic routed_bypass_run();
+    int unsigned tags[BurstLength];
+    int unsigned t;
+    int unsigned routed_tag;
+    int unsigned cpl_before;
+    bit taken;
+    hnv_ctx_ev_t e;
+
+    directed = 1;
+    live_max = NumTags;
+    step();
+
+    // back-to-back hardware commands with the prefetch taking every cycle
+    hw_always = 1;
+    for (int i = 0; i < BurstLength; i++) take_tag(tags[i]);
+    for (int i = 0; i < BurstLength; i++) begin
+      offer_new(tags[i], RouteHw, 1, taken);
+      if (!taken) fail($sformatf("hardware command %0d of a burst not taken at once", i));
+    end
+    repeat (4) step();
+    if (exp_hw_cmd.size() != 0) fail("burst not passed to the prefetch");
+    hw_always = 0;
+
+    // fill the prefetch FIFO
+    hw_stall  = 1;
+    repeat (2) step();
+    for (int i = 0; i < HwCmdDepth; i++) begin
+      take_tag(t);
+      offer_new(t, RouteHw, 1, taken);
+      if (!taken) fail($sformatf("hardware command %0d not taken into an open FIFO", i));
+    end
+    if (exp_hw_cmd.size() != HwCmdDepth) fail("prefetch FIFO not full");
+
+    // routed and error contexts pass it
+    cpl_before = count_cpl;
+    take_tag(routed_tag);
+    offer_new(routed_tag, RouteFw, 1, taken);
+    if (!taken) fail("routed command held behind full prefetch FIFO");
+    take_tag(t);
+    offer_new(t, RouteError, 1, taken);
+    if (!taken) fail("error command held behind full prefetch FIFO");
+
+    // a hardware context waits, and events pass it
+    take_tag(t);
+    offer_new(t, RouteHw, HoldCycles, taken);
+    if (taken) fail("hardware command taken into a full prefetch FIFO");
+    e = '0;
+    e.tag = TagW'(routed_tag);
+    e.op = CtxEvFwCpl;
+    e.dw0 = 32'h0000_5a5a;
+    send_event(CtxSrcFirmware, e);
+    repeat (HoldCycles) step();
+    if (count_cpl != cpl_before + 2) begin
+      fail($sformatf("%0d completions behind a stalled prefetch, expected 2", count_cpl - cpl_before
+           ));
+    end
+
+    // the waiting hardware context goes in once the prefetch takes again
+    hw_stall = 0;
+    wait_new(HoldCycles, taken);
+    if (!taken) fail("hardware command not taken after the prefetch resumed");
+    repeat (HoldCycles) step();
+    if (exp_hw_cmd.size() != 0) fail("hardware commands not passed to the prefetch");
+
+    directed = 0;
+    run_phase(4000, NumTags);
+  endtask
+
   initial begin
     int unsigned seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    directed = 0;
+    hw_stall = 0;
+    hw_always = 0;
+    seq_tag_ready = 0;
+    seq_new_valid = 0;
+    seq_new = '0;
+    seq_inc_valid = 0;
+    seq_inc = '0;
+    for (int s = 0; s < NumCtxSrc; s++) begin
+      seq_ev_valid[s] = 0;
+      seq_ev[s] = '0;
+    end
     ctrl = '0;
     rst_n = 0;
     traffic = 0;
@@ -747,29 +942,11 @@ module tb_ctx_table;
     repeat (3) @(posedge clk);
     #1 rst_n = 1;
 
-    // one tag at a time puts every event on the same context
-    run_phase(4000, 1);
-    run_phase(6000, 3);
-    run_phase(6000, NumTags);
-
-    // reinitialization with contexts in flight
-    quiet = 1;
-    @(posedge clk);
-    @(negedge clk);
-    ctrl.reinit = 1;
-    @(negedge clk);
-    ctrl.reinit = 0;
-    model_clear();
-    quiet = 0;
-    if (cpl_valid || data_done_valid || hw_cmd_valid || !idle) fail("outputs after reinit");
-    run_phase(6000, 4);
-
-    // asynchronous reset in mid-traffic
-    #2 rst_n = 0;
-    model_clear();
-    repeat (2) @(posedge clk);
-    #1 rst_n = 1;
-    run_phase(6000, NumTags);
+    case (test_name)
+      "random": random_run();
+      "routed_bypass": routed_bypass_run();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
 
     drain();
     for (int s = 0; s < NumCtxSrc; s++) begin
@@ -778,11 +955,13 @@ module tb_ctx_table;
     end
     if (exp_cpl.size() != 0) fail($sformatf("%0d completions missing", exp_cpl.size()));
     if (exp_done.size() != 0) fail($sformatf("%0d data phase ends missing", exp_done.size()));
-    if (count_alloc <= 2 * NumTags) fail("free tags were not reused");
-    if (count_same_tag < 1000)
-      fail($sformatf("only %0d back-to-back same-tag events", count_same_tag));
-    if (count_routed_refused < 10)
-      fail($sformatf("only %0d back-end starts on ready routed tags", count_routed_refused));
+    if (test_name == "random") begin
+      if (count_alloc <= 2 * NumTags) fail("free tags were not reused");
+      if (count_same_tag < 1000)
+        fail($sformatf("only %0d back-to-back same-tag events", count_same_tag));
+      if (count_routed_refused < 10)
+        fail($sformatf("only %0d back-end starts on ready routed tags", count_routed_refused));
+    end
     $display("completions %0d, data phase ends %0d, transfers accepted %0d refused %0d", count_cpl,
              count_done, count_ok, count_refused);
     $display("back-to-back same-tag events %0d, tags handed out %0d", count_same_tag, count_alloc);
