@@ -186,13 +186,28 @@ pnr:
 	python3 scripts/check_pnr.py build/syn/logs/asap7/hnv/$(SYN_VARIANT)
 
 # GATE-LEVEL SIMULATION
-# Icarus runs dv/gate/tb_gate_<unit>.sv on the netlist that make synth wrote
-# for the same SYN_TOP and SYN_PARAMS.
-GATE_NETLIST ?= build/syn/results/asap7/hnv/$(SYN_VARIANT)/1_2_yosys.v
+# Icarus runs dv/gate/tb_gate_<name>.sv for each unit of GATE_UNITS on the
+# netlist that make synth wrote for it, after the macro models have been
+# compared with the RAM tile. GATE_WORK and GATE_STAGE select another flow
+# work area and stage, for example the routed 6_final of a layout, and
+# GATE_NETLIST names the netlist of a single unit.
+GATE_UNITS ?= $(SYN_TOP)
+GATE_WORK ?= build/syn
+GATE_STAGE ?= 1_2_yosys
+GATE_NETLIST ?=
+GATE_DIR = $(if $(SYN_PARAMS),$(SYN_VARIANT),$$unit)
 
 gate:
 	@test -n "$${FLOW_HOME:-}" || { echo "gate: FLOW_HOME is not set" >&2; exit 1; }
-	python3 scripts/gate_sim.py $(SYN_TOP) $(GATE_NETLIST)
+	@test -z "$(GATE_NETLIST)" -o $(words $(GATE_UNITS)) -eq 1 || \
+	  { echo "gate: GATE_NETLIST goes with one unit" >&2; exit 1; }
+	python3 scripts/gate_sim.py ram_models --rtl rtl/common/hnv_ram_tile.sv
+	failed=0; \
+	for unit in $(GATE_UNITS); do \
+	  netlist=$(if $(GATE_NETLIST),$(GATE_NETLIST),$(GATE_WORK)/results/asap7/hnv/$(GATE_DIR)/$(GATE_STAGE).v); \
+	  python3 scripts/gate_sim.py $$unit $$netlist || failed=1; \
+	done; \
+	exit $$failed
 
 clean:
 	rm -rf build

@@ -7,6 +7,8 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
+GATE = ROOT / "dv" / "gate"
+MODELS = GATE / "models"
 TIMEOUT = 1800
 
 
@@ -17,33 +19,40 @@ def fail(message):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("top", help="synthesized module, for example hnv_irq_coalesce")
-    parser.add_argument("netlist", type=Path)
+    parser.add_argument("bench", help="unit or bench name, for example hnv_regs or ram_models")
+    parser.add_argument("netlist", type=Path, nargs="?",
+                        help="netlist of the unit, absent for a bench of the macro models alone")
+    parser.add_argument("--rtl", type=Path, action="append", default=[],
+                        help="RTL file compiled with the bench")
     args = parser.parse_args()
 
-    unit = args.top.removeprefix("hnv_")
-    testbench = ROOT / "dv" / "gate" / f"tb_gate_{unit}.sv"
-    models = ROOT / "dv" / "gate" / "fakeram_models.v"
+    name = args.bench.removeprefix("hnv_")
+    testbench = GATE / f"tb_gate_{name}.sv"
     cells = Path(os.environ.get("FLOW_HOME", "")) / "platforms" / "asap7" / "verilog" / "stdcell"
 
     # INPUTS
     for tool in ("iverilog", "vvp"):
         if shutil.which(tool) is None:
             fail(f"{tool} is not installed")
-    for path in (testbench, models, args.netlist):
+    models = sorted(MODELS.glob("*.v"))
+    if not models:
+        fail(f"no macro models in {MODELS}")
+    sources = [testbench] + models + args.rtl
+    if args.netlist is not None:
+        cell_files = sorted(cells.glob("*RVT*.v")) + [cells / "empty.v"]
+        if len(cell_files) < 2:
+            fail(f"no ASAP7 cell models in {cells}")
+        sources += [args.netlist] + cell_files
+    for path in sources:
         if not path.is_file():
             fail(f"{path} is missing")
-    cell_files = sorted(cells.glob("*RVT*.v")) + [cells / "empty.v"]
-    if not all(path.is_file() for path in cell_files) or len(cell_files) < 2:
-        fail(f"no ASAP7 cell models in {cells}")
 
     # BUILD
-    build = ROOT / "build" / "gate" / args.top
+    build = ROOT / "build" / "gate" / name
     build.mkdir(parents=True, exist_ok=True)
     image = build / "sim.vvp"
-    sources = [testbench, args.netlist, models] + cell_files
-    command = ["iverilog", "-g2012", "-I", str(testbench.parent), "-o", str(image),
-               "-s", f"tb_gate_{unit}"] + [str(path) for path in sources]
+    command = ["iverilog", "-g2012", "-I", str(GATE), "-I", str(MODELS), "-o", str(image),
+               "-s", f"tb_gate_{name}"] + [str(path) for path in sources]
     with open(build / "build.log", "w") as log:
         if subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode != 0:
             fail(f"iverilog, see {build / 'build.log'}")
@@ -58,8 +67,9 @@ def main():
         fail(f"time-out after {TIMEOUT} s, see {log_path}")
     text = log_path.read_text()
     if result.returncode != 0 or "ERROR" in text or "TEST PASSED" not in text:
-        fail(f"{args.top} gate-level test, see {log_path}")
-    print(f"PASS   {args.top} gate-level test on {args.netlist}")
+        fail(f"{args.bench} gate-level test, see {log_path}")
+    target = args.netlist if args.netlist is not None else "the macro models"
+    print(f"PASS   {args.bench} gate-level test on {target}")
 
 
 if __name__ == "__main__":

@@ -1,5 +1,6 @@
   // Shared by the gate-level benches, included inside the bench module.
   localparam integer HalfPeriod = 1;
+  localparam integer WatchdogCycles = 50000;  // far above the longest bench
 
   reg     clk;
   reg     rst_n;
@@ -8,6 +9,9 @@
   reg     out_of_reset;
 
   // CLOCK
+  // Monitors sample the netlist on the same edge as its flops. This works
+  // because every cell flop is clocked through at least one net after clk,
+  // so it switches a delta later than the monitor runs.
   initial begin
     clk          = 1'b0;
     cycle        = 0;
@@ -18,6 +22,16 @@
   always #HalfPeriod clk = !clk;
   always @(posedge clk) cycle <= cycle + 1;
 
+  // A handshake that never comes ends the run here rather than at the
+  // runner's time-out.
+  always @(posedge clk) begin
+    if (cycle == WatchdogCycles) begin
+      $display("ERROR cycle %0d: time-out of the bench", cycle);
+      errors = errors + 1;
+      finish_test;
+    end
+  end
+
   // STIMULUS TASKS
   task automatic step;
     @(negedge clk);
@@ -26,6 +40,15 @@
   task automatic check(input condition, input [8*48-1:0] what);
     if (condition !== 1'b1) begin
       $display("ERROR cycle %0d: %0s", cycle, what);
+      errors = errors + 1;
+    end
+  endtask
+
+  // Called on every clock edge with the control outputs of the unit. Nothing
+  // is checked before the release of reset.
+  task automatic check_known(input [1023:0] control);
+    if (out_of_reset && ^control === 1'bx) begin
+      $display("ERROR cycle %0d: unknown control output %h", cycle, control);
       errors = errors + 1;
     end
   endtask

@@ -52,12 +52,7 @@ module tb_gate_fw_queue;
   );
 
   // KNOWN OUTPUTS
-  always @(posedge clk) begin
-    if (out_of_reset && ^{rcmd_ready, head_valid, count, cpl_ready, ev_valid, idle} === 1'bx) begin
-      $display("ERROR cycle %0d: unknown control output", cycle);
-      errors = errors + 1;
-    end
-  end
+  always @(posedge clk) check_known({rcmd_ready, head_valid, count, cpl_ready, ev_valid, idle});
 
   // Every word differs from its neighbours in every macro column.
   function automatic [RcmdBits-1:0] word(input integer index);

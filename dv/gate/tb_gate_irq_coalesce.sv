@@ -34,13 +34,7 @@ module tb_gate_irq_coalesce;
   );
 
   // KNOWN OUTPUTS
-  always @(posedge clk) begin
-    if (out_of_reset && ^{msix_valid, msix_vector, idle} === 1'bx) begin
-      $display("ERROR cycle %0d: unknown output valid %b vector %b idle %b", cycle, msix_valid,
-               msix_vector, idle);
-      errors = errors + 1;
-    end
-  end
+  always @(posedge clk) check_known({msix_valid, msix_vector, idle});
 
   // STIMULUS TASKS
   task automatic configure(input [7:0] vector, input [7:0] threshold, input [7:0] time_units,

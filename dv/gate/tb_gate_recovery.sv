@@ -73,12 +73,7 @@ module tb_gate_recovery;
   );
 
   // KNOWN OUTPUTS
-  always @(posedge clk) begin
-    if (out_of_reset && ^{ctrl, drain, csts_rdy, fw_status, qcmd_valid, evt_valid} === 1'bx) begin
-      $display("ERROR cycle %0d: unknown control output", cycle);
-      errors = errors + 1;
-    end
-  end
+  always @(posedge clk) check_known({ctrl, drain, csts_rdy, fw_status, qcmd_valid, evt_valid});
 
   // Holds the event for a few cycles before it is taken.
   task automatic expect_event(input [7:0] code, input [23:0] argument);
