@@ -680,62 +680,135 @@ Not run).
 Gate-level simulation
 ---------------------
 
-``make gate SYN_TOP=hnv_<name>`` compiles ``dv/gate/tb_gate_<name>.sv`` with
-the unit's synthesized netlist (``1_2_yosys.v``), the ASAP7 RVT cell models and
-empty cells of the flow, and ``dv/gate/fakeram_models.v``, and runs it in
-Icarus. ``GATE_NETLIST`` selects another netlist, such as the routed
-``6_final.v`` of a layout. The benches share their clock, reset and check
-tasks through ``dv/gate/gate_common.svh``. The cells' timing checks are not
-simulated (Icarus prints a ``sorry`` line for each edge-sensitive ``ifnone``
-path and drops it), so the run checks function and reset only.
+``make gate`` runs the netlist of each unit in ``GATE_UNITS`` (``SYN_TOP`` by
+default) in Icarus against its bench ``dv/gate/tb_gate_<name>.sv``, where
+``<name>`` is the unit name without ``hnv_``. The netlist is the unit's
+``1_2_yosys.v`` from ``make synth`` in ``build/syn``. ``GATE_WORK`` and
+``GATE_STAGE`` select another flow work area and stage, so the routed netlist
+of a layout is run with, for example::
 
-Every flop and macro row starts at X. Each test holds ``rst_ni`` low for four
-cycles with the inputs known, and from the release of reset onwards it fails
-on any X or Z on a control output. The test passes only on ``TEST PASSED``
-with no ``ERROR`` line.
+   make gate GATE_UNITS=hnv_regs GATE_WORK=<layout clone>/build/syn GATE_STAGE=6_final
 
-The macro models are read only here. A single-port fakeram7 writes when
-``ce_in`` and ``we_in`` are high and reads when only ``ce_in`` is high, and a
-fakeregfile writes the bits of ``wmask_in``. A read returns the word before a
-write at the same edge. The read word is X after every cycle without a read,
-as in the RTL view of the RAM tile.
+``GATE_NETLIST`` names the netlist of a single unit. Every run of the target
+first checks the macro models against the RAM tile (see below).
+
+Each bench is compiled with the ASAP7 RVT cell models and empty cells of the
+flow and the macro models of ``dv/gate/models``. The benches share their
+clock, reset, checks and a watchdog of 50,000 cycles through
+``dv/gate/gate_common.svh``. The cells' timing checks are not simulated
+(Icarus prints a ``sorry`` line for each edge-sensitive ``ifnone`` path and
+drops it), so a run checks function and reset only.
+
+Every flop and macro row starts at X and nothing is forced. A test holds
+``rst_ni`` low for four cycles with the inputs known. From the first clock
+edge after the release it fails on any X or Z on the unit's control outputs
+(valid, ready, count, status and idle outputs). It then runs a directed
+sequence whose expected values come from ``doc/interface.rst`` and from the
+unit descriptions in ``doc/architecture.rst``, and passes only on
+``TEST PASSED`` with no ``ERROR`` line.
+
+Macro models
+~~~~~~~~~~~~
+
+``dv/gate/models`` holds one file for each macro that the RAM wrappers can
+pick (nine fakeram7 and three fakeregfile), with the pin names and widths of
+the macro Liberty and LEF in the flow's ASAP7 platform. The files share two
+cores, ``hnv_gate_ram_sp`` and ``hnv_gate_ram_1r1w``. They behave as follows:
+
+- A fakeram7 writes ``wd_in`` when ``ce_in`` and ``we_in`` are high and reads
+  when only ``ce_in`` is high. A fakeregfile writes the bits set in
+  ``wmask_in`` and reads on ``ren_in``.
+- The read word appears after the clock edge of the read. This is the
+  one-cycle latency of the Liberty, whose read data is timed from the rising
+  clock edge, and of ``hnv_ram_tile``.
+- The read word is X after every cycle without a read, as in the RTL view of
+  the tile. A fakeram7 write cycle counts as a cycle without a read.
+- A row that has not been written reads X.
+- A fakeregfile read of the row written at the same edge returns the old
+  word.
+- An unknown enable or address makes every row it could have written X.
+
+``tb_gate_ram_models`` drives ``fakeregfile_32x46`` and ``fakeram7_64x28``
+beside the array view of ``hnv_ram_tile`` of the same shape for 4,000 cycles
+of random reads and writes, and compares the read words bit for bit, X
+included. The fakeram7 is connected through the enable and address logic of
+the tile's macro branch. Writes reach only the lower half of each array, so
+reads of rows never written are compared too. The run had 1,036 fakeregfile
+reads of written rows, 1,020 of blank rows and 31 reads of the row written at
+the same edge, and it passed. It fails with the fakeregfile model changed to
+hold its output after a cycle without a read, and with the fakeram7 model
+changed to invert one read bit.
+
+Results
+~~~~~~~
+
+The synthesized netlists below come from ``make synth SYN_TOP=<unit>
+SYN_F=rtl/hnv.f`` on ``75c8b44``, whose RTL is that of main ``2c8793c``. The
+routed netlists are the ``6_final.v`` of the unit layouts in the table above.
 
 .. list-table:: ``make gate``
    :header-rows: 1
 
-   * - Netlist
-     - Commit
-     - Test
+   * - Unit
+     - Netlist
+     - Sequence
      - Result
-   * - ``hnv_recovery``, routed ``6_final.v``
-     - ``703f70f``
-     - Enable held off until tags clear, admin CQ and SQ commands with
-       their base, size, class and burst checked and held three cycles
-       before ``qcmd_ready_i``, CSTS.RDY, a shutdown event, and a disable
-       with one unit busy in which the drain waits for that unit after the
-       acknowledge, then the reinitialization pulse, EvtDrainDone and RDY
-       low
-     - pass, every control output known from reset
-   * - ``hnv_irq_coalesce``, full size
-     - ``20cd269``
-     - Threshold, admin vector, coalescing disabled and zero time on
-       vectors 7, 0, 9 and 128, each request held four cycles before
-       ``msix_ready_i``, and no request in the quiet windows
-     - pass, every output known from reset
-   * - ``hnv_fw_queue``, full size, twelve ``fakeregfile_32x46``
-     - ``5690fe3``
-     - 32 routed commands in, full flag, 32 out in order with the same
-       530 bits, and one firmware completion event, with the firmware
-       transfer bit clear, held until ``ev_ready_i``
-     - pass, every control output known from reset
+   * - ``hnv_host_port``
+     - synthesized (8,042 cells), and routed of ``703f70f``
+     - Three read sources request at once, and each AR reaches the host once
+       with its fields while ARREADY is held low. R beats with IDs 64, 65, 17
+       and 0 go to the SQ fetch, the descriptor fetch and DMA, each held two
+       cycles by its source. AW and W from DMA and the completion engine are
+       offered at once, and the W beats follow AW order. B with ID 64 goes to
+       the completion engine and B with ID 3 (SLVERR) to DMA.
+     - pass on both
+   * - ``hnv_regs``
+     - synthesized (11,833 cells), and routed of ``3073f2e`` (RTL of main
+       ``2605c8a``)
+     - A CAP read offered across the release of reset and taken after the
+       first cycle. CAP, VS and a reserved offset. AQA, ASQ and ACQ written
+       and seen at their outputs. CC with AMS kept while enabled. FwCtrl and
+       CSTS. Doorbells of CQ 5 and SQ 128 and none past queue 128. A queue
+       command whose B waits for ``qcmd_ready_i``. A firmware completion.
+       Two events read and popped. The routed-command header and SQE dwords.
+       The lost-event bit of FwStatus. SLVERR on an unmapped firmware offset
+       and outside both windows.
+     - pass on both, with every output known because every register of the
+       unit is reset
+   * - ``hnv_fw_queue``
+     - synthesized (14,324 cells, twelve ``fakeregfile_32x46``), and routed
+       of ``703f70f``
+     - 32 routed commands in, full flag, 32 out in order with the same 530
+       bits, and one firmware completion event, with the firmware transfer
+       bit clear, held until ``ev_ready_i``
+     - pass on both (see below for the routed netlist)
+   * - ``hnv_recovery``
+     - routed of ``703f70f``
+     - Enable held off until tags clear, the admin CQ and SQ commands checked
+       and held before ``qcmd_ready_i``, CSTS.RDY, a shutdown event, and a
+       disable with one unit busy, then the reinitialization pulse,
+       EvtDrainDone and RDY low
+     - pass
 
-With the fakeregfile model changed to store inverted data, the
-``hnv_fw_queue`` test fails on the first word read back. With the expected
-admin SQ burst changed from 3 to 2, the ``hnv_recovery`` test fails on the
-admin SQ command. The ``hnv_recovery`` bench also passes on the synthesized
-netlist (``1_2_yosys.v``) of ``703f70f``. The ``hnv_irq_coalesce`` bench
-was moved onto the shared tasks and compiled against a model of its ports,
-but it has not been run on a netlist since.
+The routed ``hnv_fw_queue`` netlist has a 104-bit ``ev_o``, because the
+firmware bit of the context event was added after ``703f70f``. The current
+bench expects 105 bits, so we ran that netlist outside the make target with
+the bench of ``04038d3``, which expects 104 bits, and the current models and
+shared tasks. It passed.
+
+We checked that the benches can fail. The ``hnv_host_port`` test fails with
+the expected port of the ID 65 beat changed, with the expected W order
+swapped, and with its unreset R payload added to the outputs that must be
+known. The ``hnv_regs`` test fails with AMS expected to change while
+enabled.
+
+The following are not run:
+
+- The ``hnv_irq_coalesce`` bench on a netlist of its current RTL. It last
+  passed on the flop version of ``20cd269``.
+- A gate-level bench of any other unit, and the top-level testbench on a
+  netlist.
+- Simulation with back-annotated delays.
 
 Not run
 -------
@@ -749,8 +822,7 @@ Not run
   queued on main ``bcba963`` and not started. ``hnv_queue_state`` and
   ``hnv_cpl_engine`` are the largest units (about 109,000 and 94,000 cells)
   and may not fit one layout at full size in the memory of these machines.
-- Gate-level simulation of the routed ``hnv_fw_queue`` and
-  ``hnv_irq_coalesce`` netlists, which waits for their layouts.
+- Gate-level simulation of the units listed under Gate-level simulation.
 - Whole-block synthesis of the RTL that landed after ``703f70f``, which
   includes the coalescer restructure.
 - A reduced-size ``hnv_top``, which we decided against (see the layout plan).
