@@ -702,10 +702,13 @@ drops it), so a run checks function and reset only.
 Every flop and macro row starts at X and nothing is forced. A test holds
 ``rst_ni`` low for four cycles with the inputs known. From the first clock
 edge after the release it fails on any X or Z on the unit's control outputs
-(valid, ready, count, status and idle outputs). It then runs a directed
-sequence whose expected values come from ``doc/interface.rst`` and from the
-unit descriptions in ``doc/architecture.rst``, and passes only on
-``TEST PASSED`` with no ``ERROR`` line.
+(valid, ready, count, status and idle outputs). The benches of
+``hnv_host_port`` and ``hnv_regs`` also fail when a valid or ready signal of
+the host or register port is high while ``rst_ni`` is low. Each test then
+runs a directed sequence whose expected values come from
+``doc/interface.rst`` and from the unit descriptions in
+``doc/architecture.rst``, and passes only on ``TEST PASSED`` with no
+``ERROR`` line.
 
 Macro models
 ~~~~~~~~~~~~

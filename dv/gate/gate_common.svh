@@ -53,6 +53,14 @@
     end
   endtask
 
+  // For outputs that are block ports, which must be low while rst_ni is low.
+  task automatic check_low_in_reset(input [1023:0] handshakes);
+    if (!rst_n && handshakes !== 1024'd0) begin
+      $display("ERROR cycle %0d: valid or ready output high in reset", cycle);
+      errors = errors + 1;
+    end
+  endtask
+
   // Every flop and macro row starts at X. The inputs must be known before
   // this is called, and the outputs are checked from the release onwards.
   task automatic apply_reset;

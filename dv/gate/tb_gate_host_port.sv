@@ -99,22 +99,23 @@ module tb_gate_host_port;
       .idle_o    (idle)
   );
 
-  // KNOWN OUTPUTS
-  always @(posedge clk)
-    check_known(
-        {
-          ar_ready,
-          r_valid,
-          aw_ready,
-          w_ready,
-          b_valid,
-          idle,
-          host_aw_valid,
-          host_w_valid,
-          host_b_ready,
-          host_ar_valid,
-          host_r_ready
-        });
+  // OUTPUTS IN AND AFTER RESET
+  always @(posedge clk) begin
+    check_known({
+                ar_ready,
+                r_valid,
+                aw_ready,
+                w_ready,
+                b_valid,
+                idle,
+                host_aw_valid,
+                host_w_valid,
+                host_b_ready,
+                host_ar_valid,
+                host_r_ready
+                });
+    check_low_in_reset({host_aw_valid, host_w_valid, host_b_ready, host_ar_valid, host_r_ready});
+  end
 
   // PAYLOADS
   function automatic [AxBits-1:0] request(input [7:0] id, input integer index);

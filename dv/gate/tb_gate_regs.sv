@@ -123,37 +123,38 @@ module tb_gate_regs;
       .fw_irq_o(fw_irq)
   );
 
-  // KNOWN OUTPUTS
+  // OUTPUTS IN AND AFTER RESET
   // Every register of the unit is reset, so the payloads are checked too.
-  always @(posedge clk)
-    check_known(
-        {
-          reg_rsp,
-          cc,
-          aqa,
-          asq,
-          acq,
-          db_valid,
-          db,
-          qcmd_valid,
-          qcmd,
-          ns_valid,
-          ns,
-          arb_cfg,
-          vec_valid,
-          vec,
-          rcmd_pop,
-          fw_cpl_valid,
-          fw_cpl,
-          fw_xfer_valid,
-          fw_xfer,
-          fw_fetch_valid,
-          fw_fetch,
-          drain_ack,
-          tags_clear,
-          evt_ready,
-          fw_irq
-        });
+  always @(posedge clk) begin
+    check_known({
+                reg_rsp,
+                cc,
+                aqa,
+                asq,
+                acq,
+                db_valid,
+                db,
+                qcmd_valid,
+                qcmd,
+                ns_valid,
+                ns,
+                arb_cfg,
+                vec_valid,
+                vec,
+                rcmd_pop,
+                fw_cpl_valid,
+                fw_cpl,
+                fw_xfer_valid,
+                fw_xfer,
+                fw_fetch_valid,
+                fw_fetch,
+                drain_ack,
+                tags_clear,
+                evt_ready,
+                fw_irq
+                });
+    check_low_in_reset({aw_ready, w_ready, b_valid, ar_ready, r_valid});
+  end
 
   // MONITORS
   // The target keeps its ready outputs low in reset and in the first cycle
