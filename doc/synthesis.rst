@@ -746,7 +746,8 @@ Results
 ~~~~~~~
 
 The synthesized netlists below come from ``make synth SYN_TOP=<unit>
-SYN_F=rtl/hnv.f`` on ``75c8b44``, whose RTL is that of main ``2c8793c``. The
+SYN_F=rtl/hnv.f`` on ``75c8b44`` and the commits after it, whose RTL is that
+of main ``2c8793c``. The
 routed netlists are the ``6_final.v`` of the unit layouts in the table above.
 
 .. list-table:: ``make gate``
@@ -785,6 +786,12 @@ routed netlists are the ``6_final.v`` of the unit layouts in the table above.
        bits, and one firmware completion event, with the firmware transfer
        bit clear, held until ``ev_ready_i``
      - pass on both (see below for the routed netlist)
+   * - ``hnv_irq_coalesce``
+     - synthesized (44,338 cells)
+     - Threshold, admin vector, coalescing disabled and zero time on
+       vectors 7, 0, 9 and 128, each request held four cycles before
+       ``msix_ready_i``, and no request in the quiet windows
+     - pass
    * - ``hnv_recovery``
      - routed of ``703f70f``
      - Enable held off until tags clear, the admin CQ and SQ commands checked
@@ -801,14 +808,13 @@ shared tasks. It passed.
 
 We checked that the benches can fail. The ``hnv_host_port`` test fails with
 the expected port of the ID 65 beat changed, with the expected W order
-swapped, and with its unreset R payload added to the outputs that must be
-known. The ``hnv_regs`` test fails with AMS expected to change while
+swapped, with its unreset R payload added to the outputs that must be
+known, and with ``idle_o`` added to the outputs that must be low in reset. The ``hnv_regs`` test fails with AMS expected to change while
 enabled.
 
 The following are not run:
 
-- The ``hnv_irq_coalesce`` bench on a netlist of its current RTL. It last
-  passed on the flop version of ``20cd269``.
+- The routed ``hnv_irq_coalesce`` netlist, which has no finished layout.
 - A gate-level bench of any other unit, and the top-level testbench on a
   netlist.
 - Simulation with back-annotated delays.
