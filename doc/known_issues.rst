@@ -36,6 +36,13 @@ Targets not yet measured or met
   ``2605c8a``), and the routed ``hnv_recovery``
   netlist passes its gate-level test. The other units have not finished a
   layout on current RTL (see Unit layouts in ``doc/synthesis.rst``).
+- No top-level test has been run on a netlist, which the release sign-off
+  asks for. Only unit netlists are run at gate level (``make gate``): the
+  synthesized ``hnv_host_port``, ``hnv_regs``, ``hnv_fw_queue`` and
+  ``hnv_irq_coalesce`` and the routed ``hnv_recovery``, ``hnv_host_port``,
+  ``hnv_regs`` and ``hnv_fw_queue`` pass their tests. The other eleven units
+  have no gate-level bench (see Gate-level simulation in
+  ``doc/synthesis.rst``).
 - The whole-block ``make synth`` passed on main ``703f70f`` with setup slack
   305.7 at WC and 615.3 at BC. It has not been run on the RTL that landed
   after it, which includes the coalescer restructure.
