@@ -188,9 +188,10 @@ pnr:
 # GATE-LEVEL SIMULATION
 # Icarus runs dv/gate/tb_gate_<name>.sv for each unit of GATE_UNITS on the
 # netlist that make synth wrote for it, after the macro models have been
-# compared with the RAM tile. GATE_WORK and GATE_STAGE select another flow
-# work area and stage, for example the routed 6_final of a layout, and
-# GATE_NETLIST names the netlist of a single unit.
+# compared with the RAM tile. Verilator then runs the same bench on the RTL
+# of SYN_F, which must end on the same cycle. GATE_WORK and GATE_STAGE select
+# another flow work area and stage, for example the routed 6_final of a
+# layout, and GATE_NETLIST names the netlist of a single unit.
 GATE_UNITS ?= $(SYN_TOP)
 GATE_WORK ?= build/syn
 GATE_STAGE ?= 1_2_yosys
@@ -205,7 +206,7 @@ gate:
 	failed=0; \
 	for unit in $(GATE_UNITS); do \
 	  netlist=$(if $(GATE_NETLIST),$(GATE_NETLIST),$(GATE_WORK)/results/asap7/hnv/$(GATE_DIR)/$(GATE_STAGE).v); \
-	  python3 scripts/gate_sim.py $$unit $$netlist || failed=1; \
+	  python3 scripts/gate_sim.py $$unit $$netlist --rtl-list $(SYN_F) || failed=1; \
 	done; \
 	exit $$failed
 

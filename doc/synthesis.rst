@@ -710,6 +710,12 @@ runs a directed sequence whose expected values come from
 ``doc/architecture.rst``, and passes only on ``TEST PASSED`` with no
 ``ERROR`` line.
 
+Verilator then runs the same bench on the RTL of ``SYN_F`` with assertions
+on. That run must pass as well and end on the same cycle as the netlist run.
+Because every wait in the benches ends on the handshake it waits for, a
+netlist that answered one handshake a cycle early or late would end on
+another cycle.
+
 Macro models
 ~~~~~~~~~~~~
 
@@ -749,6 +755,9 @@ The synthesized netlists below come from ``make synth SYN_TOP=<unit>
 SYN_F=rtl/hnv.f`` on ``75c8b44`` and the commits after it, whose RTL is that
 of main ``2c8793c``. The
 routed netlists are the ``6_final.v`` of the unit layouts in the table above.
+Every RTL run is on main ``2c8793c``, in which the source files of
+``hnv_recovery``, ``hnv_host_port`` and ``hnv_regs`` are the same as in the
+commits of their layouts.
 
 .. list-table:: ``make gate``
    :header-rows: 1
@@ -765,7 +774,7 @@ routed netlists are the ``6_final.v`` of the unit layouts in the table above.
        cycles by its source. AW and W from DMA and the completion engine are
        offered at once, and the W beats follow AW order. B with ID 64 goes to
        the completion engine and B with ID 3 (SLVERR) to DMA.
-     - pass on both
+     - pass on both, cycle 85 as the RTL
    * - ``hnv_regs``
      - synthesized (11,833 cells), and routed of ``3073f2e`` (RTL of main
        ``2605c8a``)
@@ -777,34 +786,36 @@ routed netlists are the ``6_final.v`` of the unit layouts in the table above.
        Two events read and popped. The routed-command header and SQE dwords.
        The lost-event bit of FwStatus. SLVERR on an unmapped firmware offset
        and outside both windows.
-     - pass on both, with every output known because every register of the
-       unit is reset
+     - pass on both, cycle 176 as the RTL, with every output known because
+       every register of the unit is reset
    * - ``hnv_fw_queue``
      - synthesized (14,324 cells, twelve ``fakeregfile_32x46``), and routed
        of ``703f70f``
      - 32 routed commands in, full flag, 32 out in order with the same 530
        bits, and one firmware completion event, with the firmware transfer
        bit clear, held until ``ev_ready_i``
-     - pass on both (see below for the routed netlist)
+     - pass on both, cycle 130 as the RTL (see below for the routed
+       netlist)
    * - ``hnv_irq_coalesce``
      - synthesized (44,338 cells)
      - Threshold, admin vector, coalescing disabled and zero time on
        vectors 7, 0, 9 and 128, each request held four cycles before
        ``msix_ready_i``, and no request in the quiet windows
-     - pass
+     - pass, cycle 318 as the RTL
    * - ``hnv_recovery``
      - routed of ``703f70f``
      - Enable held off until tags clear, the admin CQ and SQ commands checked
        and held before ``qcmd_ready_i``, CSTS.RDY, a shutdown event, and a
        disable with one unit busy, then the reinitialization pulse,
        EvtDrainDone and RDY low
-     - pass
+     - pass, cycle 99 as the RTL
 
 The routed ``hnv_fw_queue`` netlist has a 104-bit ``ev_o``, because the
 firmware bit of the context event was added after ``703f70f``. The current
 bench expects 105 bits, so we ran that netlist outside the make target with
 the bench of ``04038d3``, which expects 104 bits, and the current models and
-shared tasks. It passed.
+shared tasks. It passed and ended on cycle 130. The RTL of ``703f70f`` was
+not run with that bench.
 
 We checked that the benches can fail. The ``hnv_host_port`` test fails with
 the expected port of the ID 65 beat changed, with the expected W order

@@ -75,7 +75,7 @@
 
   task automatic finish_test;
     begin
-      if (errors == 0) $display("TEST PASSED");
+      if (errors == 0) $display("TEST PASSED at cycle %0d", cycle);
       else $display("TEST FAILED (%0d errors)", errors);
       $finish;
     end
