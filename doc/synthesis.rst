@@ -712,9 +712,8 @@ runs a directed sequence whose expected values come from
 
 Verilator then runs the same bench on the RTL of ``SYN_F`` with assertions
 on. That run must pass as well and end on the same cycle as the netlist run.
-Because every wait in the benches ends on the handshake it waits for, a
-netlist that answered one handshake a cycle early or late would end on
-another cycle.
+Most waits in the benches end on the handshake they wait for, so a netlist
+that answered one of those a cycle early or late would end on another cycle.
 
 Macro models
 ~~~~~~~~~~~~
@@ -753,8 +752,8 @@ Results
 
 The synthesized netlists below come from ``make synth SYN_TOP=<unit>
 SYN_F=rtl/hnv.f`` on ``75c8b44`` and the commits after it, whose RTL is that
-of main ``2c8793c``. The
-routed netlists are the ``6_final.v`` of the unit layouts in the table above.
+of main ``2c8793c``. The routed netlists are the ``6_final.v`` of the unit
+layouts in the table above.
 Every RTL run is on main ``2c8793c``, in which the source files of
 ``hnv_recovery``, ``hnv_host_port`` and ``hnv_regs`` are the same as in the
 commits of their layouts.
@@ -820,8 +819,8 @@ not run with that bench.
 We checked that the benches can fail. The ``hnv_host_port`` test fails with
 the expected port of the ID 65 beat changed, with the expected W order
 swapped, with its unreset R payload added to the outputs that must be
-known, and with ``idle_o`` added to the outputs that must be low in reset. The ``hnv_regs`` test fails with AMS expected to change while
-enabled.
+known, and with ``idle_o`` added to the outputs that must be low in reset.
+The ``hnv_regs`` test fails with AMS expected to change while enabled.
 
 The following are not run:
 
