@@ -102,7 +102,6 @@ module tb_gate_ram_models;
     end
   end
 
-
   // SEQUENCE
   // Writes reach only the lower half of each array, so reads of the upper
   // half return words that were never written.
