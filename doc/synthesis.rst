@@ -609,8 +609,10 @@ AR arbiter, so it takes both port budgets, which it would not inside
 The ``hnv_fw_queue`` run was stopped after its fill step when a session
 ended, and ``make pnr`` was started again in the same build folder, so the
 flow went on from the routed database with the finish step and the final
-timing. Its tools took 203 minutes in all. Its RTL is the same in main
-``2c8793c`` apart from an assertion in ``hnv_ram_1r1w``.
+timing. Its tools took 203 minutes in all. Its RTL differs from main
+``2c8793c`` by the firmware bit that the context event type gained later, so
+the routed ``ev_o`` has 104 bits against 105 now, and the unit is laid out
+again on current RTL.
 
 Earlier layouts
 ---------------
