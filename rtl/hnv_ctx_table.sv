@@ -71,7 +71,7 @@ module hnv_ctx_table
   } stored_fields_t;
 
   localparam int unsigned FieldsW = $bits(stored_fields_t);
-  localparam int unsigned HwCmdDepth = 4;
+  localparam int unsigned HwCountW = $clog2(Cfg.num_ctx + 1);
   localparam int unsigned AddrW = $clog2(Cfg.num_ctx);
 
   logic reinit;
@@ -125,28 +125,29 @@ module hnv_ctx_table
 
   // NEW CONTEXTS
 
-  logic                              init_ready;
-  logic                              hw_in_ready;
-  logic [$clog2(HwCmdDepth + 1)-1:0] unused_hw_count;
-  logic                              new_is_hw;
-  logic                              new_room;
-  logic                              init_valid;
-  logic                              new_accept;
+  logic                init_ready;
+  logic                hw_in_ready;
+  logic [HwCountW-1:0] hw_count;
+  logic                new_is_hw;
+  logic                new_room;
+  logic                init_valid;
+  logic                new_accept;
 
-  // Only a hardware command needs a place in the prefetch FIFO. Routed and
-  // error commands pass a full FIFO to avoid holding firmware behind a back
-  // end that takes no command requests.
+  // Only a hardware command needs a place in the prefetch FIFO, and that FIFO
+  // has one for every context. A hardware command therefore never holds the
+  // parser, and the routed commands parsed after it, while the back end takes
+  // no command requests.
   assign new_is_hw = ctx_new_i.route == RouteHw;
   assign new_room = hw_in_ready || !new_is_hw;
   assign init_valid = ctx_new_valid_i && new_room;
   assign ctx_new_ready_o = new_room && init_ready;
   assign new_accept = ctx_new_valid_i && ctx_new_ready_o;
 
-  // The tag reaches the prefetch a cycle after the fields write, so its first
-  // field read always sees the new word.
-  hnv_fifo #(
+  // The tag reaches the prefetch a cycle or more after the fields write, so
+  // its first field read always sees the new word.
+  hnv_fifo_ram #(
       .T    (logic [TagW-1:0]),
-      .Depth(HwCmdDepth)
+      .Depth(Cfg.num_ctx)
   ) u_hw_cmd_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -157,7 +158,7 @@ module hnv_ctx_table
       .out_valid_o(hw_cmd_valid_o),
       .out_ready_i(hw_cmd_ready_i),
       .out_data_o (hw_cmd_tag_o),
-      .count_o    (unused_hw_count)
+      .count_o    (hw_count)
   );
 
   // FIELDS RAM
@@ -333,7 +334,7 @@ module hnv_ctx_table
 
   // IDLE
 
-  assign idle_o = update_idle && !hw_cmd_valid_o && !(|rsp_stage1) && !(|rsp_stage2)
+  assign idle_o = update_idle && hw_count == '0 && !(|rsp_stage1) && !(|rsp_stage2)
       && !free_valid_q && !inc_valid_q && !dec_valid_q;
 
   // ASSERTIONS
@@ -349,8 +350,9 @@ module hnv_ctx_table
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ctx_new_valid_i |-> CountW'(ctx_new_i.tag) < fresh_count);
 
-  // a full prefetch FIFO holds hardware commands only
-  assert property (@(posedge clk_i) disable iff (!rst_ni) new_accept && new_is_hw |-> hw_in_ready);
+  // only a hardware command needs FIFO room, and it always finds it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctx_new_valid_i && new_is_hw |-> hw_in_ready);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ctx_new_valid_i && !new_is_hw && init_ready |-> ctx_new_ready_o);
 

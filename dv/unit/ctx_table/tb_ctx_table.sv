@@ -31,7 +31,6 @@ module tb_ctx_table;
   localparam int unsigned Watchdog = 200000;
   localparam int unsigned FieldLatency = 2;
   localparam int unsigned IdleLag = 2;
-  localparam int unsigned HwCmdDepth = 4;  // hardware commands waiting for the prefetch
   localparam int unsigned HoldCycles = 50;
   localparam int unsigned BurstLength = 8;
 
@@ -433,6 +432,11 @@ module tb_ctx_table;
       int unsigned accepted;
       accepted = 0;
 
+      // a queued hardware command is offered at once while the prefetch takes every cycle
+      if (hw_always && hw_cmd_ready && exp_hw_cmd.size() > 0 && !hw_cmd_valid) begin
+        fail($sformatf("%0d hardware commands queued and none offered", exp_hw_cmd.size()));
+      end
+
       // field responses
       for (int c = 0; c < NumFieldClients; c++) begin
         if (fld_rsp_valid[c] != exp_field_valid[FieldLatency-1][c]) begin
@@ -477,10 +481,6 @@ module tb_ctx_table;
 
       // new contexts
       hs_ctx_new = ctx_new_valid && ctx_new_ready;
-      if (hs_ctx_new && ctx_new.route == RouteHw && exp_hw_cmd.size() >= HwCmdDepth) begin
-        fail($sformatf(
-             "hardware command tag %0d taken with %0d waiting", ctx_new.tag, exp_hw_cmd.size()));
-      end
       if (hs_ctx_new) begin
         model_init(ctx_new);
         held[int'(ctx_new.tag)] = 0;
@@ -826,11 +826,11 @@ module tb_ctx_table;
     seq_ev_valid[src] = 0;
   endtask
 
-  // ROUTED COMMANDS PAST A FULL PREFETCH FIFO
+  // ROUTED COMMANDS PAST A STALLED PREFETCH
 
-  // The prefetch FIFO holds hardware commands only. With it full, routed and
-  // error contexts are taken on the edge they are offered, a hardware one
-  // waits, and a firmware completion still finishes the routed command.
+  // The prefetch FIFO has a place for every context. With the prefetch
+  // stalled, every new context is taken on the edge it is offered, whatever
+  // its route, and a firmware completion still finishes a routed command.
   task automatic routed_bypass_run();
     int unsigned tags[BurstLength];
     int unsigned t;
@@ -854,29 +854,42 @@ module tb_ctx_table;
     if (exp_hw_cmd.size() != 0) fail("burst not passed to the prefetch");
     hw_always = 0;
 
-    // fill the prefetch FIFO
-    hw_stall  = 1;
+    // descriptor errors end the burst and free its contexts
+    for (int i = 0; i < BurstLength; i++) begin
+      e = '0;
+      e.tag = TagW'(tags[i]);
+      e.op = CtxEvDescError;
+      e.status = hnv_status(SctGeneric, ScDataTransferError);
+      send_event(CtxSrcDesc, e);
+    end
+    repeat (2 * HoldCycles) step();
+    for (int k = 0; k < NumTags; k++) begin
+      if (live[k]) fail($sformatf("tag %0d of the burst still live", k));
+    end
+
+    // stall the prefetch and give every context but three a hardware command
+    hw_stall = 1;
     repeat (2) step();
-    for (int i = 0; i < HwCmdDepth; i++) begin
+    for (int i = 0; i < NumTags - 3; i++) begin
       take_tag(t);
       offer_new(t, RouteHw, 1, taken);
-      if (!taken) fail($sformatf("hardware command %0d not taken into an open FIFO", i));
+      if (!taken) fail($sformatf("hardware command %0d held by a stalled prefetch", i));
     end
-    if (exp_hw_cmd.size() != HwCmdDepth) fail("prefetch FIFO not full");
+    if (exp_hw_cmd.size() != NumTags - 3) fail("hardware commands reached a stalled prefetch");
 
-    // routed and error contexts pass it
+    // routed, error and hardware contexts are still taken at once
     cpl_before = count_cpl;
     take_tag(routed_tag);
     offer_new(routed_tag, RouteFw, 1, taken);
-    if (!taken) fail("routed command held behind full prefetch FIFO");
+    if (!taken) fail("routed command held behind a stalled prefetch");
     take_tag(t);
     offer_new(t, RouteError, 1, taken);
-    if (!taken) fail("error command held behind full prefetch FIFO");
-
-    // a hardware context waits, and events pass it
+    if (!taken) fail("error command held behind a stalled prefetch");
     take_tag(t);
-    offer_new(t, RouteHw, HoldCycles, taken);
-    if (taken) fail("hardware command taken into a full prefetch FIFO");
+    offer_new(t, RouteHw, 1, taken);
+    if (!taken) fail("last hardware command held by a stalled prefetch");
+
+    // firmware finishes the routed command while the prefetch is stalled
     e = '0;
     e.tag = TagW'(routed_tag);
     e.op = CtxEvFwCpl;
@@ -887,15 +900,16 @@ module tb_ctx_table;
       fail($sformatf("%0d completions behind a stalled prefetch, expected 2", count_cpl - cpl_before
            ));
     end
+    if (exp_hw_cmd.size() != NumTags - 2) fail("hardware commands reached a stalled prefetch");
 
-    // the waiting hardware context goes in once the prefetch takes again
-    hw_stall = 0;
-    wait_new(HoldCycles, taken);
-    if (!taken) fail("hardware command not taken after the prefetch resumed");
-    repeat (HoldCycles) step();
+    // the queued commands leave one per cycle once the prefetch takes again
+    hw_stall  = 0;
+    hw_always = 1;
+    repeat (NumTags + 4) step();
     if (exp_hw_cmd.size() != 0) fail("hardware commands not passed to the prefetch");
+    hw_always = 0;
 
-    directed = 0;
+    directed  = 0;
     run_phase(4000, NumTags);
   endtask
 
