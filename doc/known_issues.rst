@@ -132,14 +132,13 @@ Weaknesses found by reasoning or review
   with a one-page PRP list waited 2,448,527 cycles from its SQE data to its
   first list read, while 22 to 31 list commands held the pool. No bound is
   stated for this wait.
-- The context table now takes a routed command while its four-entry
-  hardware command FIFO is full (``ctx_table_routed_bypass``), but the parser
-  hands out new contexts in arrival order. While the back end takes no command
-  requests, a hardware command that finds that FIFO full holds the parser, and
-  a routed command parsed after it, admin commands included, waits for the back
-  end. No top-level test forces this.
-- Two fixes add area that ``doc/synthesis.rst`` does not show
+- Three fixes add area that ``doc/synthesis.rst`` does not show
   yet, because the whole-block synthesis ran before them. The drain skid of
   ``hnv_dma_c2h`` holds eight beats of 258 bits in flops (about 2,064) for a
   case that occurs only during a disable, and the list queue of the
   descriptor prefetch adds 16 ``fakeregfile_128x64`` (about 4,400 um2).
+  The hardware command FIFO of ``hnv_ctx_table`` has a place for every
+  context (1,024 tags of 10 bits), so that routed commands do not wait behind
+  hardware commands for the back end. The RAM wrapper maps it to eight
+  ``fakeregfile_128x64`` (about 2,200 um2), and packing six tags into each
+  word would need two.
