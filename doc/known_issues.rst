@@ -9,15 +9,7 @@ hang entries.
 Failing tests
 -------------
 
-- ``top_admin_behind_stalled_backend``: while the back end holds its
-  command-request ready low, an admin Get Features and a Flush with NSID
-  FFFFFFFFh on another I/O SQ get no CQE within 200,000 cycles, because they
-  wait behind the hardware commands that the block can no longer pass on. The
-  admin SQE is fetched but never reaches the routed-command FIFO, and the
-  Flush is not fetched. Every command completes once the back end is
-  released. Flow control and reservations in ``doc/architecture.rst`` lets no
-  accepted command wait for a resource held by a command that has not
-  started.
+None.
 
 Targets not yet measured or met
 -------------------------------
