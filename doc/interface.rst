@@ -448,27 +448,44 @@ the count is above 0, so it starts at the first CQE credited after the
 handshake (or in the handshake cycle), not at the handshake itself. A vector
 that has not been written since ``rst_ni`` has THR 0, TIME 0 and CD clear.
 
-We check THR, CD, TIME = 0 and vector 0 when a credit is counted. The timers
-are checked by a scan that visits four vectors per cycle, so every vector is
-checked once in a round of 33 cycles. A FwVectorCtrl write is used by credits
-counted from the next cycle and by the scan from its next round. Vectors that
-are due are served in round robin, one request at a time.
+We check THR, CD, TIME = 0 and vector 0 when a credit is counted. The count,
+timer start and settings of vectors 1 to 128 are kept in one table with a
+single read port. Vector 0 has no entry, because each of its credits raises a
+request. The port is given, in this order, to the entry of an arriving credit,
+to the entry of a FwVectorCtrl write that waits, and to a timer scan that
+visits one vector per read, so that vectors 1 to 128 are each checked once in
+a round of 128 reads. A read made for a credit or a setting checks the timer
+of its own vector as well. Vectors that are due are served in round robin, one
+request at a time.
+
+A FwVectorCtrl write is used by every credit that arrives in the cycle of the
+write or later, and by every timer check from the next cycle on. The credit
+port has no ready and takes a credit in every cycle, so a write waits for a
+cycle without a credit on vectors 1 to 128 to be entered in the table. When a
+second write arrives while the first still waits, the first takes the port
+from the credit of that cycle. A credit on vectors 1 to 128 that arrives in
+the same cycle as a FwVectorCtrl write may therefore raise a request at once,
+whatever its vector's count and timer.
 
 .. table::
 
    =======  =====  ==========================================================
    Bound    Value  Rule
    =======  =====  ==========================================================
-   T_timer  36     A vector's request is valid at most T_timer cycles after
-                   the first cycle in which its timer has run TIME units, if
-                   no other vector is due or requesting in that time.
+   T_timer  131    A vector's request is valid at most T_timer + N cycles
+                   after the first cycle in which its timer has run TIME
+                   units, where N is the number of credits on vectors 1 to
+                   128 and of FwVectorCtrl writes that arrive in that time,
+                   if no other vector is due or requesting in that time.
                    Otherwise the vectors ahead of it in the round robin go
                    first.
    =======  =====  ==========================================================
 
-T_timer is one scan round of 33 cycles, because the scan may have checked the
+T_timer is one scan round of 128 cycles, because the scan may have checked the
 vector in the cycle before expiry, and 3 cycles through the due flag, the
-round-robin picker and the request register.
+round-robin picker and the request register. Each credit on vectors 1 to 128
+and each FwVectorCtrl write can take one read from the scan, which gives N.
+The coalescer does not bound N, because credits may arrive in every cycle.
 
 Back-end port
 -------------

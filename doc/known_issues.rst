@@ -42,11 +42,10 @@ Targets not yet measured or met
 - The per-SQ pointers of the queue state (about 6,200 bits) stay in flops
   and are read at one index per cycle in places. They have not been moved
   behind a RAM wrapper.
-- With the coverage flags, Verilator reports UNOPTFLAT on two signals of
-  ``hnv_irq_coalesce`` (``scan_fire`` and ``credit_counted``), which the
-  builds of ``make lint`` and ``make test`` do not report. The coverage
-  builds drop that warning. Whether the loop runs through the same bits or
-  only through other bits of the same vectors has not been checked.
+- The coverage builds of ``scripts/run_tests.py`` still drop UNOPTFLAT,
+  although no build needs it any more. ``tb_irq_coalesce`` builds and
+  ``tb_top`` verilates with the coverage flags and without the waiver, with
+  no warning.
 
 Features not yet built or not yet verified at the top level
 -----------------------------------------------------------
@@ -95,20 +94,23 @@ Weaknesses found by reasoning or review
 - The SQ credit flags are updated by a broadcast of one CQ per cycle. When
   many CQs turn from no credit to credit at once, an SQ of the last CQ
   broadcast can become eligible up to 129 cycles late. No test forces this.
-- The coalescer's tables are now behind ``hnv_ram_1r1w``, but each is below
-  the 4,096 bits at which the wrapper picks a macro, so they stay flop arrays
-  with four read ports for the scan. After synthesis the restructured unit
-  has 44,338 cells, 8,455 flops and an area of 6,216, against 28,372 cells,
-  5,040 flops and 4,052 for the design it replaced (``make synth``, see
-  ``doc/synthesis.rst``), so the restructure made the unit larger. The tables
-  have to be merged into one RAM of macro size, or the earlier design
-  restored.
-- ``coal_random`` and ``coal_scan_same_cycle`` still pass with the
-  forwarding of a new count from the credit path to the coalescer's timer
-  scan removed, and no other test was tried on that probe. Without the
-  forwarding, the scan misses a credit counted in the two cycles before it
-  checks the vector, so a THR lowered just below that count is acted on one
-  scan round (33 cycles) later.
+- The coalescer keeps the count, timer start and settings of vectors 1 to
+  128 in one ``fakeregfile_128x64`` (4,480 of its 8,192 bits used). After
+  ``make synth SYN_TOP=hnv_irq_coalesce SYN_F=rtl/hnv.f`` the unit has 8,263
+  cells, 1,319 flops, that macro and an area of 1,426 (275 of it the macro),
+  with setup slack 688.8 at WC and 1,089.2 at BC. The flop design of
+  ``703f70f`` had 28,372 cells, 5,040 flops and an area of 4,052. These
+  figures are not yet in ``doc/synthesis.rst``.
+- The coalescer's timer scan gets only the table reads that credits on
+  vectors 1 to 128 and FwVectorCtrl writes leave it, so a run of credits in
+  every cycle delays every timer request by its length (T_timer + N under
+  MSI-X port in ``doc/interface.rst``). The completion engine credits in
+  every cycle while CQE B responses arrive back to back. The unit bench
+  applies the T_timer + N rule to every timer request, but no test forces a
+  long run of credits inside the timer window.
+- A credit that meets a FwVectorCtrl write while an earlier write still waits
+  for the table raises its request at once, whatever its count. Only
+  ``coal_config_under_credits`` forces this.
 - The back-end model matches a command request to a waiting command by its
   fields, so two commands in flight with equal fields are told apart only by
   FUA. When such twins differ in an injected fault (a data buffer error or a

@@ -1,4 +1,4 @@
-// Per-vector interrupt coalescing and MSI-X requests, with the vector tables in RAM.
+// Per-vector interrupt coalescing and MSI-X requests, with each vector's state in one RAM word.
 module hnv_irq_coalesce
   import hnv_pkg::*;
 #(
@@ -22,85 +22,117 @@ module hnv_irq_coalesce
 
   localparam int unsigned NumVec = Cfg.num_vectors;
   localparam int unsigned VecIdxW = NumVec > 1 ? $clog2(NumVec) : 1;
+  localparam int unsigned Words = NumVec - 1;  // vector 0 fires on every credit and has no word
+  localparam int unsigned AddrW = Words > 1 ? $clog2(Words) : 1;
   localparam int unsigned TickCycles = 48000;  // 100 us at 480 MHz
   localparam int unsigned PrescaleW = $clog2(TickCycles);
   localparam int unsigned CountW = 9;  // saturates at 256, above any THR
   localparam int unsigned TickW = 9;  // twice the longest TIME, so the elapsed time never wraps
-  localparam int unsigned Lanes = 4;  // vectors checked per scan step
-  localparam int unsigned LaneW = $clog2(Lanes);
-  localparam int unsigned Rows = (NumVec + Lanes - 1) / Lanes;
-  localparam int unsigned RowW = Rows > 1 ? $clog2(Rows) : 1;
-  localparam int unsigned Slots = Rows * Lanes;  // vectors rounded up to whole rows
 
   if (NumVec > (1 << VecW)) begin : g_bad_cfg
     $error("hnv_irq_coalesce: more vectors than the vector field holds");
   end
 
-  if (NumVec <= Lanes) begin : g_bad_lanes
-    $error("hnv_irq_coalesce: the scanner needs more vectors than lanes");
+  if (NumVec < 3) begin : g_bad_words
+    $error("hnv_irq_coalesce: the vector table needs two vectors besides vector 0");
   end
 
   typedef struct packed {
     logic [7:0] threshold;
-    logic       immediate;  // CD set or TIME = 0
-  } credit_setting_t;
-
-  typedef struct packed {
-    logic [7:0] threshold;
     logic [7:0] time_100us;
-    logic       disable_coalescing;
-  } scan_setting_t;
+    logic       immediate;   // CD set or TIME = 0
+  } setting_t;
 
   typedef struct packed {
-    logic               valid;
-    logic [VecIdxW-1:0] vector;
-    logic [CountW-1:0]  count;
-    logic               first;   // start written with this count
-    logic [TickW-1:0]   start;
+    logic [CountW-1:0] count;
+    logic [TickW-1:0]  start;
+    setting_t          setting;
+  } vector_word_t;
+
+  typedef enum logic [1:0] {
+    PortScan,
+    PortCredit,
+    PortConfig
+  } port_op_e;
+
+  typedef struct packed {
+    port_op_e         op;
+    logic [AddrW-1:0] address;
+    setting_t         setting;  // of a configuration write
+  } port_stage_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic [AddrW-1:0] address;
+    vector_word_t     word;
   } writeback_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic [AddrW-1:0] address;
+    setting_t         setting;
+  } config_t;
+
+  localparam setting_t DefaultSetting = '{threshold: '0, time_100us: '0, immediate: 1'b1};
 
   logic unused_enabled;
 
   assign unused_enabled = ctrl_i.enabled;
 
   // VECTOR FLAGS
-  logic [NumVec-1:0] configured_q;  // setting written since rst_ni
   logic [NumVec-1:0] armed_q;  // count above 0
   logic [NumVec-1:0] pending_q;  // request due
+  logic [NumVec-1:0] cleared_q;  // count cleared by the last handshake
+  logic [NumVec-1:0] clear_hit;
+  logic [NumVec-1:0] armed_live;
+  logic [Words-1:0] word_armed;  // armed_live of the vectors with a word
   logic [NumVec-1:0] armed_set;
   logic [NumVec-1:0] pending_set;
-  logic [NumVec-1:0] clear_hit;
-  logic [NumVec-1:0] cleared_q;  // count cleared by the last handshake
-  logic [Slots-1:0] configured_slots;
-  logic [Slots-1:0] armed_slots;
-  logic [NumVec-1:0] scan_set;
-  logic [NumVec-1:0] armed_live;
+  logic [Words-1:0] configured_q;  // word holds a written setting
 
-  // SETTINGS
+  // CONFIGURATION
   logic vec_write;
   logic [VecIdxW-1:0] vec_index;
-  credit_setting_t vec_credit_setting;
-  scan_setting_t vec_scan_setting;
+  setting_t vec_setting;
+  config_t config_q;  // newest write, until its word is written
+  logic config_issued_q;
+  logic config_force;
+  logic config_hit;
+  logic config_retire;
 
   // TIME BASE
   logic [PrescaleW-1:0] prescale_q;
   logic [TickW-1:0] now_q;
 
-  // CREDIT PIPELINE
+  // PORT ISSUE
   logic [VecIdxW-1:0] credit_index;
+  logic credit_read;
+  logic config_read;
+  logic scan_read;
+  logic [AddrW-1:0] scan_address_q;
+  port_stage_t port_issue;
+  port_stage_t port1_q;
+  port_stage_t port2_q;
+  vector_word_t word_rdata;
+
+  // CREDIT PIPELINE
   logic credit1_valid_q;
+  logic credit1_displaced_q;
   logic [VecIdxW-1:0] credit1_vector_q;
-  logic credit1_configured_q;
   logic [TickW-1:0] credit1_now_q;
   logic credit2_valid_q;
+  logic credit2_displaced_q;  // lost the port to a configuration write
   logic credit2_covered_q;  // covered by a handshake since it arrived
-  logic credit_counted;
   logic [VecIdxW-1:0] credit2_vector_q;
-  logic credit2_configured_q;
   logic [TickW-1:0] credit2_now_q;
-  logic [CountW-1:0] credit_count_rdata;
-  credit_setting_t credit_setting_rdata;
-  credit_setting_t credit_setting;
+
+  // STAGE 2
+  logic [VecIdxW-1:0] port_vector;
+  vector_word_t word;
+  setting_t setting;
+  logic [TickW-1:0] elapsed;
+  logic port_fire;
+  logic credit_counted;
   logic credit_armed;
   logic [CountW-1:0] credit_base;
   logic [CountW-1:0] credit_count;
@@ -108,19 +140,6 @@ module hnv_irq_coalesce
   writeback_t writeback;
   writeback_t writeback1_q;
   writeback_t writeback2_q;
-
-  // SCANNER
-  logic [RowW-1:0] scan_row_q;
-  logic [RowW-1:0] scan1_row_q;
-  logic [RowW-1:0] scan2_row_q;
-  logic [Lanes-1:0] scan_configured;
-  logic [Lanes-1:0] scan1_configured_q;
-  logic [Lanes-1:0] scan2_configured_q;
-  logic [CountW-1:0] scan_count_rdata[Lanes];
-  logic [TickW-1:0] scan_start_rdata[Lanes];
-  scan_setting_t scan_setting_rdata[Lanes];
-  logic [Lanes-1:0] scan_fire;
-  logic [VecIdxW-1:0] scan_vector[Lanes];
 
   // REQUEST
   logic pick_valid;
@@ -130,41 +149,50 @@ module hnv_irq_coalesce
   logic msix_valid_q;
   logic [VecIdxW-1:0] msix_vector_q;
 
-  // VECTOR SETTINGS
-  // The settings live in RAM, which has no reset, so a vector that was never
-  // written reads as THR 0, TIME 0 and CD 0 through its configured flag. Settings
-  // are kept across a controller disable, so only rst_ni clears the flags.
-  assign vec_write = vec_valid_i && 32'(vec_i.vector) < NumVec;
+  // CONFIGURATION
+  // A write waits in config_q until its word is written, and stage 2 takes
+  // the setting from there meanwhile. Settings are kept across a controller
+  // disable, so only rst_ni clears them.
+  assign vec_write = vec_valid_i && 32'(vec_i.vector) < NumVec && vec_i.vector != '0;
   assign vec_index = vec_i.vector[VecIdxW-1:0];
 
-  assign vec_credit_setting.threshold = vec_i.threshold;
-  assign vec_credit_setting.immediate = vec_i.disable_coalescing || vec_i.time_100us == '0;
-  assign vec_scan_setting.threshold = vec_i.threshold;
-  assign vec_scan_setting.time_100us = vec_i.time_100us;
-  assign vec_scan_setting.disable_coalescing = vec_i.disable_coalescing;
+  assign vec_setting.threshold = vec_i.threshold;
+  assign vec_setting.time_100us = vec_i.time_100us;
+  assign vec_setting.immediate = vec_i.disable_coalescing || vec_i.time_100us == '0;
+
+  // An older write to the same word still in stage 1 would overwrite this
+  // setting with its own, so config_q is kept for it to pick up.
+  assign config_hit = config_q.valid && config_q.address == port2_q.address;
+  assign config_retire = config_hit && writeback.valid &&
+      !(port1_q.op == PortConfig && port1_q.address == config_q.address);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      config_q        <= '0;
+      config_issued_q <= 1'b0;
+    end else if (vec_write) begin
+      config_q.valid   <= 1'b1;
+      config_q.address <= AddrW'(vec_index - 1'b1);
+      config_q.setting <= vec_setting;
+      config_issued_q  <= 1'b0;
+    end else begin
+      if (config_retire) begin
+        config_q.valid <= 1'b0;
+      end
+      if (config_read) begin
+        config_issued_q <= 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       configured_q <= '0;
-    end else if (vec_write) begin
-      configured_q[vec_index] <= 1'b1;
+    end else if (writeback.valid) begin
+      configured_q[writeback.address] <= configured_q[writeback.address] ||
+          port2_q.op == PortConfig || config_hit;
     end
   end
-
-  hnv_ram_1r1w #(
-      .Depth         (NumVec),
-      .Width         ($bits(credit_setting_t)),
-      .AllowCollision(1'b1)
-  ) u_credit_setting (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (vec_write),
-      .waddr_i(vec_index),
-      .wdata_i(vec_credit_setting),
-      .re_i   (credit_valid_i),
-      .raddr_i(credit_index),
-      .rdata_o(credit_setting_rdata)
-  );
 
   // TIME BASE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -182,9 +210,63 @@ module hnv_irq_coalesce
     end
   end
 
-  // CREDIT READ
+  // PORT ISSUE
+  // Credits read first, then a waiting write, then the scan. A write that
+  // would be replaced by the next one before it was read takes the port
+  // from the credit of that cycle, which then raises a request uncounted.
   assign credit_index = credit_vector_i[VecIdxW-1:0];
+  assign config_force = vec_write && config_q.valid && !config_issued_q;
+  assign credit_read = credit_valid_i && credit_index != '0 && !config_force;
+  assign config_read = config_q.valid && !config_issued_q && !credit_read;
+  assign scan_read = !credit_read && !config_read;
 
+  always_comb begin
+    port_issue.op      = PortScan;
+    port_issue.address = scan_address_q;
+    port_issue.setting = config_q.setting;
+    if (credit_read) begin
+      port_issue.op      = PortCredit;
+      port_issue.address = AddrW'(credit_index - 1'b1);
+    end else if (config_read) begin
+      port_issue.op      = PortConfig;
+      port_issue.address = config_q.address;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_address_q <= '0;
+    end else if (scan_read) begin
+      scan_address_q <= scan_address_q == AddrW'(Words - 1) ? '0 : scan_address_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port1_q <= '0;
+      port2_q <= '0;
+    end else begin
+      port1_q <= port_issue;
+      port2_q <= port1_q;
+    end
+  end
+
+  hnv_ram_1r1w #(
+      .Depth         (Words),
+      .Width         ($bits(vector_word_t)),
+      .AllowCollision(1'b1)
+  ) u_table (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (writeback.valid),
+      .waddr_i(writeback.address),
+      .wdata_i(writeback.word),
+      .re_i   (1'b1),
+      .raddr_i(port_issue.address),
+      .rdata_o(word_rdata)
+  );
+
+  // CREDIT PIPELINE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credit1_valid_q   <= 1'b0;
@@ -202,73 +284,70 @@ module hnv_irq_coalesce
   end
 
   always_ff @(posedge clk_i) begin
-    credit1_vector_q     <= credit_index;
-    credit1_configured_q <= configured_q[credit_index];
-    credit1_now_q        <= now_q;
-    credit2_vector_q     <= credit1_vector_q;
-    credit2_configured_q <= credit1_configured_q;
-    credit2_now_q        <= credit1_now_q;
+    credit1_vector_q    <= credit_index;
+    credit1_displaced_q <= credit_index != '0 && config_force;
+    credit1_now_q       <= now_q;
+    credit2_vector_q    <= credit1_vector_q;
+    credit2_displaced_q <= credit1_displaced_q;
+    credit2_now_q       <= credit1_now_q;
   end
 
-  hnv_ram_1r1w #(
-      .Depth         (NumVec),
-      .Width         (CountW),
-      .AllowCollision(1'b1)
-  ) u_credit_count (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (writeback.valid),
-      .waddr_i(writeback.vector),
-      .wdata_i(writeback.count),
-      .re_i   (credit_valid_i),
-      .raddr_i(credit_index),
-      .rdata_o(credit_count_rdata)
-  );
+  // STAGE 2
+  // The word was read two cycles ago with writes allowed to collide, so it
+  // misses the two writebacks since. Those are forwarded, newest first.
+  assign port_vector = VecIdxW'(port2_q.address) + 1'b1;
 
-  // CREDIT UPDATE
+  always_comb begin
+    word = word_rdata;
+    if (writeback1_q.valid && writeback1_q.address == port2_q.address) begin
+      word = writeback1_q.word;
+    end else if (writeback2_q.valid && writeback2_q.address == port2_q.address) begin
+      word = writeback2_q.word;
+    end
+  end
+
+  always_comb begin
+    setting = configured_q[port2_q.address] ? word.setting : DefaultSetting;
+    if (port2_q.op == PortConfig) begin
+      setting = port2_q.setting;
+    end
+    if (config_hit) begin
+      setting = config_q.setting;
+    end
+  end
+
+  // Any read also checks its vector, as the scan does.
+  assign elapsed = now_q - word.start;
+  assign port_fire = word_armed[port2_q.address] && (setting.immediate ||
+      word.count > CountW'(setting.threshold) || elapsed >= TickW'(setting.time_100us));
+
   // A handshake clears the armed flag instead of the count. The two credits
   // still in the pipeline at the handshake arrived before it, so that request
   // covers them and they are dropped, while the credit of the handshake cycle
-  // starts a new count. The count read two cycles ago misses the two
-  // writebacks since, so those are forwarded, newest first.
+  // starts a new count.
   assign credit_counted = credit2_valid_q && !credit2_covered_q && !clear_hit[credit2_vector_q];
-  assign credit_armed   = armed_q[credit2_vector_q];
-
-  always_comb begin
-    credit_base = credit_count_rdata;
-    if (writeback1_q.valid && writeback1_q.vector == credit2_vector_q) begin
-      credit_base = writeback1_q.count;
-    end else if (writeback2_q.valid && writeback2_q.vector == credit2_vector_q) begin
-      credit_base = writeback2_q.count;
-    end
-    if (!credit_armed) begin
-      credit_base = '0;
-    end
-  end
-
+  assign credit_armed = armed_q[credit2_vector_q];
+  assign credit_base = credit_armed ? word.count : '0;
   assign credit_count = credit_base[CountW-1] ? credit_base : credit_base + 1'b1;
+  assign credit_fire    = credit2_vector_q == '0 || credit2_displaced_q || setting.immediate ||
+      credit_count > CountW'(setting.threshold);
 
   always_comb begin
-    credit_setting = credit_setting_rdata;
-    if (!credit2_configured_q) begin
-      credit_setting = '{threshold: '0, immediate: 1'b1};
+    writeback.valid = 1'b0;
+    writeback.address = port2_q.address;
+    writeback.word = word;
+    writeback.word.setting = setting;
+    if (port2_q.op == PortCredit && credit_counted) begin
+      writeback.valid = 1'b1;
+      writeback.word.count = credit_count;
+      writeback.word.start = credit_armed ? word.start : credit2_now_q;
+    end else if (port2_q.op == PortConfig) begin
+      writeback.valid = 1'b1;
     end
   end
-
-  assign credit_fire = credit2_vector_q == '0 || credit_setting.immediate ||
-      credit_count > CountW'(credit_setting.threshold);
-
-  assign writeback.valid = credit_counted;
-  assign writeback.vector = credit2_vector_q;
-  assign writeback.count = credit_count;
-  assign writeback.first = !credit_armed;
-  assign writeback.start = credit2_now_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      writeback1_q <= '0;
-      writeback2_q <= '0;
-    end else if (ctrl_i.reinit) begin
       writeback1_q <= '0;
       writeback2_q <= '0;
     end else begin
@@ -277,155 +356,31 @@ module hnv_irq_coalesce
     end
   end
 
-  // SCANNER
-  // Four lanes read one row of their own banks per cycle, so every vector is
-  // checked once in Rows cycles.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scan_row_q <= '0;
-    end else if (ctrl_i.reinit || scan_row_q == RowW'(Rows - 1)) begin
-      scan_row_q <= '0;
-    end else begin
-      scan_row_q <= scan_row_q + 1'b1;
-    end
-  end
-
-  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    logic                       count_write;
-    logic                       start_write;
-    logic                       setting_write;
-    logic          [ TickW-1:0] start;
-    logic          [CountW-1:0] count;
-    logic          [ TickW-1:0] elapsed;
-    scan_setting_t              setting;
-    logic                       armed;
-
-    assign scan_vector[lane] = VecIdxW'({scan2_row_q, LaneW'(lane)});
-    assign scan_configured[lane] = configured_slots[{scan_row_q, LaneW'(lane)}];
-
-    assign count_write = writeback.valid && writeback.vector[LaneW-1:0] == LaneW'(lane);
-    assign start_write = count_write && writeback.first;
-    assign setting_write = vec_write && vec_index[LaneW-1:0] == LaneW'(lane);
-
-    hnv_ram_1r1w #(
-        .Depth         (Rows),
-        .Width         (CountW),
-        .AllowCollision(1'b1)
-    ) u_count (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .we_i   (count_write),
-        .waddr_i(writeback.vector[VecIdxW-1:LaneW]),
-        .wdata_i(writeback.count),
-        .re_i   (1'b1),
-        .raddr_i(scan_row_q),
-        .rdata_o(scan_count_rdata[lane])
-    );
-
-    hnv_ram_1r1w #(
-        .Depth         (Rows),
-        .Width         (TickW),
-        .AllowCollision(1'b1)
-    ) u_start (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .we_i   (start_write),
-        .waddr_i(writeback.vector[VecIdxW-1:LaneW]),
-        .wdata_i(writeback.start),
-        .re_i   (1'b1),
-        .raddr_i(scan_row_q),
-        .rdata_o(scan_start_rdata[lane])
-    );
-
-    hnv_ram_1r1w #(
-        .Depth         (Rows),
-        .Width         ($bits(scan_setting_t)),
-        .AllowCollision(1'b1)
-    ) u_setting (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .we_i   (setting_write),
-        .waddr_i(vec_index[VecIdxW-1:LaneW]),
-        .wdata_i(vec_scan_setting),
-        .re_i   (1'b1),
-        .raddr_i(scan_row_q),
-        .rdata_o(scan_setting_rdata[lane])
-    );
-
-    // Forward the two writebacks the read missed. The start comes from the
-    // newest one that began a count.
-    always_comb begin
-      count = scan_count_rdata[lane];
-      start = scan_start_rdata[lane];
-      if (writeback1_q.valid && writeback1_q.vector == scan_vector[lane]) begin
-        count = writeback1_q.count;
-      end else if (writeback2_q.valid && writeback2_q.vector == scan_vector[lane]) begin
-        count = writeback2_q.count;
-      end
-      if (writeback1_q.valid && writeback1_q.first && writeback1_q.vector == scan_vector[lane]) begin
-        start = writeback1_q.start;
-      end else if (writeback2_q.valid && writeback2_q.first &&
-                   writeback2_q.vector == scan_vector[lane]) begin
-        start = writeback2_q.start;
-      end
-    end
-
-    always_comb begin
-      setting = scan_setting_rdata[lane];
-      if (!scan2_configured_q[lane]) begin
-        setting = '0;
-      end
-    end
-
-    assign elapsed = now_q - start;
-    assign armed = armed_slots[{scan2_row_q, LaneW'(lane)}];
-
-    assign scan_fire[lane] = armed && (scan_vector[lane] == '0 || setting.disable_coalescing ||
-        count > CountW'(setting.threshold) || elapsed >= TickW'(setting.time_100us));
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scan1_row_q        <= '0;
-      scan2_row_q        <= '0;
-      scan1_configured_q <= '0;
-      scan2_configured_q <= '0;
-    end else begin
-      scan1_row_q        <= scan_row_q;
-      scan2_row_q        <= scan1_row_q;
-      scan1_configured_q <= scan_configured;
-      scan2_configured_q <= scan1_configured_q;
-    end
-  end
-
-  // The rows past the last vector read as never configured and never armed.
-  assign configured_slots = Slots'(configured_q);
-  assign armed_live = armed_q & ~clear_hit;
-  assign armed_slots = Slots'(armed_live);
-
-  always_comb begin
-    for (int unsigned v = 0; v < NumVec; v++) begin
-      scan_set[v] = scan2_row_q == RowW'(v / Lanes) && scan_fire[v%Lanes];
-    end
-  end
-
   // FLAG UPDATE
   // A set never meets the handshake clear on one vector, because a covered
-  // credit is dropped and the scan skips a vector that is being cleared.
+  // credit is dropped and a check skips a vector that is being cleared.
   assign handshake = msix_valid_q && msix_ready_i;
 
   always_comb begin
-    clear_hit   = '0;
-    armed_set   = '0;
-    pending_set = '0;
+    clear_hit = '0;
     if (handshake) begin
       clear_hit[msix_vector_q] = 1'b1;
     end
+  end
+
+  assign armed_live = armed_q & ~clear_hit;
+  assign word_armed = armed_live[NumVec-1:1];
+
+  always_comb begin
+    armed_set   = '0;
+    pending_set = '0;
     if (credit_counted) begin
       armed_set[credit2_vector_q]   = 1'b1;
       pending_set[credit2_vector_q] = credit_fire;
     end
-    pending_set = pending_set | scan_set;
+    if (port_fire) begin
+      pending_set[port_vector] = 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -438,7 +393,7 @@ module hnv_irq_coalesce
       pending_q <= '0;
       cleared_q <= '0;
     end else begin
-      armed_q   <= (armed_q & ~clear_hit) | armed_set;
+      armed_q   <= armed_live | armed_set;
       pending_q <= (pending_q & ~clear_hit) | pending_set;
       cleared_q <= clear_hit & ~pending_set;
     end
@@ -509,9 +464,18 @@ module hnv_irq_coalesce
   assert property (@(posedge clk_i) disable iff (!rst_ni) (pending_q & ~armed_q) == '0);
 
   a_count_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_counted |-> !$isunknown(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_counted && !credit2_displaced_q &&
+      credit2_vector_q != '0 |-> !$isunknown(
       credit_count
   ));
+
+  a_credit_has_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit2_valid_q && credit2_vector_q != '0 &&
+      !credit2_displaced_q |-> port2_q.op == PortCredit && port_vector == credit2_vector_q);
+
+  a_config_read_before_replaced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vec_write && config_q.valid |->
+      config_issued_q || config_read);
 `endif
 
 endmodule

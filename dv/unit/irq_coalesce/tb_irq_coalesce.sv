@@ -28,11 +28,12 @@ module tb_irq_coalesce;
   };
   localparam int unsigned NumVec = Cfg.num_vectors;
   localparam longint TickCycles = 48000;
-  localparam int unsigned Lanes = 4;
-  localparam int unsigned Rows = (NumVec + Lanes - 1) / Lanes;
+  localparam int unsigned ScanRound = NumVec - 1;  // vector 0 is never scanned
+  localparam int unsigned Spacing = 4;  // between the vectors of the spread scan tests
+  localparam int unsigned Spread = (NumVec + Spacing - 1) / Spacing;
   localparam longint CreditLatency = 8;  // credit to request, with the port free
-  localparam longint TimerLatency = longint'(Rows) + 3;  // timer expiry to request, with the port free
-  localparam longint ConfigLag = longint'(Rows) + 3;  // cycles a new setting may take to apply
+  localparam longint TimerLatency = longint'(ScanRound) + 3;  // T_timer, no credit in the window
+  localparam longint ConfigLag = longint'(ScanRound) + 3;  // cycles a new setting may take to apply
   localparam longint Watchdog = 3000000;
 
   // DUT SIGNALS
@@ -94,6 +95,7 @@ module tb_irq_coalesce;
   longint                  config_at                                   [NumVec];
   int unsigned             waited                                      [NumVec];
   int unsigned             passed_over                                 [NumVec];
+  bit                      uncounted                                   [NumVec];
   longint                  prescaler;
   longint                  now;
   longint                  last_tick;
@@ -145,6 +147,7 @@ module tb_irq_coalesce;
       due[v] = 0;
       waited[v] = 0;
       passed_over[v] = 0;
+      uncounted[v] = 0;
       expiry_delay[v] = -1;
     end
     prescaler = 0;
@@ -182,7 +185,7 @@ module tb_irq_coalesce;
         if (v >= NumVec) fail($sformatf("request on vector %0d", v));
         else begin
           if (count[v] == 0) fail($sformatf("vector %0d requested without a credit", v));
-          else if (!fires_loosely(v) && cycle > config_at[v] + ConfigLag)
+          else if (!fires_loosely(v) && !uncounted[v] && cycle > config_at[v] + ConfigLag)
             fail($sformatf(
                  "vector %0d requested early: count %0d thr %0d ticks %0d time %0d",
                  v,
@@ -192,7 +195,7 @@ module tb_irq_coalesce;
                  time_units[v]
                  ));
           if (stopping && cycle > stop_at + 1) fail("request after the stop");
-          if (count[v] <= thr[v] && v != 0 && !cd[v] && time_units[v] != 0) begin
+          if (count[v] <= thr[v] && v != 0 && !cd[v] && time_units[v] != 0 && !uncounted[v]) begin
             automatic longint delay = cycle - first_credit[v];
             count_timer_fire++;
             if (delay < delay_min) delay_min = delay;
@@ -215,8 +218,11 @@ module tb_irq_coalesce;
       msix_vector_last = msix_vector;
       msix_taken_last  = handshake;
 
-      // a due vector gets the port within a bounded number of free cycles
+      // a due vector gets the port within a bounded number of free cycles, and
+      // each credit or setting that takes the table's read port delays the scan
       for (int k = 0; k < NumVec; k++) begin
+        if (due[k] && due_timer[k] && ((credit_valid && credit_vector != 0) || vec_valid))
+          allowed[k]++;
         if (due[k] && !stopping) begin
           if (!msix_valid) waited[k]++;
           if (longint'(waited[k]) > allowed[k])
@@ -235,6 +241,7 @@ module tb_irq_coalesce;
         due[v] = 0;
         waited[v] = 0;
         passed_over[v] = 0;
+        uncounted[v] = 0;
         count_msix++;
         count_msix_after_reinit++;
         if (credit_valid && credit_vector == msix_vector) count_same_cycle++;
@@ -249,6 +256,8 @@ module tb_irq_coalesce;
         end
         count[c]++;
         count_credit++;
+        // a credit that meets a FwVectorCtrl write may raise its request at once
+        if (vec_valid && c != 0) uncounted[c] = 1;
       end
       if (prescaler == TickCycles - 1) begin
         prescaler = 0;
@@ -362,9 +371,9 @@ module tb_irq_coalesce;
     end
   endtask
 
-  // One vector per scan row, vector 0 left out because it never waits.
-  function automatic int unsigned row_vector(input int unsigned row);
-    return row * Lanes + 1 < NumVec ? row * Lanes + 1 : row * Lanes;
+  // Every fourth vector from 1, spread over the scan round.
+  function automatic int unsigned spread_vector(input int unsigned index);
+    return index * Spacing + 1 < NumVec ? index * Spacing + 1 : index * Spacing;
   endfunction
 
   task automatic after_tick();
@@ -538,13 +547,13 @@ module tb_irq_coalesce;
         $display("expiry to request with all vectors armed: at most %0d cycles", expiry_max);
       end
 
-      // One vector per scan row armed for the same tick, so some vector has just
+      // Every fourth vector armed for the same tick, so some vector has just
       // been passed by the scanner when its timer expires.
       "coal_scan_passed": begin
         automatic int unsigned vectors[$];
-        for (int row = 0; row < Rows; row++) begin
-          set_vector(row_vector(row), 255, 1, 0);
-          vectors.push_back(row_vector(row));
+        for (int index = 0; index < Spread; index++) begin
+          set_vector(spread_vector(index), 255, 1, 0);
+          vectors.push_back(spread_vector(index));
         end
         credit_rate = 0;
         ready_rate  = 100;
@@ -555,9 +564,10 @@ module tb_irq_coalesce;
           settle();
           check_expiry(vectors, TimerLatency);
         end
-        $display("expiry to request, one vector per row: at most %0d cycles, bound %0d",
+        $display("expiry to request, every fourth vector: at most %0d cycles, bound %0d",
                  expiry_max, TimerLatency);
-        if (expiry_max < longint'(Rows)) fail("no vector expired just after the scanner passed it");
+        if (expiry_max < longint'(ScanRound) - longint'(Spacing))
+          fail("no vector expired just after the scanner passed it");
       end
 
       // First credits land in every phase of the scan of their vector, including
@@ -567,10 +577,10 @@ module tb_irq_coalesce;
       "coal_scan_same_cycle": begin
         automatic int unsigned vectors[$];
         automatic int unsigned reverse[$];
-        for (int row = 0; row < Rows; row++) begin
-          set_vector(row_vector(row), 0, 1, 0);
-          vectors.push_back(row_vector(row));
-          reverse.push_front(row_vector(row));
+        for (int index = 0; index < Spread; index++) begin
+          set_vector(spread_vector(index), 0, 1, 0);
+          vectors.push_back(spread_vector(index));
+          reverse.push_front(spread_vector(index));
         end
         credit_rate = 0;
         ready_rate  = 100;
@@ -587,11 +597,37 @@ module tb_irq_coalesce;
         check_expiry(vectors, TimerLatency);
         for (int round = 0; round < 8; round++) begin
           automatic int unsigned burst[$];
-          automatic int unsigned v = row_vector($urandom_range(Rows - 1));
-          set_vector(v, Rows, 255, 0);
+          automatic int unsigned v = spread_vector($urandom_range(Spread - 1));
+          set_vector(v, Spread, 255, 0);
           repeat (int'(ConfigLag)) @(posedge clk);
-          for (int i = 0; i <= Rows + 2; i++) burst.push_back(v);
+          for (int i = 0; i <= Spread + 2; i++) burst.push_back(v);
           credit_burst(burst);
+          settle();
+        end
+      end
+
+      // Settings written while credits on two vectors other than 0 take the
+      // read port in every cycle. A write then waits, is applied by a credit of
+      // its own vector or takes the port from a credit when the next write comes.
+      "coal_config_under_credits": begin
+        credit_rate = 0;
+        ready_rate  = 100;
+        for (int round = 0; round < 24; round++) begin
+          automatic int unsigned v = spread_vector($urandom_range(Spread - 1));
+          automatic int unsigned w = spread_vector($urandom_range(Spread - 1));
+          set_vector(v, 255, 255, 0);
+          set_vector(w, 255, 255, 0);
+          repeat (int'(ConfigLag)) @(posedge clk);
+          @(negedge clk);
+          for (int i = 0; i < 64; i++) credit_queue.push_back(i % 2 == 0 ? v : w);
+          repeat ($urandom_range(8, 1)) @(posedge clk);
+          set_vector(v, $urandom_range(40), 255, 0);
+          set_vector(w, 255, $urandom_range(3), 1'($urandom_range(1)));
+          repeat ($urandom_range(4)) @(posedge clk);
+          set_vector(w, $urandom_range(40), 255, 0);
+          while (credit_queue.size() > 0) @(posedge clk);
+          set_vector(v, 0, 0, 0);
+          set_vector(w, 0, 0, 0);
           settle();
         end
       end
