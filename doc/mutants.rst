@@ -367,7 +367,7 @@ The Line column gives each row's line at the time of that run. The rows in
 Rows replaced later
 -------------------
 
-Later edits rewrote four mutated lines. Each of those rows became a
+Later edits rewrote five mutated lines. Each of those rows became a
 ``# removed`` line, and ``scripts/mutants.py draw`` added a row in the same
 unit. The new rows were run with ``scripts/mutants.py run``.
 
@@ -400,6 +400,12 @@ unit. The new rows were run with ``scripts/mutants.py run``.
      - m34
      - hnv_irq_coalesce.sv:286
      - killed by ``coal_scan_all``
+   * - m34
+     - the coalescer's scan banks were merged into one table with a scan of
+       one vector per read
+     - m35
+     - hnv_irq_coalesce.sv:344
+     - killed by ``coal_config_under_credits``
 
 When the pending lists moved from ``hnv_cpl_engine`` into ``hnv_cpl_list``,
 the lines of m02 and m17 moved to 225 and 467 of ``hnv_cpl_engine.sv``, and
@@ -409,7 +415,9 @@ no drawn line was deleted. Both rows were run again with
 
 When the coalescer's tables moved into RAM, the line of m24 moved to 415 of
 ``hnv_irq_coalesce.sv``. The row was run again with ``scripts/mutants.py run
-m24 m34`` and was killed by ``coal_disabled``.
+m24 m34`` and was killed by ``coal_disabled``. When the tables were merged
+into one RAM word per vector, the line moved to 362, and ``scripts/mutants.py
+run m24 m35`` killed it again with ``coal_disabled``.
 
 Survivors of the first run
 --------------------------
