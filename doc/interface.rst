@@ -476,6 +476,7 @@ whatever its vector's count and timer.
                    after the first cycle in which its timer has run TIME
                    units, where N is the number of credits on vectors 1 to
                    128 and of FwVectorCtrl writes that arrive in that time,
+                   plus one if an earlier write still waits for the table,
                    if no other vector is due or requesting in that time.
                    Otherwise the vectors ahead of it in the round robin go
                    first.

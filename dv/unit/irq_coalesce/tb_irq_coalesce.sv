@@ -96,6 +96,7 @@ module tb_irq_coalesce;
   int unsigned             waited                                      [NumVec];
   int unsigned             passed_over                                 [NumVec];
   bit                      uncounted                                   [NumVec];
+  bit                      setting_waits;
   longint                  prescaler;
   longint                  now;
   longint                  last_tick;
@@ -162,6 +163,7 @@ module tb_irq_coalesce;
       cd[v] = 0;
       config_at[v] = 0;
     end
+    setting_waits = 0;
   endfunction
 
   // MONITOR
@@ -266,6 +268,11 @@ module tb_irq_coalesce;
       end else begin
         prescaler++;
       end
+
+      // a setting waits for the table while credits on vectors 1 to 128 fill its port
+      if (vec_valid && vec.vector != 0 && int'(vec.vector) < NumVec) setting_waits = 1;
+      else if (!credit_valid || credit_vector == 0) setting_waits = 0;
+
       if (vec_valid && int'(vec.vector) < NumVec) begin
         automatic int unsigned k = int'(vec.vector);
         thr[k] = int'(vec.threshold);
@@ -283,7 +290,7 @@ module tb_irq_coalesce;
           if (cycle == config_at[k]) allowed[k] = ConfigLag + CreditLatency;
           else if (credit_valid && int'(credit_vector) == k) allowed[k] = CreditLatency;
           else begin
-            allowed[k]   = TimerLatency;
+            allowed[k]   = TimerLatency + longint'(setting_waits);
             due_timer[k] = 1;
           end
         end
