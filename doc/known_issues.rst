@@ -113,8 +113,9 @@ Weaknesses found by reasoning or review
   every cycle delays every timer request by its length (T_timer + N under
   MSI-X port in ``doc/interface.rst``). The completion engine credits in
   every cycle while CQE B responses arrive back to back. The unit bench
-  applies the T_timer + N rule to every timer request, but no test forces a
-  long run of credits inside the timer window.
+  applies the T_timer + N rule to every timer request, and
+  ``coal_scan_under_credits`` puts a run of credits inside the timer window,
+  but no top-level test does.
 - A credit that meets a FwVectorCtrl write while an earlier write still waits
   for the table raises its request at once, whatever its count. Only
   ``coal_config_under_credits`` forces this.

@@ -378,6 +378,15 @@ module tb_irq_coalesce;
     end
   endtask
 
+  task automatic settle_vectors(input int unsigned vectors[$]);
+    bit busy = 1;
+    while (busy) begin
+      @(posedge clk);
+      busy = 0;
+      foreach (vectors[i]) if (count[vectors[i]] != 0) busy = 1;
+    end
+  endtask
+
   // Every fourth vector from 1, spread over the scan round.
   function automatic int unsigned spread_vector(input int unsigned index);
     return index * Spacing + 1 < NumVec ? index * Spacing + 1 : index * Spacing;
@@ -611,6 +620,33 @@ module tb_irq_coalesce;
           credit_burst(burst);
           settle();
         end
+      end
+
+      // Timers expire inside a run of credits on vector 2, whose THR and TIME
+      // stay out of reach, so the scan gets no read until the run ends.
+      "coal_scan_under_credits": begin
+        automatic int unsigned vectors[$];
+        for (int index = 0; index < Spread; index++) begin
+          set_vector(spread_vector(index), 255, 1, 0);
+          vectors.push_back(spread_vector(index));
+        end
+        set_vector(2, 255, 255, 0);
+        credit_rate = 0;
+        ready_rate  = 100;
+        repeat (int'(ConfigLag)) @(posedge clk);
+        for (int round = 0; round < 3; round++) begin
+          after_tick();
+          credit_burst(vectors);
+          while (prescaler < TickCycles - 60) @(posedge clk);
+          @(negedge clk);
+          for (int i = 0; i < 200; i++) credit_queue.push_back(2);
+          settle_vectors(vectors);
+          check_expiry(vectors, TimerLatency + 200);
+        end
+        $display("expiry to request inside a run of 200 credits: at most %0d cycles", expiry_max);
+        if (expiry_max <= TimerLatency) fail("no timer request was held by the credits");
+        set_vector(2, 0, 0, 0);
+        settle();
       end
 
       // Settings written while credits on two vectors other than 0 take the
