@@ -412,11 +412,15 @@ and Liberty area of that unit. The cells include the flops and macros.
      - 0
      - 6,216
 
-The restructured ``hnv_irq_coalesce`` has about 16,000 more cells and 3,400
-more flops than the version of ``703f70f`` in the whole-block run (28,372
-cells, 5,040 flops). Its per-vector tables now sit behind ``hnv_ram_1r1w``,
-but every table is below 4,096 bits, so the wrapper keeps it in flops and no
-macro is placed.
+The first restructure of ``hnv_irq_coalesce`` (``5690fe3``) had about 16,000
+more cells and 3,400 more flops than the version of ``703f70f`` in the
+whole-block run, because each of its tables stayed below the 4,096 bits at
+which ``hnv_ram_1r1w`` places a macro. The current design keeps each
+vector's count, timer start and setting in one word of a single 128-word RAM,
+which is one ``fakeregfile_128x64``. ``make synth SYN_TOP=hnv_irq_coalesce
+SYN_F=rtl/hnv.f`` on ``859b586`` gives 8,263 cells, 1,319 flops, one macro
+and an area of 1,426 (275 of it the macro), with setup slack 688.8 at WC and
+1,089.2 at BC.
 
 The slacks below are from ``syn/synth_timing.tcl`` on the unit's
 ``1_synth.odb``, or from OpenSTA with the flow's corners where the row is
@@ -440,12 +444,12 @@ older than that script.
      - 804.1
      - ``ctrl_i`` to ``u_fifo.ram_count``
    * - ``hnv_irq_coalesce``
-     - main ``20cd269``
-     - 28,398
-     - 4,056
-     - 798.5
-     - 1,145.0
-     - ``msix_ready_i`` to ``count_q``
+     - ``859b586``
+     - 8,263
+     - 1,426
+     - 688.8
+     - 1,089.2
+     - not recorded
    * - ``hnv_cmd_parser``
      - before ``71bd0b3``
      - 20,372
@@ -798,7 +802,7 @@ commits of their layouts.
      - pass on both, cycle 130 as the RTL (see below for the routed
        netlist)
    * - ``hnv_irq_coalesce``
-     - synthesized (44,338 cells)
+     - synthesized of ``859b586`` (8,263 cells, one ``fakeregfile_128x64``)
      - Threshold, admin vector, coalescing disabled and zero time on
        vectors 7, 0, 9 and 128, each request held four cycles before
        ``msix_ready_i``, and no request in the quiet windows
