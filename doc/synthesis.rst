@@ -412,11 +412,15 @@ and Liberty area of that unit. The cells include the flops and macros.
      - 0
      - 6,216
 
-The restructured ``hnv_irq_coalesce`` has about 16,000 more cells and 3,400
-more flops than the version of ``703f70f`` in the whole-block run (28,372
-cells, 5,040 flops). Its per-vector tables now sit behind ``hnv_ram_1r1w``,
-but every table is below 4,096 bits, so the wrapper keeps it in flops and no
-macro is placed.
+The first restructure of ``hnv_irq_coalesce`` (``5690fe3``) had about 16,000
+more cells and 3,400 more flops than the version of ``703f70f`` in the
+whole-block run, because each of its tables stayed below the 4,096 bits at
+which ``hnv_ram_1r1w`` places a macro. The current design keeps each
+vector's count, timer start and setting in one word of a single 128-word RAM,
+which is one ``fakeregfile_128x64``. ``make synth SYN_TOP=hnv_irq_coalesce
+SYN_F=rtl/hnv.f`` on ``859b586`` gives 8,263 cells, 1,319 flops, one macro
+and an area of 1,426 (275 of it the macro), with setup slack 688.8 at WC and
+1,089.2 at BC.
 
 The slacks below are from ``syn/synth_timing.tcl`` on the unit's
 ``1_synth.odb``, or from OpenSTA with the flow's corners where the row is
@@ -440,12 +444,12 @@ older than that script.
      - 804.1
      - ``ctrl_i`` to ``u_fifo.ram_count``
    * - ``hnv_irq_coalesce``
-     - main ``20cd269``
-     - 28,398
-     - 4,056
-     - 798.5
-     - 1,145.0
-     - ``msix_ready_i`` to ``count_q``
+     - ``859b586``
+     - 8,263
+     - 1,426
+     - 688.8
+     - 1,089.2
+     - not recorded
    * - ``hnv_cmd_parser``
      - before ``71bd0b3``
      - 20,372
@@ -609,8 +613,10 @@ AR arbiter, so it takes both port budgets, which it would not inside
 The ``hnv_fw_queue`` run was stopped after its fill step when a session
 ended, and ``make pnr`` was started again in the same build folder, so the
 flow went on from the routed database with the finish step and the final
-timing. Its tools took 203 minutes in all. Its RTL is the same in main
-``2c8793c`` apart from an assertion in ``hnv_ram_1r1w``.
+timing. Its tools took 203 minutes in all. Its RTL differs from main
+``2c8793c`` by the firmware bit that the context event type gained later, so
+the routed ``ev_o`` has 104 bits against 105 now, and the unit is laid out
+again on current RTL.
 
 Earlier layouts
 ---------------
@@ -680,62 +686,154 @@ Not run).
 Gate-level simulation
 ---------------------
 
-``make gate SYN_TOP=hnv_<name>`` compiles ``dv/gate/tb_gate_<name>.sv`` with
-the unit's synthesized netlist (``1_2_yosys.v``), the ASAP7 RVT cell models and
-empty cells of the flow, and ``dv/gate/fakeram_models.v``, and runs it in
-Icarus. ``GATE_NETLIST`` selects another netlist, such as the routed
-``6_final.v`` of a layout. The benches share their clock, reset and check
-tasks through ``dv/gate/gate_common.svh``. The cells' timing checks are not
-simulated (Icarus prints a ``sorry`` line for each edge-sensitive ``ifnone``
-path and drops it), so the run checks function and reset only.
+``make gate`` runs the netlist of each unit in ``GATE_UNITS`` (``SYN_TOP`` by
+default) in Icarus against its bench ``dv/gate/tb_gate_<name>.sv``, where
+``<name>`` is the unit name without ``hnv_``. The netlist is the unit's
+``1_2_yosys.v`` from ``make synth`` in ``build/syn``. ``GATE_WORK`` and
+``GATE_STAGE`` select another flow work area and stage, so the routed netlist
+of a layout is run with, for example::
 
-Every flop and macro row starts at X. Each test holds ``rst_ni`` low for four
-cycles with the inputs known, and from the release of reset onwards it fails
-on any X or Z on a control output. The test passes only on ``TEST PASSED``
-with no ``ERROR`` line.
+   make gate GATE_UNITS=hnv_regs GATE_WORK=<layout clone>/build/syn GATE_STAGE=6_final
 
-The macro models are read only here. A single-port fakeram7 writes when
-``ce_in`` and ``we_in`` are high and reads when only ``ce_in`` is high, and a
-fakeregfile writes the bits of ``wmask_in``. A read returns the word before a
-write at the same edge. The read word is X after every cycle without a read,
-as in the RTL view of the RAM tile.
+``GATE_NETLIST`` names the netlist of a single unit. Every run of the target
+first checks the macro models against the RAM tile (see below).
+
+Each bench is compiled with the ASAP7 RVT cell models and empty cells of the
+flow and the macro models of ``dv/gate/models``. The benches share their
+clock, reset, checks and a watchdog of 50,000 cycles through
+``dv/gate/gate_common.svh``. The cells' timing checks are not simulated
+(Icarus prints a ``sorry`` line for each edge-sensitive ``ifnone`` path and
+drops it), so a run checks function and reset only.
+
+Every flop and macro row starts at X and nothing is forced. A test holds
+``rst_ni`` low for four cycles with the inputs known. From the first clock
+edge after the release it fails on any X or Z on the unit's control outputs
+(valid, ready, count, status and idle outputs). The benches of
+``hnv_host_port`` and ``hnv_regs`` also fail when a valid or ready signal of
+the host or register port is high while ``rst_ni`` is low. Each test then
+runs a directed sequence whose expected values come from
+``doc/interface.rst`` and from the unit descriptions in
+``doc/architecture.rst``, and passes only on ``TEST PASSED`` with no
+``ERROR`` line.
+
+Verilator then runs the same bench on the RTL of ``SYN_F`` with assertions
+on. That run must pass as well and end on the same cycle as the netlist run.
+Most waits in the benches end on the handshake they wait for, so a netlist
+that answered one of those a cycle early or late would end on another cycle.
+
+Macro models
+~~~~~~~~~~~~
+
+``dv/gate/models`` holds one file for each macro that the RAM wrappers can
+pick (nine fakeram7 and three fakeregfile), with the pin names and widths of
+the macro Liberty and LEF in the flow's ASAP7 platform. The files share two
+cores, ``hnv_gate_ram_sp`` and ``hnv_gate_ram_1r1w``. They behave as follows:
+
+- A fakeram7 writes ``wd_in`` when ``ce_in`` and ``we_in`` are high and reads
+  when only ``ce_in`` is high. A fakeregfile writes the bits set in
+  ``wmask_in`` and reads on ``ren_in``.
+- The read word appears after the clock edge of the read. This is the
+  one-cycle latency of the Liberty, whose read data is timed from the rising
+  clock edge, and of ``hnv_ram_tile``.
+- The read word is X after every cycle without a read, as in the RTL view of
+  the tile. A fakeram7 write cycle counts as a cycle without a read.
+- A row that has not been written reads X.
+- A fakeregfile read of the row written at the same edge returns the old
+  word.
+- An unknown enable or address makes every row it could have written X.
+
+``tb_gate_ram_models`` drives ``fakeregfile_32x46`` and ``fakeram7_64x28``
+beside the array view of ``hnv_ram_tile`` of the same shape for 4,000 cycles
+of random reads and writes, and compares the read words bit for bit, X
+included. The fakeram7 is connected through the enable and address logic of
+the tile's macro branch. Writes reach only the lower half of each array, so
+reads of rows never written are compared too. The run had 1,036 fakeregfile
+reads of written rows, 1,020 of blank rows and 31 reads of the row written at
+the same edge, and it passed. It fails with the fakeregfile model changed to
+hold its output after a cycle without a read, and with the fakeram7 model
+changed to invert one read bit.
+
+Results
+~~~~~~~
+
+The synthesized netlists below come from ``make synth SYN_TOP=<unit>
+SYN_F=rtl/hnv.f`` on ``75c8b44`` and the commits after it, whose RTL is that
+of main ``2c8793c``. The routed netlists are the ``6_final.v`` of the unit
+layouts in the table above.
+Every RTL run is on main ``2c8793c``, in which the source files of
+``hnv_recovery``, ``hnv_host_port`` and ``hnv_regs`` are the same as in the
+commits of their layouts.
 
 .. list-table:: ``make gate``
    :header-rows: 1
 
-   * - Netlist
-     - Commit
-     - Test
+   * - Unit
+     - Netlist
+     - Sequence
      - Result
-   * - ``hnv_recovery``, routed ``6_final.v``
-     - ``703f70f``
-     - Enable held off until tags clear, admin CQ and SQ commands with
-       their base, size, class and burst checked and held three cycles
-       before ``qcmd_ready_i``, CSTS.RDY, a shutdown event, and a disable
-       with one unit busy in which the drain waits for that unit after the
-       acknowledge, then the reinitialization pulse, EvtDrainDone and RDY
-       low
-     - pass, every control output known from reset
-   * - ``hnv_irq_coalesce``, full size
-     - ``20cd269``
+   * - ``hnv_host_port``
+     - synthesized (8,042 cells), and routed of ``703f70f``
+     - Three read sources request at once, and each AR reaches the host once
+       with its fields while ARREADY is held low. R beats with IDs 64, 65, 17
+       and 0 go to the SQ fetch, the descriptor fetch and DMA, each held two
+       cycles by its source. AW and W from DMA and the completion engine are
+       offered at once, and the W beats follow AW order. B with ID 64 goes to
+       the completion engine and B with ID 3 (SLVERR) to DMA.
+     - pass on both, cycle 85 as the RTL
+   * - ``hnv_regs``
+     - synthesized (11,833 cells), and routed of ``3073f2e`` (RTL of main
+       ``2605c8a``)
+     - A CAP read offered across the release of reset and taken after the
+       first cycle. CAP, VS and a reserved offset. AQA, ASQ and ACQ written
+       and seen at their outputs. CC with AMS kept while enabled. FwCtrl and
+       CSTS. Doorbells of CQ 5 and SQ 128 and none past queue 128. A queue
+       command whose B waits for ``qcmd_ready_i``. A firmware completion.
+       Two events read and popped. The routed-command header and SQE dwords.
+       The lost-event bit of FwStatus. SLVERR on an unmapped firmware offset
+       and outside both windows.
+     - pass on both, cycle 176 as the RTL, with every output known because
+       every register of the unit is reset
+   * - ``hnv_fw_queue``
+     - synthesized (14,324 cells, twelve ``fakeregfile_32x46``), and routed
+       of ``703f70f``
+     - 32 routed commands in, full flag, 32 out in order with the same 530
+       bits, and one firmware completion event, with the firmware transfer
+       bit clear, held until ``ev_ready_i``
+     - pass on both, cycle 130 as the RTL (see below for the routed
+       netlist)
+   * - ``hnv_irq_coalesce``
+     - synthesized of ``859b586`` (8,263 cells, one ``fakeregfile_128x64``)
      - Threshold, admin vector, coalescing disabled and zero time on
        vectors 7, 0, 9 and 128, each request held four cycles before
        ``msix_ready_i``, and no request in the quiet windows
-     - pass, every output known from reset
-   * - ``hnv_fw_queue``, full size, twelve ``fakeregfile_32x46``
-     - ``5690fe3``
-     - 32 routed commands in, full flag, 32 out in order with the same
-       530 bits, and one firmware completion event, with the firmware
-       transfer bit clear, held until ``ev_ready_i``
-     - pass, every control output known from reset
+     - pass, cycle 318 as the RTL
+   * - ``hnv_recovery``
+     - routed of ``703f70f``
+     - Enable held off until tags clear, the admin CQ and SQ commands checked
+       and held before ``qcmd_ready_i``, CSTS.RDY, a shutdown event, and a
+       disable with one unit busy, then the reinitialization pulse,
+       EvtDrainDone and RDY low
+     - pass, cycle 99 as the RTL
 
-With the fakeregfile model changed to store inverted data, the
-``hnv_fw_queue`` test fails on the first word read back. With the expected
-admin SQ burst changed from 3 to 2, the ``hnv_recovery`` test fails on the
-admin SQ command. The ``hnv_recovery`` bench also passes on the synthesized
-netlist (``1_2_yosys.v``) of ``703f70f``. The ``hnv_irq_coalesce`` bench
-was moved onto the shared tasks and compiled against a model of its ports,
-but it has not been run on a netlist since.
+The routed ``hnv_fw_queue`` netlist has a 104-bit ``ev_o``, because the
+firmware bit of the context event was added after ``703f70f``. The current
+bench expects 105 bits, so we ran that netlist outside the make target with
+the bench of ``04038d3``, which expects 104 bits, and the current models and
+shared tasks. It passed and ended on cycle 130. The RTL of ``703f70f`` was
+not run with that bench.
+
+We checked that the benches can fail. The ``hnv_host_port`` test fails with
+the expected port of the ID 65 beat changed, with the expected W order
+swapped, with its unreset R payload added to the outputs that must be
+known, and with ``idle_o`` added to the outputs that must be low in reset.
+The ``hnv_regs`` test fails with AMS expected to change while enabled.
+
+The following are not run:
+
+- The routed ``hnv_irq_coalesce`` netlist, which has no finished layout.
+- A gate-level bench of any other unit, and the top-level testbench on a
+  netlist.
+- Simulation with back-annotated delays.
 
 Not run
 -------
@@ -749,8 +847,7 @@ Not run
   queued on main ``bcba963`` and not started. ``hnv_queue_state`` and
   ``hnv_cpl_engine`` are the largest units (about 109,000 and 94,000 cells)
   and may not fit one layout at full size in the memory of these machines.
-- Gate-level simulation of the routed ``hnv_fw_queue`` and
-  ``hnv_irq_coalesce`` netlists, which waits for their layouts.
+- Gate-level simulation of the units listed under Gate-level simulation.
 - Whole-block synthesis of the RTL that landed after ``703f70f``, which
   includes the coalescer restructure.
 - A reduced-size ``hnv_top``, which we decided against (see the layout plan).

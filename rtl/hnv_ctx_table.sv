@@ -71,7 +71,7 @@ module hnv_ctx_table
   } stored_fields_t;
 
   localparam int unsigned FieldsW = $bits(stored_fields_t);
-  localparam int unsigned HwCmdDepth = 4;
+  localparam int unsigned HwCountW = $clog2(Cfg.num_ctx + 1);
   localparam int unsigned AddrW = $clog2(Cfg.num_ctx);
 
   logic reinit;
@@ -125,32 +125,40 @@ module hnv_ctx_table
 
   // NEW CONTEXTS
 
-  logic                              init_ready;
-  logic                              hw_in_ready;
-  logic [$clog2(HwCmdDepth + 1)-1:0] unused_hw_count;
-  logic                              init_valid;
-  logic                              new_accept;
+  logic                init_ready;
+  logic                hw_in_ready;
+  logic [HwCountW-1:0] hw_count;
+  logic                new_is_hw;
+  logic                new_room;
+  logic                init_valid;
+  logic                new_accept;
 
-  assign init_valid = ctx_new_valid_i && hw_in_ready;
-  assign ctx_new_ready_o = hw_in_ready && init_ready;
+  // Only a hardware command needs a place in the prefetch FIFO, and that FIFO
+  // has one for every context. A hardware command therefore never holds the
+  // parser, and the routed commands parsed after it, while the back end takes
+  // no command requests.
+  assign new_is_hw = ctx_new_i.route == RouteHw;
+  assign new_room = hw_in_ready || !new_is_hw;
+  assign init_valid = ctx_new_valid_i && new_room;
+  assign ctx_new_ready_o = new_room && init_ready;
   assign new_accept = ctx_new_valid_i && ctx_new_ready_o;
 
-  // The tag reaches the prefetch a cycle after the fields write, so its first
-  // field read always sees the new word.
-  hnv_fifo #(
+  // The tag reaches the prefetch a cycle or more after the fields write, so
+  // its first field read always sees the new word.
+  hnv_fifo_ram #(
       .T    (logic [TagW-1:0]),
-      .Depth(HwCmdDepth)
+      .Depth(Cfg.num_ctx)
   ) u_hw_cmd_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (reinit),
-      .in_valid_i (new_accept && ctx_new_i.route == RouteHw),
+      .in_valid_i (new_accept && new_is_hw),
       .in_ready_o (hw_in_ready),
       .in_data_i  (ctx_new_i.tag),
       .out_valid_o(hw_cmd_valid_o),
       .out_ready_i(hw_cmd_ready_i),
       .out_data_o (hw_cmd_tag_o),
-      .count_o    (unused_hw_count)
+      .count_o    (hw_count)
   );
 
   // FIELDS RAM
@@ -326,7 +334,7 @@ module hnv_ctx_table
 
   // IDLE
 
-  assign idle_o = update_idle && !hw_cmd_valid_o && !(|rsp_stage1) && !(|rsp_stage2)
+  assign idle_o = update_idle && hw_count == '0 && !(|rsp_stage1) && !(|rsp_stage2)
       && !free_valid_q && !inc_valid_q && !dec_valid_q;
 
   // ASSERTIONS
@@ -341,6 +349,12 @@ module hnv_ctx_table
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ctx_new_valid_i |-> CountW'(ctx_new_i.tag) < fresh_count);
+
+  // only a hardware command needs FIFO room, and it always finds it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctx_new_valid_i && new_is_hw |-> hw_in_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctx_new_valid_i && !new_is_hw && init_ready |-> ctx_new_ready_o);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       hw_cmd_valid_o && !hw_cmd_ready_i && !reinit |=> hw_cmd_valid_o && $stable(
