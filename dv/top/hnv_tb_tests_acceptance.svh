@@ -5,6 +5,7 @@
   localparam int unsigned AcceptSampleCycles = 256;
   localparam int unsigned AcceptSlowAdmin = 20000;   // doorbell to CQE, for the notes
   localparam int unsigned AcceptSlowNotes = 40;
+  localparam int unsigned AcceptProgressCycles = 500000;
 
   int unsigned accept_queues;
   int unsigned accept_admin;   // admin commands issued after bring-up
@@ -367,15 +368,34 @@
                      be_xfer_max, be_xfer_open_max, be_lat_max);
   endfunction
 
-  // A new pair between rounds. Each admin command is waited for past the host
-  // driver's limit, which still fails the job, so that no SQE of the pair is
-  // rung before the block has created its queues.
+  // A new pair between rounds. An admin command past the host driver's limit
+  // ends the job at once, because the I/O commands of the other queues keep
+  // the stall watch quiet and no SQE of the pair may be rung before the block
+  // has created its queues.
   task automatic accept_admin_wait(tb_cmd cmd, input string what);
     host_submit(cmd);
     host_wait(cmd);
-    while (cmd.state != CmdDone && vif.rst_n) @(posedge vif.clk);
+    if (cmd.state != CmdDone && vif.rst_n) begin
+      dump_state();
+      dump_models();
+      $display("TEST FAILED (%s)", what);
+      $finish;
+    end
     if (cmd.state == CmdDone && cmd.cqe.status.sc != ScSuccess)
       tb_error($sformatf("%s failed with %s", what, status_str(cmd.cqe.status)));
+  endtask
+
+  // A round with small back-end transfers can run for millions of cycles, so
+  // the count is printed and flushed during the round as well.
+  task automatic accept_progress(input int unsigned my_epoch, input int unsigned job,
+                                 input int unsigned done_before);
+    while (accept_running && epoch == my_epoch) begin
+      repeat (AcceptProgressCycles) @(posedge vif.clk);
+      if (!accept_running || epoch != my_epoch) break;
+      $display("ACCEPT job %0d running: %0d commands completed, %0d open, cycle %0d", job,
+               cmds_done - done_before - accept_admin, cmd_live.num(), cycle);
+      $fflush();
+    end
   endtask
 
   task automatic accept_create_pair(input int unsigned q, input int unsigned entries,
@@ -435,6 +455,7 @@
     accept_running = 1;
     fork
       accept_cq_full_phases(epoch);
+      accept_progress(epoch, job, done_before);
     join_none
 
     issued = 0;
@@ -448,6 +469,7 @@
       $display("ACCEPT job %0d round %0d: %0d commands at depth %0d, host latency up to %0d (%s)",
                job, round, size, depth, host_rd_lat_max > host_b_lat_max ? host_rd_lat_max :
                host_b_lat_max, accept_backend_knobs());
+      $fflush();
       accept_round(size, depth);
       issued += size;
       $display("ACCEPT job %0d progress: %0d commands completed, cycle %0d", job,
