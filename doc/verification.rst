@@ -622,13 +622,20 @@ and their worst over all jobs:
 
 The specification gives neither a bound, so both are reported and not
 checked. An admin command still fails the job when the host driver has not
-consumed its CQE 200,000 cycles after it started to submit it. The test then
-keeps waiting for that command, so that no SQE of the new pair is rung before
-its queue exists. Each round also prints its settings and the command of the
+consumed its CQE 200,000 cycles after it started to submit it. The job then
+ends at once with the queue and model state printed. It does not wait on,
+because no SQE of the new pair may be rung before its queue exists, and the
+I/O commands of the other queues would keep the stall watch from firing.
+Each round also prints its settings and the command of the
 round that waited longest from its SQE data to its first step at the ports
 (first descriptor read, back-end command request, firmware pop or CQE),
 together with the number of commands in the block meanwhile. ``+ACCEPT_STEPS``
 prints those cycles for every I/O command.
+
+A round whose back end draws transfers of a few bytes can run for millions
+of cycles, so every job also prints its completed and open commands every
+500,000 cycles. Each of these lines and each round line is flushed to the log
+at once.
 
 Waits behind descriptor fetches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
