@@ -24,13 +24,10 @@ Targets not yet measured or met
 - The 200,000-command acceptance run (``make acceptance``) is not met. On
   ``bcba963`` 14 of its 16 jobs passed (175,000 commands), six under the
   runner and eight run directly with the runner's seeds and plusargs (see
-  Acceptance run in ``doc/verification.rst``).
-- Acceptance jobs 7 and 9 stop completing commands at the end of a round
-  (job 7 after 8,990 commands at cycle 1,294,915, job 9 after 3,747 at cycle
-  657,741) and print nothing more while the simulation runs on. The stop is
-  the same in repeated runs and with the coalescer of ``703f70f``. Job 7
-  passed on ``fd4412c``. Whether the block or the bench stops has not been
-  analysed.
+  Acceptance run in ``doc/verification.rst``). Jobs 7 and 9 were then run
+  directly with the bench of ``44f706a`` on the RTL of main ``2c8793c``.
+  Both passed with 12,500 commands, job 7 in 6,089,353 cycles and job 9 in
+  7,052,063 cycles.
 - ``make pnr`` has passed at full size on ``hnv_recovery`` and
   ``hnv_host_port`` (RTL of main ``703f70f``) and on ``hnv_regs`` (RTL of
   ``2605c8a``), and the routed ``hnv_recovery``
@@ -142,6 +139,14 @@ Weaknesses found by reasoning or review
   with a one-page PRP list waited 2,448,527 cycles from its SQE data to its
   first list read, while 22 to 31 list commands held the pool. No bound is
   stated for this wait.
+- A round of the acceptance mix whose back end draws transfers of 4 to about
+  100 bytes runs for millions of cycles (round 6 of job 9, 1,397 commands,
+  took 3,559,383 cycles). A probe on the transfer-request handshake in that
+  round counted one transfer taken every 22 to 25 cycles, with host
+  latencies up to 960 cycles. Transfer service in ``doc/interface.rst``
+  gives 12 cycles only for PRP transfers in one page with a host and buffer
+  that answer in the next cycle. Where the other cycles go has not been
+  traced.
 - Routed commands, admin commands included, can still wait behind hardware
   commands while the back end takes no command requests, because the context
   table takes a new context of any route only while its four-entry hardware
