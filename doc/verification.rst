@@ -768,7 +768,8 @@ Results
    Figure                          Result                           Measured by
    ==============================  ===============================  ====================
    Acceptance jobs passed          14 of 16 on ``bcba963``          ``make acceptance``
-                                   (175,000 commands), 2 stop
+                                   (175,000 commands), jobs 7
+                                   and 9 on ``44f706a``
    RTL lines                       99.6 % (3,948 of 3,962)          ``make coverage``
    RTL branch arms                 99.6 % (4,527 of 4,547)          ``make coverage``
    Cover points hit                40 of 40                         ``make coverage``
@@ -784,12 +785,15 @@ and plusargs (``+TEST=acceptance +COUNT=12500 +JOB=<k>
 passed with 12,500 commands each, 175,000 in all, so the target of 200,000
 is not met.
 
-Jobs 7 and 9 stop. Job 7 completes 8,990 commands and job 9 completes 3,747,
-each at the end of a round (round 9 and round 5), and then neither prints
-anything more while the simulation runs on. Both stopped at the same point in
-the runner's run and in the direct run, and job 9 stopped there again with
-the interrupt coalescer of ``703f70f``, so the coalescer restructure is not
-the cause. The cause has not been analysed.
+Jobs 7 and 9 seemed to stop on ``bcba963``, after 8,990 and 3,747 commands
+at the end of rounds 9 and 5. They had not stopped. The next round of each
+drew back-end transfers of 4 to about 100 bytes and ran for millions of
+cycles while commands kept completing (job 7 round 10 took 2,433,922 cycles
+and job 9 round 6 took 3,559,383). The line that opens such a round stayed in
+the output buffer of the log, so nothing new appeared for over 15 minutes.
+Since ``44f706a`` the round lines are flushed and each job prints its count
+every 500,000 cycles. The rows of jobs 7 and 9 below come from direct runs
+on ``44f706a``, which has the RTL of main ``2c8793c``.
 
 .. table::
 
@@ -804,9 +808,9 @@ the cause. The cause has not been analysed.
    4    12,500    2,448,223  746,753            33     1,172                 runner
    5    12,500    1,930,918  712,178            24     1,267                 runner
    6    12,500    4,590,481  1,989,267          28     1,009                 direct
-   7    8,990     1,294,915  stopped            n/a    n/a                   direct
+   7    12,500    6,089,353  4,420,751          21     1,975                 direct
    8    12,500    4,268,239  1,414,739          31     1,063                 direct
-   9    3,747     657,741    stopped            n/a    n/a                   direct
+   9    12,500    7,052,063  4,084,418          26     1,095                 direct
    10   12,500    1,920,743  583,805            21     2,264                 direct
    11   12,500    2,209,060  669,028            21     1,245                 direct
    12   12,500    2,563,866  1,237,900          28     1,188                 direct
