@@ -422,6 +422,20 @@ SYN_F=rtl/hnv.f`` on ``859b586`` gives 8,263 cells, 1,319 flops, one macro
 and an area of 1,426 (275 of it the macro), with setup slack 688.8 at WC and
 1,089.2 at BC.
 
+The queue state's ring pointers moved into ``hnv_queue_ptrs`` and lost
+their reset and their clear on ``reinit``, since the create of a queue writes
+them and its valid bit keeps them out of every decision until then. This took
+the unit alone from 109,706 cells and an area of 14,867 to 99,851 cells and
+13,942, with the same 12,581 flops (7,909 of them now without reset). The
+pointer tables stay in flops for the reasons given under RAMs in
+``doc/architecture.rst``.
+
+The hardware command FIFO of ``hnv_ctx_table`` now has a place for each of
+the 1,024 contexts. At 10 bits a tag the wrapper tiles it onto eight
+``fakeregfile_128x64``, about 2,200 of macro area by the wrapper's shape
+table, which brings the unit from 28 to 36 macros. The unit has not been
+synthesized since.
+
 The slacks below are from ``syn/synth_timing.tcl`` on the unit's
 ``1_synth.odb``, or from OpenSTA with the flow's corners where the row is
 older than that script.
@@ -449,6 +463,13 @@ older than that script.
      - 1,426
      - 688.8
      - 1,089.2
+     - not recorded
+   * - ``hnv_queue_state``
+     - ``769c330``
+     - 99,851
+     - 13,942
+     - 546.8
+     - 729.8
      - not recorded
    * - ``hnv_cmd_parser``
      - before ``71bd0b3``
