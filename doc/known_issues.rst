@@ -166,3 +166,11 @@ Weaknesses found by reasoning or review
   hardware commands for the back end. The RAM wrapper maps it to eight
   ``fakeregfile_128x64`` (about 2,200 um2), and packing six tags into each
   word would need two.
+- The arbiter counts on an SQ's ready bit following a fetch advance within
+  two cycles (its settle time of three cycles), which the queue state meets
+  today. No interface section states this, so a later change to the queue
+  state's advance pipeline could break it with no test failing.
+- The queue state's ring pointers and SQ sizes have no reset. By reasoning
+  the valid bit of each queue keeps them out of every decision until the
+  create writes them, but no gate-level bench of ``hnv_queue_state`` has run
+  with its flops started from X.
