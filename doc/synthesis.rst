@@ -594,6 +594,16 @@ tools' own time. Peak memory is the largest of all steps.
      - pass
      - see below
      - 7.8 GB
+   * - ``hnv_seg_walk``
+     - ``2c8793c``
+     - 14,408
+     - 41% of 11,214
+     - 13,818
+     - 0 after 5 iterations
+     - 0
+     - pass
+     - 112 min
+     - 5.7 GB
 
 The slacks are from ``syn/final_timing.tcl``, which times ``6_final.odb``
 with the extracted ``6_final.spef`` at each corner. The worst WC setup path
@@ -630,6 +640,11 @@ AR arbiter, so it takes both port budgets, which it would not inside
      - 48.0
      - 780.5
      - 10.9
+   * - ``hnv_seg_walk``
+     - 604.7
+     - 37.0
+     - 727.8
+     - 9.6
 
 The ``hnv_fw_queue`` run was stopped after its fill step when a session
 ended, and ``make pnr`` was started again in the same build folder, so the
