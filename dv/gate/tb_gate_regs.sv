@@ -69,7 +69,6 @@ module tb_gate_regs;
   wire    [   EventSources-1:0] evt_ready;
   wire                          fw_irq;
 
-  reg                           released_q;
   integer                       doorbells;
   integer                       pops;
   integer                       events_taken;
@@ -160,8 +159,7 @@ module tb_gate_regs;
   // The target keeps its ready outputs low in reset and in the first cycle
   // after it.
   always @(posedge clk) begin
-    if (!released_q) check({aw_ready, w_ready, ar_ready} === 3'b000, "target ready too early");
-    released_q <= out_of_reset;
+    check_low_until_running({aw_ready, w_ready, ar_ready});
     if (db_valid === 1'b1) begin
       doorbells = doorbells + 1;
       last_doorbell <= db;
@@ -264,7 +262,6 @@ module tb_gate_regs;
     {fw_cpl_ready, fw_xfer_ready, fw_fetch_ready}   = 3'b000;
     evt_valid                                       = 0;
     evt                                             = 0;
-    released_q                                      = 1'b0;
     doorbells                                       = 0;
     pops                                            = 0;
     events_taken                                    = 0;
