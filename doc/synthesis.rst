@@ -752,6 +752,14 @@ runs a directed sequence whose expected values come from
 ``doc/architecture.rst``, and passes only on ``TEST PASSED`` with no
 ``ERROR`` line.
 
+The benches of ``hnv_regs``, ``hnv_seg_walk`` and ``hnv_dispatch`` also fail
+when an input handshake (a ready output, or a ready field of
+``be_req_o``) is high in reset or at the first clock edge after the release.
+The ``hnv_seg_walk`` and ``hnv_dispatch`` benches offer a transfer across the
+release to check this. In these two benches an output that follows the
+bench's own inputs in the same cycle is read 100 ps after the falling edge,
+because the zero-delay cells take several delta cycles to settle.
+
 Verilator then runs the same bench on the RTL of ``SYN_F`` with assertions
 on. That run must pass as well and end on the same cycle as the netlist run.
 Most waits in the benches end on the handshake they wait for, so a netlist
@@ -796,9 +804,17 @@ The synthesized netlists below come from ``make synth SYN_TOP=<unit>
 SYN_F=rtl/hnv.f`` on ``75c8b44`` and the commits after it, whose RTL is that
 of main ``2c8793c``. The routed netlists are the ``6_final.v`` of the unit
 layouts in the table above.
-Every RTL run is on main ``2c8793c``, in which the source files of
-``hnv_recovery``, ``hnv_host_port`` and ``hnv_regs`` are the same as in the
-commits of their layouts.
+The RTL runs of the first five units are on main ``2c8793c``, in which the
+source files of ``hnv_recovery``, ``hnv_host_port`` and ``hnv_regs`` are the
+same as in the commits of their layouts. The ``hnv_seg_walk`` and
+``hnv_dispatch`` runs are on ``8e6a69b``, whose sources of both units,
+``hnv_pkg`` and ``rtl/common`` are those of ``2c8793c``. The ``hnv_dispatch``
+netlist is the ``6_final.v`` of its layout on ``2c8793c``, which is not yet in
+the layout table. After the first-cycle check of ``hnv_regs`` moved to
+``gate_common.svh``, we ran the routed ``hnv_recovery``, ``hnv_host_port``
+and ``hnv_regs`` netlists again with the RTL of ``8e6a69b``, and each passed
+on the cycle in the table. The ``hnv_fw_queue`` and ``hnv_irq_coalesce``
+benches were run again on that RTL alone and passed on the same cycles.
 
 .. list-table:: ``make gate``
    :header-rows: 1
@@ -850,6 +866,27 @@ commits of their layouts.
        disable with one unit busy, then the reinitialization pulse,
        EvtDrainDone and RDY low
      - pass, cycle 99 as the RTL
+   * - ``hnv_seg_walk``
+     - routed of ``2c8793c`` (eight ``fakeram7_256x32``)
+     - A 4 KiB read with PRP1 at offset 4 and exactly two pages, as 4,092
+       bytes and 4 bytes from PRP2. Two pages of a 12 KiB write from PRP list
+       entries 0 and 1 read from the pool. An SGL Last Segment whose data
+       block crosses a 4 KiB host boundary, in two transfers of one tag, so
+       the second resumes from the cursor RAM. A Bit Bucket in the SQE, with
+       no pool read and host address 0. Every request is held two cycles
+       before its ready.
+     - pass on both, cycle 114 as the RTL
+   * - ``hnv_dispatch``
+     - routed of ``2c8793c`` (no macro)
+     - A zero-length transfer request offered across the release, taken
+       after the first cycle and answered as aborted with EvtBackendBreach.
+       A Read command request with NSID from the namespace index. A transfer
+       request with its start event, walker transfer, response and close
+       event. A command response with SCT 2 and SC 81h. A request whose
+       descriptors are not ready (EvtDescNotReady). A firmware transfer that
+       closes at the DMA response with EvtXferDone. ``abort_all`` in a
+       disable.
+     - pass on both, cycle 86 as the RTL
 
 The routed ``hnv_fw_queue`` netlist has a 104-bit ``ev_o``, because the
 firmware bit of the context event was added after ``703f70f``. The current
@@ -863,6 +900,12 @@ the expected port of the ID 65 beat changed, with the expected W order
 swapped, with its unreset R payload added to the outputs that must be
 known, and with ``idle_o`` added to the outputs that must be low in reset.
 The ``hnv_regs`` test fails with AMS expected to change while enabled.
+The ``hnv_seg_walk`` test fails with the segment read back through the cursor
+RAM expected at host address ``0x7_0000_1000`` instead of ``0x7_0000_1080``,
+and the ``hnv_dispatch`` test fails with NSID 4 expected for namespace index
+4. The first-cycle check fails when it is given ``xfer_valid_i`` of the
+walker, which the bench holds high across the release. These runs were made
+on scratch copies of the benches.
 
 The following are not run:
 
