@@ -810,7 +810,10 @@ same as in the commits of their layouts. The ``hnv_seg_walk`` and
 ``hnv_dispatch`` runs are on ``8e6a69b``, whose sources of both units,
 ``hnv_pkg`` and ``rtl/common`` are those of ``2c8793c``. The ``hnv_dispatch``
 netlist is the ``6_final.v`` of its layout on ``2c8793c``, which is not yet in
-the layout table. After the first-cycle check of ``hnv_regs`` moved to
+the layout table. The documents do not describe the pool answer to a
+firmware transfer, so the ``hnv_seg_walk`` bench takes its direct flag (bit
+127, set when PRP2 is the page asked for) from the source of the unit.
+After the first-cycle check of ``hnv_regs`` moved to
 ``gate_common.svh``, we ran the routed ``hnv_recovery``, ``hnv_host_port``
 and ``hnv_regs`` netlists again with the RTL of ``8e6a69b``, and each passed
 on the cycle in the table. The ``hnv_fw_queue`` and ``hnv_irq_coalesce``
@@ -873,9 +876,10 @@ benches were run again on that RTL alone and passed on the same cycles.
        entries 0 and 1 read from the pool. An SGL Last Segment whose data
        block crosses a 4 KiB host boundary, in two transfers of one tag, so
        the second resumes from the cursor RAM. A Bit Bucket in the SQE, with
-       no pool read and host address 0. Every request is held two cycles
-       before its ready.
-     - pass on both, cycle 114 as the RTL
+       no pool read and host address 0. A two-page firmware transfer whose
+       second page the pool answers as PRP2. Every request is held two
+       cycles before its ready.
+     - pass on both, cycle 137 as the RTL
    * - ``hnv_dispatch``
      - routed of ``2c8793c`` (no macro)
      - A zero-length transfer request offered across the release, taken
@@ -884,9 +888,10 @@ benches were run again on that RTL alone and passed on the same cycles.
        request with its start event, walker transfer, response and close
        event. A command response with SCT 2 and SC 81h. A request whose
        descriptors are not ready (EvtDescNotReady). A firmware transfer that
-       closes at the DMA response with EvtXferDone. ``abort_all`` in a
-       disable.
-     - pass on both, cycle 86 as the RTL
+       closes at the DMA response with EvtXferDone. A disable, in which
+       ``abort_all`` is high, a command request already offered stays
+       offered, and a transfer request is answered as aborted with no event.
+     - pass on both, cycle 107 as the RTL
 
 The routed ``hnv_fw_queue`` netlist has a 104-bit ``ev_o``, because the
 firmware bit of the context event was added after ``703f70f``. The current

@@ -124,6 +124,13 @@
     step; \
     valid = 1'b0;
 
+  // A condition that must hold for a number of cycles.
+`define GATE_QUIET(condition, cycles, what) \
+    repeat (cycles) begin \
+      check(condition, what); \
+      step; \
+    end
+
   // Every flop and macro row starts at X. The inputs must be known before
   // this is called, and the outputs are checked from the release onwards.
   task automatic apply_reset;

@@ -67,6 +67,8 @@ module tb_gate_dispatch;
   wire                 crsp_ready = be_req[1];
   wire                 abort_all = be_req[0];
 
+  reg  [FieldBits-1:0] command_fields;
+
   `include "gate_common.svh"
 
   // UNIT UNDER TEST
@@ -156,10 +158,30 @@ module tb_gate_dispatch;
     end
   endtask
 
-  task automatic expect_no_context_event(input integer cycles);
-    repeat (cycles) begin
-      check(ev_valid === 1'b0, "context event not expected");
+  // The field read is answered two cycles after its handshake, and the tag is
+  // taken in the same cycle as the read.
+  task automatic issue_command(input [9:0] tag, input [FieldBits-1:0] fields);
+    begin
+      ready_tag   = tag;
+      ready_valid = 1'b1;
+      settle;
+      repeat (HoldCycles) begin
+        check(fld_req_valid === 1'b1 && fld_req_tag === tag, "field read tag differs");
+        check(ready_ready === 1'b0, "tag taken before the field read");
+        step;
+      end
+      fld_req_ready = 1'b1;
+      settle;
+      check(ready_ready === 1'b1, "tag not taken with the field read");
       step;
+      fld_req_ready = 1'b0;
+      ready_valid   = 1'b0;
+      step;
+      fld_rsp_valid = 1'b1;
+      fld_rsp       = fields;
+      step;
+      fld_rsp_valid = 1'b0;
+      expect_context_event(context_event(tag, CtxEvCmdIssued, XferOk, 15'd0));
     end
   endtask
 
@@ -201,42 +223,15 @@ module tb_gate_dispatch;
     `GATE_OFFER(xreq_valid, xreq_ready, "zero-length transfer not taken")
     `GATE_TAKE(xrsp_valid, xrsp === {10'd5, XferAborted}, xrsp_ready, "transfer response differs")
     `GATE_TAKE(evt_valid, evt === {EvtBackendBreach, 24'd5}, evt_ready, "firmware event differs")
-    expect_no_context_event(4);
+    `GATE_QUIET(ev_valid === 1'b0, 4, "context event not expected")
 
     // COMMAND REQUEST
     // NSID is the namespace index plus one.
-    ready_tag   = 10'd77;
-    ready_valid = 1'b1;
-    settle;
-    repeat (HoldCycles) begin
-      check(fld_req_valid === 1'b1 && fld_req_tag === 10'd77, "field read tag differs");
-      check(ready_ready === 1'b0, "tag taken before the field read");
-      step;
-    end
-    fld_req_ready = 1'b1;
-    settle;
-    check(ready_ready === 1'b1, "tag not taken with the field read");
-    step;
-    fld_req_ready = 1'b0;
-    ready_valid   = 1'b0;
-    step;
-    fld_rsp_valid = 1'b1;
-    fld_rsp = fields_word(
-        OpRead,
-        5'd4,
-        64'h0000_0001_2345_6789,
-        16'd7,
-        PsdtPrp,
-        64'h0000_0002_0000_0000,
-        64'd0,
-        21'd4096,
-        1'b0
-    );
-    step;
-    fld_rsp_valid = 1'b0;
-    expect_context_event(context_event(10'd77, CtxEvCmdIssued, XferOk, 15'd0));
-    `GATE_TAKE(cmd_valid, cmd === {10'd77, OpRead, 32'd5, 64'h0000_0001_2345_6789, 16'd7, 2'b00},
-               cmd_ready, "command request differs")
+    command_fields = fields_word(OpRead, 5'd4, 64'h1_2345_6789, 16'd7, PsdtPrp, 64'h2_0000_0000,
+                                 64'd0, 21'd4096, 1'b0);
+    issue_command(10'd77, command_fields);
+    `GATE_TAKE(cmd_valid, cmd === {10'd77, OpRead, 32'd5, 64'h1_2345_6789, 16'd7, 2'b00}, cmd_ready,
+               "command request differs")
 
     // BACK-END TRANSFER
     // The read goes to the walker once the context accepts its start, and
@@ -249,7 +244,7 @@ module tb_gate_dispatch;
                xfer_ready, "transfer to the walker differs")
     c2h_rsp = {10'd77, XferOk, 1'b0};
     `GATE_OFFER(c2h_rsp_valid, c2h_rsp_ready, "DMA response not taken")
-    expect_no_context_event(2);
+    `GATE_QUIET(ev_valid === 1'b0, 2, "context event not expected")
     `GATE_TAKE(xrsp_valid, xrsp === {10'd77, XferOk}, xrsp_ready, "transfer response differs")
     expect_context_event(context_event(10'd77, CtxEvXferDone, XferOk, 15'd0));
 
@@ -284,10 +279,24 @@ module tb_gate_dispatch;
     check(xrsp_valid === 1'b0, "firmware transfer answered to the back end");
 
     // DISABLE
+    // A command request already offered stays offered, and a transfer
+    // request taken during the disable is answered as aborted without an
+    // event.
+    command_fields =
+        fields_word(OpRead, 5'd0, 64'h40, 16'd0, PsdtPrp, 64'h2_0000_1000, 64'd0, 21'd512, 1'b0);
+    issue_command(10'd90, command_fields);
+    repeat (HandshakeWait) if (cmd_valid !== 1'b1) step;
+    step;
     ctrl = 3'b010;
     settle;
     check(abort_all === 1'b1, "abort_all low in a disable");
-    repeat (2) step;
+    `GATE_TAKE(cmd_valid, cmd === {10'd90, OpRead, 32'd1, 64'h40, 16'd0, 2'b00}, cmd_ready,
+               "offered command dropped in a disable")
+    xreq = {10'd90, 20'd0, 21'd512, 32'h0040_0000};
+    `GATE_OFFER(xreq_valid, xreq_ready, "transfer request in a disable not taken")
+    `GATE_TAKE(xrsp_valid, xrsp === {10'd90, XferAborted}, xrsp_ready,
+               "transfer response in a disable differs")
+    `GATE_QUIET(ev_valid === 1'b0 && evt_valid === 1'b0, 4, "event raised in a disable")
     ctrl = 3'b001;
     step;
     ctrl = 3'b000;

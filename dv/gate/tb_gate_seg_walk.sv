@@ -12,7 +12,6 @@ module tb_gate_seg_walk;
   localparam [3:0] SglDataBlock = 4'h0;
   localparam [3:0] SglBitBucket = 4'h1;
   localparam [3:0] SglLastSegment = 4'h3;
-  localparam [7:0] OpWrite = 8'h01;
   localparam [7:0] OpRead = 8'h02;
 
   reg  [          2:0] ctrl;  // enabled, stop, reinit
@@ -37,6 +36,8 @@ module tb_gate_seg_walk;
   reg                  h2c_seg_ready;
   wire                 idle;
 
+  reg  [FieldBits-1:0] sgl_fields;
+  reg  [ DescBits-1:0] sgl_block;
   `include "gate_common.svh"
 
   // UNIT UNDER TEST
@@ -73,11 +74,10 @@ module tb_gate_seg_walk;
     check_low_until_running(xfer_ready);
   end
 
-  // Layout of hnv_seg_t, most significant field first
-  function automatic [SegBits-1:0] segment(input [9:0] tag, input [63:0] host_addr,
-                                           input [31:0] buf_addr, input [12:0] length,
-                                           input bit_bucket, input first, input last);
-    segment = {tag, host_addr, buf_addr, length, bit_bucket, first, last, 1'b0};
+  // Only the pointer type, the data pointer and the data length steer the walk
+  function automatic [FieldBits-1:0] walk_fields(input [1:0] psdt, input [63:0] prp1,
+                                                 input [63:0] prp2, input [20:0] data_len);
+    walk_fields = fields_word(OpRead, 5'd0, 64'd0, 16'd0, psdt, prp1, prp2, data_len, 1'b0);
   endfunction
 
   function automatic [DescBits-1:0] sgl_descriptor(input [3:0] sgl_type, input [31:0] length,
@@ -114,8 +114,13 @@ module tb_gate_seg_walk;
     end
   endtask
 
-  task automatic expect_segment(input to_device, input [SegBits-1:0] expected);
+  // The segment fields follow hnv_seg_t, most significant first.
+  task automatic expect_segment(input to_device, input [9:0] tag, input [63:0] host_addr,
+                                input [31:0] buf_addr, input [12:0] length, input bit_bucket,
+                                input first, input last, input firmware);
+    reg [SegBits-1:0] expected;
     begin
+      expected = {tag, host_addr, buf_addr, length, bit_bucket, first, last, firmware};
       if (to_device) begin
         `GATE_TAKE(h2c_seg_valid, h2c_seg === expected && c2h_seg_valid === 1'b0, h2c_seg_ready,
                    "host-to-device segment differs")
@@ -148,104 +153,49 @@ module tb_gate_seg_walk;
     apply_reset;
     ctrl = 3'b100;
     check(idle === 1'b1, "not idle after reset");
-    send_transfer(xfer_word(10'd3, 20'd0, 21'd4096, 32'h0000_2000, 1'b0, 1'b0), fields_word(
-                  OpRead,
-                  5'd0,
-                  64'd0,
-                  16'd7,
-                  PsdtPrp,
-                  64'h0000_0001_0000_0004,
-                  64'h0000_0002_3456_7000,
-                  21'd4096,
-                  1'b0
-                  ));
-    expect_segment(1'b0, segment(
-                   10'd3, 64'h0000_0001_0000_0004, 32'h0000_2000, 13'd4092, 1'b0, 1'b1, 1'b0));
-    expect_segment(1'b0, segment(
-                   10'd3, 64'h0000_0002_3456_7000, 32'h0000_2ffc, 13'd4, 1'b0, 1'b0, 1'b1));
+    send_transfer(xfer, walk_fields(PsdtPrp, 64'h1_0000_0004, 64'h2_3456_7000, 21'd4096));
+    expect_segment(1'b0, 10'd3, 64'h1_0000_0004, 32'h2000, 13'd4092, 1'b0, 1'b1, 1'b0, 1'b0);
+    expect_segment(1'b0, 10'd3, 64'h2_3456_7000, 32'h2ffc, 13'd4, 1'b0, 1'b0, 1'b1, 1'b0);
 
     // PRP LIST
     // A write transfer of the last two pages of 12 KiB reads list entries
     // 0 and 1 from the pool.
-    send_transfer(xfer_word(10'd517, 20'd4096, 21'd8192, 32'h0004_0000, 1'b1, 1'b0), fields_word(
-                  OpWrite,
-                  5'd2,
-                  64'd0,
-                  16'd2,
-                  PsdtPrp,
-                  64'h0000_0003_0000_0000,
-                  64'h0000_0003_0000_8000,
-                  21'd12288,
-                  1'b1
-                  ));
-    answer_descriptor({10'd517, 8'd0}, {64'd0, 64'h0000_0005_0000_1000});
-    expect_segment(1'b1, segment(
-                   10'd517, 64'h0000_0005_0000_1000, 32'h0004_0000, 13'd4096, 1'b0, 1'b1, 1'b0));
-    answer_descriptor({10'd517, 8'd1}, {64'd0, 64'h0000_0005_0000_a000});
-    expect_segment(1'b1, segment(
-                   10'd517, 64'h0000_0005_0000_a000, 32'h0004_1000, 13'd4096, 1'b0, 1'b0, 1'b1));
+    send_transfer(xfer_word(10'd517, 20'd4096, 21'd8192, 32'h4_0000, 1'b1, 1'b0), walk_fields(
+                  PsdtPrp, 64'h3_0000_0000, 64'h3_0000_8000, 21'd12288));
+    answer_descriptor({10'd517, 8'd0}, {64'd0, 64'h5_0000_1000});
+    expect_segment(1'b1, 10'd517, 64'h5_0000_1000, 32'h4_0000, 13'd4096, 1'b0, 1'b1, 1'b0, 1'b0);
+    answer_descriptor({10'd517, 8'd1}, {64'd0, 64'h5_0000_a000});
+    expect_segment(1'b1, 10'd517, 64'h5_0000_a000, 32'h4_1000, 13'd4096, 1'b0, 1'b0, 1'b1, 1'b0);
 
     // SGL SEGMENT IN TWO TRANSFERS
     // The first transfer crosses a 4 KiB host boundary inside the data block
     // and leaves its cursor in the RAM. The second one reads it back.
-    send_transfer(xfer_word(10'd1000, 20'd0, 21'd256, 32'h0008_0000, 1'b0, 1'b0), fields_word(
-                  OpRead,
-                  5'd1,
-                  64'd0,
-                  16'd0,
-                  PsdtSglBuf,
-                  64'h0000_0006_0000_0000,
-                  {
-                    SglLastSegment, 4'd0, 24'd0, 32'd16
-                  },
-                  21'd512,
-                  1'b0
-                  ));
-    answer_descriptor({10'd1000, 8'd0}, sgl_descriptor(
-                      SglDataBlock, 32'd512, 64'h0000_0007_0000_0f80));
-    expect_segment(1'b0, segment(
-                   10'd1000, 64'h0000_0007_0000_0f80, 32'h0008_0000, 13'd128, 1'b0, 1'b1, 1'b0));
-    expect_segment(1'b0, segment(
-                   10'd1000, 64'h0000_0007_0000_1000, 32'h0008_0080, 13'd128, 1'b0, 1'b0, 1'b1));
-    send_transfer(xfer_word(10'd1000, 20'd256, 21'd256, 32'h0008_0100, 1'b0, 1'b0), fields_word(
-                  OpRead,
-                  5'd1,
-                  64'd0,
-                  16'd0,
-                  PsdtSglBuf,
-                  64'h0000_0006_0000_0000,
-                  {
-                    SglLastSegment, 4'd0, 24'd0, 32'd16
-                  },
-                  21'd512,
-                  1'b0
-                  ));
-    answer_descriptor({10'd1000, 8'd0}, sgl_descriptor(
-                      SglDataBlock, 32'd512, 64'h0000_0007_0000_0f80));
-    expect_segment(1'b0, segment(
-                   10'd1000, 64'h0000_0007_0000_1080, 32'h0008_0100, 13'd256, 1'b0, 1'b1, 1'b1));
+    sgl_fields = walk_fields(PsdtSglBuf, 64'h6_0000_0000, {SglLastSegment, 28'd0, 32'd16}, 21'd512);
+    sgl_block = sgl_descriptor(SglDataBlock, 32'd512, 64'h7_0000_0f80);
+    send_transfer(xfer_word(10'd1000, 20'd0, 21'd256, 32'h8_0000, 1'b0, 1'b0), sgl_fields);
+    answer_descriptor({10'd1000, 8'd0}, sgl_block);
+    expect_segment(1'b0, 10'd1000, 64'h7_0000_0f80, 32'h8_0000, 13'd128, 1'b0, 1'b1, 1'b0, 1'b0);
+    expect_segment(1'b0, 10'd1000, 64'h7_0000_1000, 32'h8_0080, 13'd128, 1'b0, 1'b0, 1'b1, 1'b0);
+    send_transfer(xfer_word(10'd1000, 20'd256, 21'd256, 32'h8_0100, 1'b0, 1'b0), sgl_fields);
+    answer_descriptor({10'd1000, 8'd0}, sgl_block);
+    expect_segment(1'b0, 10'd1000, 64'h7_0000_1080, 32'h8_0100, 13'd256, 1'b0, 1'b1, 1'b1, 1'b0);
 
     // BIT BUCKET IN THE SQE
     // No pool read, and the segment has a zero host address.
-    send_transfer(xfer_word(10'd42, 20'd0, 21'd1024, 32'h000c_0000, 1'b0, 1'b0), fields_word(
-                  OpRead,
-                  5'd0,
-                  64'd0,
-                  16'd1,
-                  PsdtSglBuf,
-                  64'h0000_0009_0000_0200,
-                  {
-                    SglBitBucket, 4'd0, 24'd0, 32'd1024
-                  },
-                  21'd1024,
-                  1'b0
-                  ));
-    expect_segment(1'b0, segment(10'd42, 64'd0, 32'h000c_0000, 13'd1024, 1'b1, 1'b1, 1'b1));
+    send_transfer(xfer_word(10'd42, 20'd0, 21'd1024, 32'hc_0000, 1'b0, 1'b0), walk_fields(
+                  PsdtSglBuf, 64'h9_0000_0200, {SglBitBucket, 28'd0, 32'd1024}, 21'd1024));
+    expect_segment(1'b0, 10'd42, 64'd0, 32'hc_0000, 13'd1024, 1'b1, 1'b1, 1'b1, 1'b0);
 
-    repeat (4) begin
-      check(desc_rd_valid === 1'b0, "descriptor read not expected");
-      step;
-    end
+    // FIRMWARE TRANSFER OF TWO PAGES
+    // A firmware transfer asks the pool for its second page even when PRP2
+    // is that page. The pool answers with the direct flag (bit 127).
+    send_transfer(xfer_word(10'd600, 20'd0, 21'd4096, 32'h10_0000, 1'b1, 1'b1), walk_fields(
+                  PsdtPrp, 64'ha_0000_0800, 64'hb_0000_3000, 21'd4096));
+    expect_segment(1'b1, 10'd600, 64'ha_0000_0800, 32'h10_0000, 13'd2048, 1'b0, 1'b1, 1'b0, 1'b1);
+    answer_descriptor({10'd600, 8'd0}, {1'b1, 127'd0});
+    expect_segment(1'b1, 10'd600, 64'hb_0000_3000, 32'h10_0800, 13'd2048, 1'b0, 1'b0, 1'b1, 1'b1);
+
+    `GATE_QUIET(desc_rd_valid === 1'b0, 4, "descriptor read not expected")
     check(idle === 1'b1, "not idle at the end");
 
     finish_test;
