@@ -604,6 +604,16 @@ tools' own time. Peak memory is the largest of all steps.
      - pass
      - 112 min
      - 5.7 GB
+   * - ``hnv_dispatch``
+     - ``2c8793c``
+     - 17,525
+     - 42% of 5,654
+     - 16,939
+     - 0 after 5 iterations
+     - 0
+     - pass
+     - 113 min
+     - 5.3 GB
 
 The slacks are from ``syn/final_timing.tcl``, which times ``6_final.odb``
 with the extracted ``6_final.spef`` at each corner. The worst WC setup path
@@ -645,6 +655,11 @@ AR arbiter, so it takes both port budgets, which it would not inside
      - 37.0
      - 727.8
      - 9.6
+   * - ``hnv_dispatch``
+     - 274.9
+     - 46.0
+     - 576.2
+     - 38.8
 
 The ``hnv_fw_queue`` run was stopped after its fill step when a session
 ended, and ``make pnr`` was started again in the same build folder, so the
