@@ -823,16 +823,17 @@ The RTL runs of the first five units are on main ``2c8793c``, in which the
 source files of ``hnv_recovery``, ``hnv_host_port`` and ``hnv_regs`` are the
 same as in the commits of their layouts. The ``hnv_seg_walk`` and
 ``hnv_dispatch`` runs are on ``8e6a69b``, whose sources of both units,
-``hnv_pkg`` and ``rtl/common`` are those of ``2c8793c``. The ``hnv_dispatch``
-netlist is the ``6_final.v`` of its layout on ``2c8793c``, which is not yet in
-the layout table. The documents do not describe the pool answer to a
-firmware transfer, so the ``hnv_seg_walk`` bench takes its direct flag (bit
-127, set when PRP2 is the page asked for) from the source of the unit.
-After the first-cycle check of ``hnv_regs`` moved to
-``gate_common.svh``, we ran the routed ``hnv_recovery``, ``hnv_host_port``
-and ``hnv_regs`` netlists again with the RTL of ``8e6a69b``, and each passed
-on the cycle in the table. The ``hnv_fw_queue`` and ``hnv_irq_coalesce``
-benches were run again on that RTL alone and passed on the same cycles.
+``hnv_pkg`` and ``rtl/common`` are those of ``2c8793c``.
+
+The documents do not describe the pool answer to a firmware transfer, so the
+``hnv_seg_walk`` bench takes its direct flag (bit 127, set when PRP2 is the
+page asked for) from the source of the unit.
+
+After the first-cycle check of ``hnv_regs`` moved to ``gate_common.svh``, we
+ran the routed ``hnv_recovery``, ``hnv_host_port`` and ``hnv_regs`` netlists
+again with the RTL of ``8e6a69b``, and each passed on the cycle in the table.
+The ``hnv_fw_queue`` and ``hnv_irq_coalesce`` benches were run again on that
+RTL alone and passed on the same cycles.
 
 .. list-table:: ``make gate``
    :header-rows: 1
