@@ -29,10 +29,11 @@ Targets not yet measured or met
   Both passed with 12,500 commands, job 7 in 6,089,353 cycles and job 9 in
   7,052,063 cycles.
 - ``make pnr`` has passed at full size on ``hnv_recovery`` and
-  ``hnv_host_port`` (RTL of main ``703f70f``) and on ``hnv_regs`` (RTL of
-  ``2605c8a``), and the routed ``hnv_recovery``
-  netlist passes its gate-level test. The other units have not finished a
-  layout on current RTL (see Unit layouts in ``doc/synthesis.rst``).
+  ``hnv_host_port`` (RTL of main ``703f70f``), ``hnv_regs`` (RTL of
+  ``2605c8a``) and ``hnv_seg_walk`` and ``hnv_dispatch`` (``2c8793c``), whose
+  RTL is current, and on ``hnv_fw_queue`` of ``703f70f``, whose event port has
+  one bit fewer than now. The other units have not finished a layout on
+  current RTL (see Unit layouts in ``doc/synthesis.rst``).
 - No top-level test has been run on a netlist, which the release sign-off
   asks for. Only unit netlists are run at gate level (``make gate``): the
   synthesized ``hnv_host_port``, ``hnv_regs``, ``hnv_fw_queue`` and
