@@ -21,13 +21,6 @@ Targets not yet measured or met
   its five variants on one fixed seed each. ``top_disable_desc`` makes a
   descriptor list read the last response owed, but the six results waiting
   ahead of it that set T_drain are not forced.
-- The 200,000-command acceptance run (``make acceptance``) is not met. On
-  ``bcba963`` 14 of its 16 jobs passed (175,000 commands), six under the
-  runner and eight run directly with the runner's seeds and plusargs (see
-  Acceptance run in ``doc/verification.rst``). Jobs 7 and 9 were then run
-  directly with the bench of ``44f706a`` on the RTL of main ``2c8793c``.
-  Both passed with 12,500 commands, job 7 in 6,089,353 cycles and job 9 in
-  7,052,063 cycles.
 - ``make pnr`` has passed at full size on ``hnv_recovery`` and
   ``hnv_host_port`` (RTL of main ``703f70f``), ``hnv_regs`` (RTL of
   ``2605c8a``) and ``hnv_seg_walk`` and ``hnv_dispatch`` (``2c8793c``), whose

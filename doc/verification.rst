@@ -767,23 +767,34 @@ Results
    ==============================  ===============================  ====================
    Figure                          Result                           Measured by
    ==============================  ===============================  ====================
-   Acceptance jobs passed          14 of 16 on ``bcba963``          ``make acceptance``
-                                   (175,000 commands), jobs 7
-                                   and 9 on ``44f706a``
+   Acceptance commands completed   200,000 in 16 of 16 jobs on      ``make acceptance``
+                                   ``52efc84``
    RTL lines                       99.6 % (3,948 of 3,962)          ``make coverage``
    RTL branch arms                 99.6 % (4,527 of 4,547)          ``make coverage``
    Cover points hit                40 of 40                         ``make coverage``
    ==============================  ===============================  ====================
 
-``make acceptance JOBS=4`` was started at 19:43 on ``bcba963``, the RTL
-freeze, on a machine shared with other final runs (load average about 20 on
-eight cores). Jobs 0 to 5 ended and passed under the runner. The runner was
-then stopped with its jobs 6 to 9 unfinished, so its summary line was not
-printed. Jobs 6 to 15 were then run directly with the runner's binary, seed
-and plusargs (``+TEST=acceptance +COUNT=12500 +JOB=<k>
-+MAX_CYCLES=200000000``), which is what the runner runs. Fourteen jobs
-passed with 12,500 commands each, 175,000 in all, so the target of 200,000
-is not met.
+``make acceptance JOBS=8`` on ``52efc84`` passed. All 16 jobs completed
+their 12,500 commands, 200,000 in all, in 53 minutes of wall time on a
+machine shared with a CI run and two layouts. The runner printed the total
+and the worst figures below, which are the largest over all jobs.
+
+.. table::
+
+   ======================================  ==========
+   Figure                                  Value
+   ======================================  ==========
+   Commands completed                      200,000
+   Worst SQE read to CQE                   4,420,751 cycles (job 7)
+   Admin commands after bring-up           428
+   Worst admin doorbell to CQE             2,264 cycles (job 10)
+   ======================================  ==========
+
+Every job ran the same number of cycles and gave the same figures as the
+runs of the same seeds on ``bcba963`` and ``44f706a``, under the runner or
+directly. The RTL changes since then (the coalescer table, the hardware
+command FIFO of the context table and the queue pointers without reset) did
+not change the cycle count or any printed figure of any job.
 
 Jobs 7 and 9 seemed to stop on ``bcba963``, after 8,990 and 3,747 commands
 at the end of rounds 9 and 5. They had not stopped. The next round of each
@@ -792,31 +803,30 @@ cycles while commands kept completing (job 7 round 10 took 2,433,922 cycles
 and job 9 round 6 took 3,559,383). The line that opens such a round stayed in
 the output buffer of the log, so nothing new appeared for over 15 minutes.
 Since ``44f706a`` the round lines are flushed and each job prints its count
-every 500,000 cycles. The rows of jobs 7 and 9 below come from direct runs
-on ``44f706a``, which has the RTL of main ``2c8793c``.
+every 500,000 cycles.
 
 .. table::
 
    ===  ========  =========  =================  =====  ====================  =========
-   Job  Commands  Cycles     Worst SQE read to  Admin  Worst admin doorbell  Run
+   Job  Commands  Cycles     Worst SQE read to  Admin  Worst admin doorbell  Wall time
                              CQE (cycles)              to CQE (cycles)
    ===  ========  =========  =================  =====  ====================  =========
-   0    12,500    5,861,891  3,291,315          26     1,433                 runner
-   1    12,500    3,182,086  955,135            35     1,188                 runner
-   2    12,500    2,655,693  714,354            26     1,129                 runner
-   3    12,500    4,464,935  2,927,319          28     1,032                 runner
-   4    12,500    2,448,223  746,753            33     1,172                 runner
-   5    12,500    1,930,918  712,178            24     1,267                 runner
-   6    12,500    4,590,481  1,989,267          28     1,009                 direct
-   7    12,500    6,089,353  4,420,751          21     1,975                 direct
-   8    12,500    4,268,239  1,414,739          31     1,063                 direct
-   9    12,500    7,052,063  4,084,418          26     1,095                 direct
-   10   12,500    1,920,743  583,805            21     2,264                 direct
-   11   12,500    2,209,060  669,028            21     1,245                 direct
-   12   12,500    2,563,866  1,237,900          28     1,188                 direct
-   13   12,500    2,208,876  903,316            35     1,232                 direct
-   14   12,500    2,208,959  863,747            24     1,082                 direct
-   15   12,500    3,253,656  1,444,452          21     1,102                 direct
+   0    12,500    5,861,891  3,291,315          26     1,433                 41 min
+   1    12,500    3,182,086  955,135            35     1,188                 25 min
+   2    12,500    2,655,693  714,354            26     1,129                 17 min
+   3    12,500    4,464,935  2,927,319          28     1,032                 38 min
+   4    12,500    2,448,223  746,753            33     1,172                 17 min
+   5    12,500    1,930,918  712,178            24     1,267                 14 min
+   6    12,500    4,590,481  1,989,267          28     1,009                 40 min
+   7    12,500    6,089,353  4,420,751          21     1,975                 48 min
+   8    12,500    4,268,239  1,414,739          31     1,063                 31 min
+   9    12,500    7,052,063  4,084,418          26     1,095                 37 min
+   10   12,500    1,920,743  583,805            21     2,264                 17 min
+   11   12,500    2,209,060  669,028            21     1,245                 15 min
+   12   12,500    2,563,866  1,237,900          28     1,188                 11 min
+   13   12,500    2,208,876  903,316            35     1,232                 9 min
+   14   12,500    2,208,959  863,747            24     1,082                 8 min
+   15   12,500    3,253,656  1,444,452          21     1,102                 11 min
    ===  ========  =========  =================  =====  ====================  =========
 
 Each worst SQE-read-to-CQE time belongs to a Read or Write of 472 KiB to

@@ -112,7 +112,7 @@ run time (see `doc/verification.rst`). Open items are listed in
 | Disable, last request start after the CC.EN = 0 B | at most 2 cycles (`N_stop`) | 0 cycles, worst of eight disable tests | `make test`, `top_disable`, its five port variants, `top_disable_full_cq`, `top_disable_routed_fifo` |
 | Disable, last response owed to the last CSTS poll with RDY = 1 | at most 82 cycles (`T_drain`) | 21 cycles, worst of the same eight tests | `make test`, the same eight tests |
 | 4 KiB Read behind a 1 MiB Read split into 512-byte transfers, added wait | at most 420 cycles | 368 cycles | `make test`, `top_hol_blocking` |
-| Acceptance, random commands with every check passing | 200,000 | not reached: 175,000 in 14 of 16 jobs on `bcba963`, and jobs 7 and 9 stop (see `doc/known_issues.rst`) | `make acceptance` |
+| Acceptance, random commands with every check passing | 200,000 | 200,000 in 16 of 16 jobs on `52efc84`, 53 minutes with 8 jobs at a time | `make acceptance JOBS=8` |
 | RTL line coverage | 90 % | 99.6 % (3,948 of 3,962) on `0ee8aa4`, RTL of `bcba963` | `make coverage` |
 | RTL branch coverage | 90 % | 99.6 % (4,527 of 4,547 arms) on `0ee8aa4`, RTL of `bcba963` | `make coverage` |
 | Cover points of the test plan hit | all | 40 of 40 on `0ee8aa4` | `make coverage` |
