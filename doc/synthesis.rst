@@ -938,16 +938,18 @@ The following are not run:
 Not run
 -------
 
-- Layout of every unit other than ``hnv_recovery``, ``hnv_host_port`` and
-  ``hnv_regs`` (whose RTL is unchanged from ``2605c8a`` to ``bcba963``).
-  ``hnv_fw_queue`` (``703f70f``) was in detail routing and
-  ``hnv_irq_coalesce`` (``5690fe3``) in clock tree synthesis when the
-  session ended, after being paused for about 30 minutes for the final
-  acceptance and CI runs, so neither has a result. The other units were
-  queued on main ``bcba963`` and not started. ``hnv_queue_state`` and
-  ``hnv_cpl_engine`` are the largest units (about 109,000 and 94,000 cells)
+- Layout of ten units on current RTL. ``hnv_irq_coalesce`` (``ae3ce7b``)
+  and ``hnv_cmd_parser`` (``2c8793c``) were in detail routing when the
+  session ended, and ``hnv_cmd_parser`` had been stopped once in detail
+  routing to free memory for the CI and acceptance runs and started again
+  from its global route. ``hnv_sq_fetch``, ``hnv_fw_queue`` (current RTL),
+  ``hnv_ctx_table``, ``hnv_dma_c2h``, ``hnv_sq_arbiter``,
+  ``hnv_desc_fetch``, ``hnv_dma_h2c``, ``hnv_cpl_engine`` and
+  ``hnv_queue_state`` were queued and not started. ``hnv_queue_state`` and
+  ``hnv_cpl_engine`` are the largest units (about 100,000 and 94,000 cells)
   and may not fit one layout at full size in the memory of these machines.
 - Gate-level simulation of the units listed under Gate-level simulation.
 - Whole-block synthesis of the RTL that landed after ``703f70f``, which
-  includes the coalescer restructure.
+  includes the coalescer table, the hardware command FIFO of
+  ``hnv_ctx_table`` and the queue pointers without reset.
 - A reduced-size ``hnv_top``, which we decided against (see the layout plan).
