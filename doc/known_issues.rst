@@ -23,8 +23,8 @@ Targets not yet measured or met
   ahead of it that set T_drain are not forced.
 - ``make pnr`` has passed at full size on ``hnv_recovery`` and
   ``hnv_host_port`` (RTL of main ``703f70f``), ``hnv_regs`` (RTL of
-  ``2605c8a``) and ``hnv_seg_walk`` and ``hnv_dispatch`` (``2c8793c``), whose
-  RTL is current, and on ``hnv_fw_queue`` of ``703f70f``, whose event port has
+  ``2605c8a``), ``hnv_seg_walk`` and ``hnv_dispatch`` (``2c8793c``) and
+  ``hnv_irq_coalesce`` (``ae3ce7b``), whose RTL is current, and on ``hnv_fw_queue`` of ``703f70f``, whose event port has
   one bit fewer than now. The other units have not finished a layout on
   current RTL (see Unit layouts in ``doc/synthesis.rst``).
 - No top-level test has been run on a netlist, which the release sign-off

@@ -614,6 +614,16 @@ tools' own time. Peak memory is the largest of all steps.
      - pass
      - 113 min
      - 5.3 GB
+   * - ``hnv_irq_coalesce``
+     - ``ae3ce7b``
+     - 9,878
+     - 43% of 3,567
+     - 9,322
+     - 0 after 5 iterations
+     - 0
+     - pass
+     - 61 min
+     - 4.4 GB
 
 The slacks are from ``syn/final_timing.tcl``, which times ``6_final.odb``
 with the extracted ``6_final.spef`` at each corner. The worst WC setup path
@@ -660,6 +670,11 @@ AR arbiter, so it takes both port budgets, which it would not inside
      - 46.0
      - 576.2
      - 38.8
+   * - ``hnv_irq_coalesce``
+     - 368.5
+     - 44.8
+     - 1,074.5
+     - 22.2
 
 The ``hnv_fw_queue`` run was stopped after its fill step when a session
 ended, and ``make pnr`` was started again in the same build folder, so the
@@ -938,11 +953,11 @@ The following are not run:
 Not run
 -------
 
-- Layout of ten units on current RTL. ``hnv_irq_coalesce`` (``ae3ce7b``)
-  and ``hnv_cmd_parser`` (``2c8793c``) were in detail routing when the
-  session ended, and ``hnv_cmd_parser`` had been stopped once in detail
-  routing to free memory for the CI and acceptance runs and started again
-  from its global route. ``hnv_sq_fetch``, ``hnv_fw_queue`` (current RTL),
+- Layout of ten units on current RTL. ``hnv_cmd_parser`` (``2c8793c``) was
+  in detail routing and ``hnv_sq_fetch`` (``2c8793c``) had started when the
+  session ended. ``hnv_cmd_parser`` had been stopped once in detail routing
+  to free memory for the CI and acceptance runs and started again from its
+  global route. ``hnv_fw_queue`` (current RTL),
   ``hnv_ctx_table``, ``hnv_dma_c2h``, ``hnv_sq_arbiter``,
   ``hnv_desc_fetch``, ``hnv_dma_h2c``, ``hnv_cpl_engine`` and
   ``hnv_queue_state`` were queued and not started. ``hnv_queue_state`` and
