@@ -31,12 +31,14 @@ Targets not yet measured or met
   asks for. Only unit netlists are run at gate level (``make gate``): the
   synthesized ``hnv_host_port``, ``hnv_regs``, ``hnv_fw_queue`` and
   ``hnv_irq_coalesce`` and the routed ``hnv_recovery``, ``hnv_host_port``,
-  ``hnv_regs``, ``hnv_fw_queue``, ``hnv_seg_walk`` and ``hnv_dispatch`` pass
+  ``hnv_regs``, ``hnv_fw_queue``, ``hnv_seg_walk``, ``hnv_dispatch`` and
+  ``hnv_irq_coalesce`` pass
   their tests. The other nine units have no gate-level bench (see Gate-level
   simulation in ``doc/synthesis.rst``).
 - The whole-block ``make synth`` passed on main ``703f70f`` with setup slack
   305.7 at WC and 615.3 at BC. It has not been run on the RTL that landed
-  after it, which includes the coalescer restructure.
+  after it, which includes the coalescer table, the hardware command FIFO of
+  the context table and the queue pointers without reset.
 - The ring pointers of the queue state (SQ tail, fetch pointer, head and
   size, and CQ head, 7,740 bits) stay in flops for the reasons given under
   RAMs in ``doc/architecture.rst``, and the unit is still the largest after

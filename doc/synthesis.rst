@@ -888,11 +888,12 @@ RTL alone and passed on the same cycles.
      - pass on both, cycle 130 as the RTL (see below for the routed
        netlist)
    * - ``hnv_irq_coalesce``
-     - synthesized of ``859b586`` (8,263 cells, one ``fakeregfile_128x64``)
+     - synthesized of ``859b586`` (8,263 cells, one ``fakeregfile_128x64``),
+       and routed of ``ae3ce7b``
      - Threshold, admin vector, coalescing disabled and zero time on
        vectors 7, 0, 9 and 128, each request held four cycles before
        ``msix_ready_i``, and no request in the quiet windows
-     - pass, cycle 318 as the RTL
+     - pass on both, cycle 318 as the RTL
    * - ``hnv_recovery``
      - routed of ``703f70f``
      - Enable held off until tags clear, the admin CQ and SQ commands checked
@@ -945,7 +946,6 @@ on scratch copies of the benches.
 
 The following are not run:
 
-- The routed ``hnv_irq_coalesce`` netlist, which has no finished layout.
 - A gate-level bench of any other unit, and the top-level testbench on a
   netlist.
 - Simulation with back-annotated delays.

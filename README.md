@@ -118,7 +118,7 @@ run time (see `doc/verification.rst`). Open items are listed in
 | Cover points of the test plan hit | all | 40 of 40 on `0ee8aa4` | `make coverage` |
 | Synthesis setup slack, whole block | 0 or more | WC +305.7 ps, BC +615.3 ps on `703f70f` (537,124 cells), not repeated on the RTL that landed after it | `make synth` (see `doc/synthesis.rst`) |
 | Unit layouts at full size with every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | 6 of 16 units pass on their current RTL (`hnv_recovery` and `hnv_host_port` on `703f70f`, `hnv_regs` on `2605c8a`, `hnv_seg_walk` and `hnv_dispatch` on `2c8793c`, `hnv_irq_coalesce` on `ae3ce7b`), and `hnv_fw_queue` passes on `703f70f`, before its event port gained the firmware bit; the others not finished | `make pnr SYN_TOP=<unit>` (see `doc/synthesis.rst`) |
-| Netlist of the laid-out configuration started from X: control outputs known after reset, and one top-level test passing | one top-level test | routed `hnv_recovery`, `hnv_host_port`, `hnv_regs`, `hnv_seg_walk`, `hnv_dispatch` pass; synthesized `hnv_fw_queue` and `hnv_irq_coalesce` pass their unit gate tests, ending on the same cycle as the RTL; no top-level test has run on a netlist | `make gate` (see `doc/synthesis.rst`) |
+| Netlist of the laid-out configuration started from X: control outputs known after reset, and one top-level test passing | one top-level test | routed `hnv_recovery`, `hnv_host_port`, `hnv_regs`, `hnv_seg_walk`, `hnv_dispatch`, `hnv_irq_coalesce` pass; synthesized `hnv_fw_queue` passes their unit gate tests, ending on the same cycle as the RTL; no top-level test has run on a netlist | `make gate` (see `doc/synthesis.rst`) |
 
 
 The `make test` figures come from one `.ci/run` on a clean clone of
