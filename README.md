@@ -122,7 +122,7 @@ run time (see `doc/verification.rst`). Open items are listed in
 
 
 The `make test` figures come from one `.ci/run` on a clean clone of
-`bcba963`. The definitions of the top-level figures are in
+`772dcc9` (159 tests passed). The definitions of the top-level figures are in
 `doc/verification.rst`. DMA
 throughput in data beats per cycle on the 256-bit path, from the unit
 testbenches:
