@@ -162,6 +162,11 @@ Weaknesses found by reasoning or review
   hardware commands for the back end. The RAM wrapper maps it to eight
   ``fakeregfile_128x64`` (about 2,200 um2), and packing six tags into each
   word would need two.
+- ``top_random_many_a`` takes 400 to 590 s of wall time on this machine
+  under normal load, against the runner's limit of 900 s for one test. In
+  one ``.ci/run`` on ``52efc84``, with the acceptance run and two layouts on
+  the same eight cores (load about 19), it passed that limit and failed. It
+  passed when run again alone, with the same cycle count as before.
 - The arbiter counts on an SQ's ready bit following a fetch advance within
   two cycles (its settle time of three cycles), which the queue state meets
   today. No interface section states this, so a later change to the queue
