@@ -769,8 +769,8 @@ Results
    ==============================  ===============================  ====================
    Acceptance commands completed   200,000 in 16 of 16 jobs on      ``make acceptance``
                                    ``52efc84``
-   RTL lines                       99.6 % (3,948 of 3,962)          ``make coverage``
-   RTL branch arms                 99.6 % (4,527 of 4,547)          ``make coverage``
+   RTL lines                       99.7 % (3,989 of 4,003)          ``make coverage``
+   RTL branch arms                 99.6 % (4,588 of 4,608)          ``make coverage``
    Cover points hit                40 of 40                         ``make coverage``
    ==============================  ===============================  ====================
 
@@ -843,11 +843,13 @@ Job 1 failed on the two admin commands described under Waits behind
 descriptor fetches. Job 8, which had not ended, had failed a Create I/O SQ
 in the same way.
 
-The coverage figures in the table above come from ``make coverage JOBS=3``
-on ``0ee8aa4``, which holds the RTL as frozen in ``bcba963``. It passed with
-all 154 tests in 33 minutes of wall time. Its misses are the return arms
-below and two lines of ``hnv_cmd_parser`` that the run on ``f150508`` hit.
-Five lines and one branch arm are excluded. The runs are listed below.
+The coverage figures in the table above come from ``make coverage JOBS=2``
+on ``772dcc9``, which has the RTL of the acceptance run. It passed with all
+159 tests in 35 minutes of wall time beside the CI run and two layouts. Its
+misses are the return arms below and two lines of ``hnv_cmd_parser`` that
+the run on ``f150508`` hit. Five lines and one branch arm are excluded. Every
+line and branch arm of the new ``hnv_irq_coalesce``, ``hnv_queue_ptrs`` and
+``hnv_ctx_table`` is hit. The runs are listed below.
 
 * ``703f70f``, ``JOBS=2``: failed only on ``status_sgl_count``, which no test
   drove then.
@@ -860,6 +862,7 @@ Five lines and one branch arm are excluded. The runs are listed below.
   run on ``f150508``, which the runner now prevents.
 * ``0ee8aa4``, ``JOBS=3``: the coverage builds drop UNOPTFLAT, and the run
   passed.
+* ``772dcc9``, ``JOBS=2``: passed.
 
 Each run took 33 to 69 minutes on a machine shared with other builds and
 layouts, so ``make coverage`` stays outside CI.
@@ -874,6 +877,7 @@ layouts, so ``make coverage`` stays outside CI.
    ``bcba963``   no figure, two benches    no figure                 5 and 1   no figure   10 min
                  did not build
    ``0ee8aa4``   3,948 of 3,962 (99.6 %)   4,527 of 4,547 (99.6 %)   5 and 1   40 of 40    33 min
+   ``772dcc9``   3,989 of 4,003 (99.7 %)   4,588 of 4,608 (99.6 %)   5 and 1   40 of 40    35 min
    ============  ========================  ========================  ========  ==========  =========
 
 The run on ``703f70f`` came first and found the holes. It failed only on

@@ -113,9 +113,9 @@ run time (see `doc/verification.rst`). Open items are listed in
 | Disable, last response owed to the last CSTS poll with RDY = 1 | at most 82 cycles (`T_drain`) | 21 cycles, worst of the same eight tests | `make test`, the same eight tests |
 | 4 KiB Read behind a 1 MiB Read split into 512-byte transfers, added wait | at most 420 cycles | 368 cycles | `make test`, `top_hol_blocking` |
 | Acceptance, random commands with every check passing | 200,000 | 200,000 in 16 of 16 jobs on `52efc84`, 53 minutes with 8 jobs at a time | `make acceptance JOBS=8` |
-| RTL line coverage | 90 % | 99.6 % (3,948 of 3,962) on `0ee8aa4`, RTL of `bcba963` | `make coverage` |
-| RTL branch coverage | 90 % | 99.6 % (4,527 of 4,547 arms) on `0ee8aa4`, RTL of `bcba963` | `make coverage` |
-| Cover points of the test plan hit | all | 40 of 40 on `0ee8aa4` | `make coverage` |
+| RTL line coverage | 90 % | 99.7 % (3,989 of 4,003) on `772dcc9` | `make coverage` |
+| RTL branch coverage | 90 % | 99.6 % (4,588 of 4,608 arms) on `772dcc9` | `make coverage` |
+| Cover points of the test plan hit | all | 40 of 40 on `772dcc9` | `make coverage` |
 | Synthesis setup slack, whole block | 0 or more | WC +305.7 ps, BC +615.3 ps on `703f70f` (537,124 cells), not repeated on the RTL that landed after it | `make synth` (see `doc/synthesis.rst`) |
 | Unit layouts at full size with every net routed, no DRC, no negative setup or hold slack at WC and BC | every unit | 6 of 16 units pass on their current RTL (`hnv_recovery` and `hnv_host_port` on `703f70f`, `hnv_regs` on `2605c8a`, `hnv_seg_walk` and `hnv_dispatch` on `2c8793c`, `hnv_irq_coalesce` on `ae3ce7b`), and `hnv_fw_queue` passes on `703f70f`, before its event port gained the firmware bit; the others not finished | `make pnr SYN_TOP=<unit>` (see `doc/synthesis.rst`) |
 | Netlist of the laid-out configuration started from X: control outputs known after reset, and one top-level test passing | one top-level test | routed `hnv_recovery`, `hnv_host_port`, `hnv_regs`, `hnv_seg_walk`, `hnv_dispatch`, `hnv_irq_coalesce` pass; synthesized `hnv_fw_queue` passes their unit gate tests, ending on the same cycle as the RTL; no top-level test has run on a netlist | `make gate` (see `doc/synthesis.rst`) |
