@@ -956,7 +956,7 @@ Not run
 - Layout of ten units on current RTL. ``hnv_cmd_parser`` (``2c8793c``) was
   stopped twice in detail routing, first to free memory for the CI and
   acceptance runs and then, after it had started again from its global
-  route, together with ``hnv_sq_fetch`` (``2c8793c``, in synthesis) to keep
+  route, together with ``hnv_sq_fetch`` (``2c8793c``, also in detail routing) to keep
   the machine free for the last CI run. ``hnv_fw_queue`` (current RTL),
   ``hnv_ctx_table``, ``hnv_dma_c2h``, ``hnv_sq_arbiter``,
   ``hnv_desc_fetch``, ``hnv_dma_h2c``, ``hnv_cpl_engine`` and
