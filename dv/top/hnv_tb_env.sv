@@ -57,6 +57,13 @@ package hnv_tb_env_pkg;
                  cmd_live[k].slot, cmd_live[k].state.name(), cmd_live[k].be_seen);
     endfunction
 
+    task automatic abort_with_state(input string reason);
+      dump_state();
+      dump_models();
+      $display("TEST FAILED (%s)", reason);
+      $finish;
+    endtask
+
     task automatic stall_watch(input int unsigned my_epoch);
       int unsigned seen;
       longint unsigned last;
@@ -72,10 +79,7 @@ package hnv_tb_env_pkg;
         end else if (cycle - last > watchdog_cycles) begin
           tb_error($sformatf("no completion for %0d cycles with %0d commands open",
                              cycle - last, cmd_live.num()));
-          dump_state();
-          dump_models();
-          $display("TEST FAILED (stall)");
-          $finish;
+          abort_with_state("stall");
         end
       end
     endtask

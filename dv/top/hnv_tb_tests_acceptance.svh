@@ -375,12 +375,7 @@
   task automatic accept_admin_wait(tb_cmd cmd, input string what);
     host_submit(cmd);
     host_wait(cmd);
-    if (cmd.state != CmdDone && vif.rst_n) begin
-      dump_state();
-      dump_models();
-      $display("TEST FAILED (%s)", what);
-      $finish;
-    end
+    if (cmd.state != CmdDone && vif.rst_n) abort_with_state(what);
     if (cmd.state == CmdDone && cmd.cqe.status.sc != ScSuccess)
       tb_error($sformatf("%s failed with %s", what, status_str(cmd.cqe.status)));
   endtask
