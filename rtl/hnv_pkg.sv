@@ -631,6 +631,20 @@ package hnv_pkg;
     logic                 ien;
   } hnv_cq_info_t;
 
+  // CQ create or delete, sent to each unit that keeps a copy of the CQ
+  typedef struct packed {
+    logic [QidW-1:0]  qid;
+    logic             create;  // low for a delete
+    logic [QPtrW-1:0] size;    // entries minus one
+  } hnv_cq_cfg_t;
+
+  // Accepted CQ head doorbell
+  typedef struct packed {
+    logic [QidW-1:0]  qid;
+    logic [QPtrW-1:0] head;
+    logic [QPtrW-1:0] freed;  // slots released, modulo the CQ size
+  } hnv_cq_head_t;
+
   typedef struct packed {
     logic [NsIdxW-1:0] index;
     logic [63:0]       nsze;
