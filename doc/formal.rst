@@ -2,7 +2,7 @@ Formal proofs
 =============
 
 We prove the properties that random simulation misses most easily on the
-shared queues, the arbiter, the context update pipeline, the completion
+common FIFOs and round-robin arbiter, the context update pipeline, the completion
 engine's pending lists and CQE crediting, the tag allocator and the
 descriptor pool's free chunks. Each proof is a SymbiYosys job
 (``formal/<name>.sby``) around a small harness
@@ -17,12 +17,13 @@ harness property is written as one expression. The macro tiles stay behavioral
 arrays at these sizes, except the descriptor pool RAM, which maps onto
 ``fakeram7_64x28`` even at four chunks. Its proof uses a stand-in macro
 (``formal/fakeram7_64x28.sv``) whose read data is free, which is sound
-because the pool counters never look at descriptor data. The FIFO, arbiter,
-context update, pending-list and allocator harnesses also run in Verilator
-(``formal_harness_random`` in ``dv/unit/formal``), where random stimulus that
-obeys the same assumptions checks the same concurrent assertions. The pool
-and credit harnesses do not run there yet. Their rules are also written as
-concurrent assertions in the units, which run in the unit and top-level
+because the pool counters never look at descriptor data.
+
+The FIFO, arbiter, context update, pending-list and allocator harnesses also
+run in Verilator (``formal_harness_random`` in ``dv/unit/formal``), where
+random stimulus that obeys the same assumptions checks the same concurrent
+assertions. The pool and credit harnesses do not run there. Their rules are
+also concurrent assertions in the units, which run in the unit and top-level
 tests.
 
 Every proof except ``cpl_credit`` is unbounded. The solver starts from any
@@ -31,66 +32,6 @@ the properties also hold across a reset in mid-traffic. Where k-induction
 is used, the harness states the invariants that close the induction
 (the list, map and read pipeline contents against the reference) as
 assertions of their own, so they are proved too.
-
-Results
--------
-
-``make formal`` runs every ``formal/*.sby`` and fails on a failed or
-undecided proof or a missing tool. The proofs run one after another and each
-uses one core. The times below are wall-clock times from one run of
-``make formal`` on a machine shared with other jobs (load average about 26
-on 8 cores). That run took 494 s in total and 152 s of user CPU time. We
-have not timed the whole target on an idle machine. On an idle machine
-``fifo_ram`` took between 41 s and 59 s over two earlier runs.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Proof
-     - Unit and size
-     - Engine
-     - Result
-     - Time
-   * - ``fifo``
-     - ``hnv_fifo``, 4 entries
-     - abc pdr
-     - pass, unbounded
-     - 6 s
-   * - ``fifo_ram``
-     - ``hnv_fifo_ram``, 8 entries (RAM path and prefetch buffer)
-     - abc pdr
-     - pass, unbounded
-     - 313 s
-   * - ``rr_arb``
-     - ``hnv_rr_arb``, 5 requesters
-     - abc pdr
-     - pass, unbounded
-     - 4 s
-   * - ``ctx_update``
-     - ``hnv_ctx_update``, 4 contexts, 3 event sources
-     - smtbmc bitwuzla, k-induction at depth 10
-     - pass, unbounded
-     - 38 s
-   * - ``cpl_list``
-     - ``hnv_cpl_list``, 2 CQs, 4 tags
-     - smtbmc bitwuzla, k-induction at depth 4
-     - pass, unbounded
-     - 11 s
-   * - ``cpl_credit``
-     - ``hnv_cpl_engine``, 2 CQs, 4 tags, 4 CQ entries
-     - smtbmc bitwuzla, BMC
-     - pass, bounded at 18 cycles
-     - 38 s
-   * - ``tag_alloc``
-     - ``hnv_tag_alloc``, 4 tags
-     - abc pdr
-     - pass, unbounded
-     - 51 s
-   * - ``desc_pool``
-     - ``hnv_desc_pool``, 4 chunks, 4 tags, 4 chunks per list
-     - smtbmc bitwuzla, k-induction at depth 4
-     - pass, unbounded
-     - 33 s
 
 FIFOs
 -----
@@ -115,8 +56,8 @@ its data, a proof for an arbitrary marked word covers every word.
 The RAM FIFO is proved at 8 entries because at 4 entries every word takes the
 bypass into the prefetch buffer and the RAM is never used.
 
-Arbiter
--------
+Round-robin arbiter
+-------------------
 
 The inputs are free. The harness checks that a grant is one-hot, goes only to
 a requester, is given whenever some request is present, and matches
@@ -265,15 +206,46 @@ returned only against a reservation, a finished or failed list names
 distinct chunks that it filled, and a list is written only for a tag that
 holds no chunks and whose data done is not in the pool. With the unreserve
 term left out of the count, a run of the harness at depth 8 finds a
-counterexample at step 4. The units keep
-their own assertions for the same rules (``a_hand_out_once`` and
+counterexample at step 4. The units keep their own assertions for the same
+rules (``a_hand_out_once`` and
 ``a_free_out`` in ``hnv_tag_alloc``, ``count_bound_a`` and
 ``reserve_covered_a`` in ``hnv_desc_pool``).
+
+Results
+-------
+
+``make formal`` runs every ``formal/*.sby`` one after another, one core each,
+and fails on a failed or undecided proof or a missing tool. The times are
+wall-clock times of one run on a machine shared with other jobs (load about
+26 on 8 cores), which took 494 s in all and 152 s of CPU time. The commit of
+that run was not recorded, and the target has not been timed on an idle
+machine.
+
+.. table::
+
+   ==============  ==================================  =============================  ===================  ======
+   Proof           Unit and size                       Engine                         Result               Time
+   ==============  ==================================  =============================  ===================  ======
+   ``fifo``        ``hnv_fifo``, 4 entries             abc pdr                        pass, unbounded      6 s
+   ``fifo_ram``    ``hnv_fifo_ram``, 8 entries         abc pdr                        pass, unbounded      313 s
+   ``rr_arb``      ``hnv_rr_arb``, 5 requesters        abc pdr                        pass, unbounded      4 s
+   ``ctx_update``  ``hnv_ctx_update``, 4 contexts,     smtbmc bitwuzla, k-induction   pass, unbounded      38 s
+                   3 event sources                     at depth 10
+   ``cpl_list``    ``hnv_cpl_list``, 2 CQs, 4 tags     smtbmc bitwuzla, k-induction   pass, unbounded      11 s
+                                                       at depth 4
+   ``cpl_credit``  ``hnv_cpl_engine``, 2 CQs, 4        smtbmc bitwuzla, BMC           pass, bounded at 18  38 s
+                   tags, 4 CQ entries                                                 cycles
+   ``tag_alloc``   ``hnv_tag_alloc``, 4 tags           abc pdr                        pass, unbounded      51 s
+   ``desc_pool``   ``hnv_desc_pool``, 4 chunks, 4      smtbmc bitwuzla, k-induction   pass, unbounded      33 s
+                   tags, 4 chunks per list             at depth 4
+   ==============  ==================================  =============================  ===================  ======
 
 Not covered
 -----------
 
-- ``hnv_sq_arbiter`` (pool counters and the urgent-class bound) has no proof
-  yet.
-- ``cpl_credit`` is bounded, as described above.
+- ``hnv_sq_arbiter`` (pool counters and the urgent-class bound) has no
+  proof.
+- ``cpl_credit`` is bounded at 18 cycles and does not reach a full CQE-B
+  FIFO or issue FIFO.
 - The DMA's share of the CQE ordering is checked only in simulation.
+- The ``desc_pool`` and ``cpl_credit`` harnesses do not run in Verilator.
