@@ -1,17 +1,16 @@
 Completion ordering model check
 ===============================
 
-Completion ordering is a memory-ordering protocol, so we model-check it before
-the completion engine is final. Two Murphi models are run with rumur. The
-message model (``model/hnv_cpl_msg.m``) checks the protocol between the back
-end, the host DMA, the completion engine, the interrupt coalescer and the host.
-The cycle model (``model/hnv_cpl_pipe.m``) checks the completion pipeline that
+Completion ordering is a memory-ordering protocol, so we model-check it with
+two Murphi models run by rumur. The message model (``model/hnv_cpl_msg.m``)
+checks the protocol between the back end, the host DMA, the completion engine,
+the interrupt coalescer and the host. The cycle model (``model/hnv_cpl_pipe.m``) checks the completion pipeline that
 the RTL implements, one clock at a time, with its flops, its RAM latencies and
 its stalls.
 
-Both models pass. The counterexamples in the last section came from variants
-in which one rule was dropped or taken the other way, and each of them names
-the RTL test that must cover it.
+Both models pass. The counterexamples at the end come from variants in which
+one rule was dropped or reversed, and each names the RTL test that covers the
+same rule.
 
 Message model
 -------------
@@ -99,16 +98,15 @@ Sizes
 The sizes are the smallest at which the requests collide, and the largest
 whose run fits in five minutes.
 
-.. list-table::
-   :header-rows: 1
+.. table::
 
-   * - model
-     - size
-   * - message
-     - 2 tags, up to 2 transfers per command, 1 data write per transfer, one
-       CQ of 3 slots, one vector, CQE-B FIFO of 2, coalescing threshold 2
-   * - cycle
-     - 2 CQs of 3 slots, 4 tags, 2 CQE stages after R0, CQE-B FIFO of 2
+   =======  =====================================================================
+   Model    Size
+   =======  =====================================================================
+   message  2 tags, up to 2 transfers per command, 1 data write per transfer,
+            one CQ of 3 slots, one vector, CQE-B FIFO of 2, coalescing threshold 2
+   cycle    2 CQs of 3 slots, 4 tags, 2 CQE stages after R0, CQE-B FIFO of 2
+   =======  =====================================================================
 
 Tags recycle in both models, so the CQ wraps without bound and a tag is reused
 while the B of its previous CQE is still outstanding. Each field that is idle
@@ -179,68 +177,38 @@ disable can hide a hang.
 Results
 -------
 
-The 8-core column is one run of ``make model``. We also ran each verifier
-generated with ``--threads 2`` and pinned to two cores, because other machines
-may have only two. Most of the time goes to the liveness pass, which runs on
-one thread. Times vary between runs on one machine (the message model took
-71 s to 108 s in ours).
+The commit of these runs was not recorded. The 8-core column is one run of
+``make model``. Each verifier was also generated with ``--threads 2`` and
+pinned to two cores, because other machines may have only two. Most of the
+time goes to the liveness pass, which runs on one thread, and the message
+model took between 71 s and 108 s over our runs on one machine.
 
-.. list-table::
-   :header-rows: 1
+.. table::
 
-   * - model
-     - result
-     - states
-     - rules fired
-     - time, 8 cores
-     - time, 2 cores
-   * - hnv_cpl_msg
-     - no error
-     - 2,634,912
-     - 17,456,376
-     - 71 s
-     - 111 s
-   * - hnv_cpl_pipe
-     - no error
-     - 297,432
-     - 4,759,920
-     - 126 s
-     - 155 s
+   ================  ========  =========  ============  =============  =============
+   Model             Result    States     Rules fired   Time, 8 cores  Time, 2 cores
+   ================  ========  =========  ============  =============  =============
+   ``hnv_cpl_msg``   no error  2,634,912  17,456,376    71 s           111 s
+   ``hnv_cpl_pipe``  no error  297,432    4,759,920     126 s          155 s
+   ================  ========  =========  ============  =============  =============
 
 Other sizes were run by editing the constants. They are not part of ``make
-model``.
+model``, and they set the sizes above.
 
-.. list-table::
-   :header-rows: 1
+.. table::
 
-   * - model and size
-     - result
-     - states
-     - time, 8 cores
-   * - message, 2 tags, 1 transfer of 2 writes
-     - no error
-     - 424,512
-     - 9 s
-   * - message, 3 tags, 1 transfer of 1 write
-     - no error
-     - 1,163,616
-     - 38 s
-   * - message, 2 tags, 2 transfers of 2 writes
-     - not finished
-     - about 19.6 million
-     - exploration 85 s, liveness pass over 300 s
-   * - message, 3 tags, 2 transfers of 1 write
-     - not finished
-     - over 37.8 million
-     - over 300 s
-   * - cycle, 2 CQs of 2 slots, 3 tags
-     - no error
-     - 13,824
-     - 4 s
-   * - cycle, 2 CQs of 2 slots, 4 tags
-     - no error
-     - 22,688
-     - 9 s
+   =============================================  ============  ===================  ================
+   Model and size                                 Result        States               Time, 8 cores
+   =============================================  ============  ===================  ================
+   message, 2 tags, 1 transfer of 2 writes        no error      424,512              9 s
+   message, 3 tags, 1 transfer of 1 write         no error      1,163,616            38 s
+   message, 2 tags, 2 transfers of 2 writes       not finished  about 19.6 million   exploration 85 s,
+                                                                                     liveness over
+                                                                                     300 s
+   message, 3 tags, 2 transfers of 1 write        not finished  over 37.8 million    over 300 s
+   cycle, 2 CQs of 2 slots, 3 tags                no error      13,824               4 s
+   cycle, 2 CQs of 2 slots, 4 tags                no error      22,688               9 s
+   =============================================  ============  ===================  ================
 
 What the models leave out
 -------------------------
