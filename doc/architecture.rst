@@ -240,8 +240,9 @@ RAMs
 ----
 
 ASAP7 has single-port fakeram7 macros without a write mask and 1R1W
-fakeregfile macros. A wrapper keeps an array of up to 4,096 bits in flops and
-maps anything larger onto the macro shape with the smallest area, counting a
+fakeregfile macros. A wrapper keeps an array of up to 4,096 bits in flops,
+unless its user asks for a macro (``UseMacro`` of ``hnv_ram_1r1w``), and maps
+anything larger onto the macro shape with the smallest area, counting a
 50 um2 halo per macro. Both wrappers take the shape from one function in
 ``hnv_ram_pkg``, which holds the two macro tables. Simulation and ``make elab`` use a behavioral array of
 the same shape. RAM contents are not reset, and no unit reads a word that it
@@ -267,7 +268,7 @@ has not written since reset.
    Pending-list links            1,024 x 10     ``hnv_ram_1r1w``  8 fakeregfile_128x64
    SQ base address               129 x 52       ``hnv_ram_sp``    3 x 2 fakeram7_64x28
    CQ base, vector and IEN       129 x 61       ``hnv_ram_sp``    2 fakeram7_256x32
-   Host read request table       64 x 51        ``hnv_ram_1r1w``  flops
+   Host read request table       64 x 51        ``hnv_ram_1r1w``  1 fakeregfile_64x64
    ============================  =============  ================  ========================
 
 The per-queue tables of the queue state stay in flops. Each is below the
@@ -308,6 +309,42 @@ Filling and draining a staging RAM do not share a port. The host write staging
 is a 1R1W RAM. The reassembly RAM is banked by row (row modulo 4) with a
 four-beat landing buffer. An R beat and a drain read then each find a free
 bank.
+
+Host-to-device DMA storage
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``hnv_dma_h2c`` holds the tables below. A table above 2,048 bits that is read
+at one index sits in a RAM. Tables that a reader needs at several indices in
+one cycle, or whole, stay in flops.
+
+.. table::
+
+   ===========================  ==============  ==================================  ====================
+   Table                        Bits            Read                                Storage
+   ===========================  ==============  ==================================  ====================
+   Reassembly data              4 x 256 x 256   one row per bank and cycle          4 fakeram7_256x256
+   Host read requests           64 x 51         one slot, when the slot completes   1 fakeregfile_64x64
+   Beat counts, error per slot  64 x 15         at the R beat's slot and at the     flops
+                                                landing write's slot, same cycle
+   Landing buffer               4 x 267         every entry, for the bank pick      flops
+   Complete slots               64 x 7          head of a FIFO                      flops
+   Slot busy flags              64              whole, for the lowest free slot     flops
+   Transfer tracker             16 x 40         whole, for the free slot, the       flops
+                                                finished slots and the tag order
+   Drain queues                 232 + 44 + 104  heads of FIFOs (jobs, read rows,    flops
+                                                lane shift jobs)
+   Read data and W beats        1,024 + 578     heads of FIFOs                      flops
+   Bank read registers          4 x 256         one bank, the wrapper's output      flops
+   Held shift word              256             whole                               flops
+   Buffer B queue               16 x 4          head of a FIFO                      flops
+   ===========================  ==============  ==================================  ====================
+
+The request table is below the 4,096 bits at which the wrapper would place a
+macro by itself. We ask for the macro anyway, because in flops the table
+costs 3,264 flops and a 64-way read multiplexer of 51 bits. The beat counts
+are read for the R beat that lands and for the landing entry that is written
+in the same cycle, and are updated at up to three slots in a cycle, which one
+RAM port cannot serve.
 
 Ordering
 --------

@@ -219,9 +219,12 @@ module hnv_dma_h2c
   logic [SlotW-1:0] desc_raddr;
   desc_t desc_out;
 
+  // One fakeregfile although the table is below the flow's flop limit,
+  // because 3,264 flops and their 64-way read mux cost more than the macro.
   hnv_ram_1r1w #(
-      .Depth(Slots),
-      .Width($bits(desc_t))
+      .Depth   (Slots),
+      .Width   ($bits(desc_t)),
+      .UseMacro(1'b1)
   ) u_desc_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

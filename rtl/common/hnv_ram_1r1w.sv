@@ -4,7 +4,8 @@ module hnv_ram_1r1w
 #(
     parameter int unsigned Depth          = 64,
     parameter int unsigned Width          = 64,
-    parameter bit          AllowCollision = 1'b0
+    parameter bit          AllowCollision = 1'b0,
+    parameter bit          UseMacro       = hnv_ram_use_macro(Depth, Width)
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
@@ -17,7 +18,6 @@ module hnv_ram_1r1w
 );
 
   // MACRO SELECTION
-  localparam bit UseMacro = hnv_ram_use_macro(Depth, Width);
   localparam hnv_ram_shape_t Shape = hnv_ram_best_shape(RamOneReadOneWrite, Depth, Width);
   localparam int unsigned TileDepth = UseMacro ? Shape.depth : Depth;
   localparam int unsigned TileWidth = UseMacro ? Shape.width : Width;
