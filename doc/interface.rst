@@ -653,6 +653,51 @@ later. When it sends every 1 MiB transfer first, X is offered only after the
 block has taken 2,048 transfers of 512 bytes, so it waits at least
 2,032 x 16 = 32,512 cycles, and the wait is the back end's to bound.
 
+Transfer intake rate
+~~~~~~~~~~~~~~~~~~~~
+
+For transfers of a few bytes the walk, not the data, sets how often the block
+takes a transfer request. The walker handles one transfer at a time, and the
+time a transfer spends in the walk depends on where its data pointer lies. A
+transfer that stays in one host page and one descriptor takes these cycles:
+
+.. table::
+
+   ============================  ==========================================  ======
+   Data of the transfer          Walk states                                 Cycles
+   ============================  ==========================================  ======
+   PRP1, or PRP2 of two pages    start, page, size, emit                     4
+   PRP list entry                start, page, pool read (8), size, emit      12
+   SGL data block in the SQE     start, address (2), size, emit              5
+   SGL segment, offset 0         start, cursor, descriptor request, pool     15
+                                 read (8), address (2), size, emit
+   SGL segment, later transfer   start, cursor, cursor read (2), descriptor  17
+                                 request, pool read (8), address (2), size,
+                                 emit
+   ============================  ==========================================  ======
+
+The pool read is the pipeline of the descriptor pool: request register, chunk
+map read (2), translation queue, pool RAM read (2) and response register. It
+takes longer while list data from the host is written into the pool, because
+fill writes win the pool port. A transfer that goes on into a further host
+page or descriptor adds the states from page (PRP) or descriptor request (SGL)
+onwards: 3 cycles for PRP2 of a two-page command, 11 for a PRP list entry,
+13 for an SGL descriptor and 2 for a host page inside one SGL descriptor.
+
+The dispatcher's hold register, its context events and the walker's field read
+keep up with a walk of 4 cycles while no other unit uses the context table,
+so the intake interval equals the walk time when the back end offers
+transfers of enough tags. For data in PRP1 the block then takes a transfer
+every 4 cycles, with host memory, data buffer and back end answering in the
+next cycle. Under other context traffic the update pipeline takes a dispatcher
+event at least every third cycle, and every transfer needs two events, so the
+interval for these transfers can grow to 6 cycles.
+
+The block answers a transfer only after its data has moved and every write is
+acknowledged. A back end that keeps at most K transfers of one tag open and
+offers a single tag therefore gets K transfers per round trip (request
+handshake to response handshake), whatever the walk takes.
+
 Firmware procedures
 -------------------
 

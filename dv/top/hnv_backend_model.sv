@@ -20,6 +20,7 @@ module hnv_backend_model
     bit              has_error;
     bit              breach;
     longint unsigned offered;
+    longint unsigned taken;
   endclass
 
   class be_cmd;
@@ -202,7 +203,7 @@ module hnv_backend_model
                       xrsp.status, xfer.offset));
     if (xfer_log_on && !xfer.breach && !entry.stray)
       xfer_log.push_back('{cmd: entry.cmd, offset: xfer.offset, length: xfer.length,
-                           offered: xfer.offered, answered: cycle});
+                           offered: xfer.offered, taken: xfer.taken, answered: cycle});
     if (xfer.breach) begin
       if (xrsp.status != XferAborted)
         tb_error($sformatf("tag %0d: transfer that broke a rule answered with status %0d", xrsp.tag,
@@ -317,6 +318,7 @@ module hnv_backend_model
       if (rsp_o.xreq_valid && req_i.xreq_ready) begin
         if (be_crsp_early && xreq_owner.next_offset == xreq_owner.data_len)
           xreq_owner.due = cycle + urange(be_crsp_lat_min, be_crsp_lat_max);
+        xreq_pending.taken = cycle;
         xreq_owner.open.push_back(xreq_pending);
         xreq_pending = null;
         xreq_owner = null;

@@ -615,6 +615,7 @@ package hnv_tb_pkg;
     longint unsigned offset;
     longint unsigned length;
     longint unsigned offered;   // cycle in which the request valid rose
+    longint unsigned taken;     // cycle of its request handshake
     longint unsigned answered;  // cycle of its transfer response handshake
   } xfer_time_t;
 

@@ -148,6 +148,54 @@
     host_wait_idle();
   endtask
 
+  // SMALL TRANSFER INTAKE
+  // Eight 4 KiB commands with their data in PRP1, cut by the back end into
+  // transfers of 4 to 100 bytes with four open per tag. The intake interval is
+  // the mean spacing of request handshakes, taken after the first 64 and
+  // before the last 64, while every tag still has transfers to offer. The
+  // bound is the walk of one such transfer.
+
+  task automatic test_small_xfers(input bit [7:0] opcode);
+    localparam int unsigned Commands = 8;
+    localparam int unsigned Margin = 64;
+    localparam int unsigned WalkCycles = 4;
+    tb_cmd cmds[$];
+    longint unsigned taken[$];
+    int unsigned count;
+    real interval;
+    string direction;
+    knobs_fast();
+    be_xfer_min = 4;
+    be_xfer_max = 100;
+    be_xfer_open_max = 4;
+    bring_up();
+    host_create_pair(1, 64, 1);
+    xfer_log.delete();
+    xfer_log_on = 1;
+    for (int unsigned i = 0; i < Commands; i++) begin
+      cmds.push_back(build_rw(1, opcode, Ns4k, 64'h1000 + 64'(i), 0, layout_default()));
+      host_place(cmds[$]);
+    end
+    host_ring(1);
+    foreach (cmds[i]) host_wait(cmds[i]);
+    xfer_log_on = 0;
+    foreach (xfer_log[i]) taken.push_back(xfer_log[i].taken);
+    xfer_log.delete();
+    taken.sort();
+    count = taken.size();
+    if (count < 4 * Margin) begin
+      tb_error($sformatf("only %0d transfers taken", count));
+      return;
+    end
+    interval = real'(taken[count-Margin-1] - taken[Margin]) / real'(count - 2 * Margin - 1);
+    direction = (opcode == OpcRead) ? "read" : "write";
+    $display("METRIC small_xfer_%s_cycles_per_transfer %0.2f over %0d transfers, bound %0d",
+             direction, interval, count - 2 * Margin, WalkCycles);
+    if (interval > real'(WalkCycles))
+      tb_error($sformatf("small transfers taken every %0.2f cycles, bound %0d", interval,
+                         WalkCycles));
+  endtask
+
   // DISPATCH
 
   task automatic run_test_backend(input string name, output bit found);
@@ -155,6 +203,8 @@
     case (name)
       "admin_behind_stalled_backend": test_admin_behind_stalled_backend();
       "backend_stall_release": test_backend_stall_release();
+      "small_xfers_read": test_small_xfers(OpcRead);
+      "small_xfers_write": test_small_xfers(OpcWrite);
       default: found = 0;
     endcase
   endtask
