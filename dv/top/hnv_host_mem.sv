@@ -168,6 +168,11 @@ module hnv_host_mem
       burst.slot = int'((ax.addr - sqs[burst.cq].base) / SqeBytes);
       if (host_sqe_slow_sq < 0 || host_sqe_slow_sq == int'(burst.cq))
         burst.due += host_sqe_rd_lat_extra;
+      if (check_resume_order && sqe_resume_armed[burst.cq] && sqe_reads_open_sq[burst.cq] != 0)
+        tb_error($sformatf("SQE read of SQ %0d after its resume with %0d older reads open",
+                           burst.cq, sqe_reads_open_sq[burst.cq]));
+      sqe_resume_armed[burst.cq] = 0;
+      sqe_reads_open_sq[burst.cq]++;
     end
     if (ax.id == HostIdSqe) sqe_reads_open++;
     if (ax.id == HostIdDesc) begin
@@ -367,6 +372,7 @@ module hnv_host_mem
       rd_id_busy = '0;
       wr_id_busy = '0;
       sqe_reads_open = 0;
+      foreach (sqe_reads_open_sq[q]) sqe_reads_open_sq[q] = 0;
       desc_reads_open = 0;
       host_w_owed = 0;
       host_cqe_b_owed = 0;
@@ -399,6 +405,7 @@ module hnv_host_mem
           if (r_current.id == HostIdSqe) begin
             sqe_data_seen(r_current);
             if (sqe_reads_open > 0) sqe_reads_open--;
+            if (sqe_reads_open_sq[r_current.cq] > 0) sqe_reads_open_sq[r_current.cq]--;
           end
           if (r_current.id < HostIdSqe) begin
             rd_id_busy[r_current.id[5:0]] = 0;

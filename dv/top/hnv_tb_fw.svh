@@ -18,6 +18,16 @@
 
   fw_delete_t fw_deletes[$];
 
+  // Admin commands of this opcode are held, as an Asynchronous Event
+  // Request is, until the test completes them or a disable drops them
+  typedef struct {
+    int unsigned tag;
+    hnv_sqe_t    sqe;
+  } fw_held_t;
+
+  int       fw_hold_opcode = -1;
+  fw_held_t fw_held[$];
+
   // Plans run in their own processes, so each register group takes a lock
   semaphore fw_cpl_lock = new(1);
   semaphore fw_xfer_lock = new(1);
@@ -278,6 +288,10 @@
       fw_complete(tag, fw_policy_status(sqid, sqe), fw_policy_dw0(sqid, sqe));
       return;
     end
+    if (fw_hold_opcode >= 0 && sqe.cdw0.opcode == fw_hold_opcode[7:0]) begin
+      fw_held.push_back('{tag: tag, sqe: sqe});
+      return;
+    end
     case (sqe.cdw0.opcode)
       AdmCreateCq: begin
         cfg.id = sqe.cdw11[23:16];
@@ -345,6 +359,7 @@
     hnv_fw_queue_cfg_reg_t cfg;
     cfg = '0;
     fw_resume_reads_open = sqe_reads_open;
+    sqe_resume_armed[q] = 1;
     fw_queue_cmd(QopResumeSq, q, 0, cfg);
     fw_resume_stamp[q] = lite_b_cycle;
   endtask
@@ -379,6 +394,7 @@
         // a held FIFO is left for the block to flush
         if (!fw_rcmd_hold) do fw_pop_rcmd(found, tag, sqid, sqe); while (found && vif.rst_n);
         fw_deletes.delete();
+        fw_held.delete();
         fw_write(FwCtrl, 32'd1 << FwCtrlDrainAckBit);
         fw_ack_cycle = lite_b_cycle;
       end
@@ -392,6 +408,7 @@
     int unsigned tag, sqid;
     hnv_sqe_t sqe;
     fw_deletes.delete();
+    fw_held.delete();
 
     // Nothing from before the reset is held here or in the back-end model
     wait (vif.rst_n);

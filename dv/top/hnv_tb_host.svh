@@ -226,12 +226,14 @@
     return sqs[q].entries - 1 - ring_dist(sqs[q].sqhd, sqs[q].tail, sqs[q].entries);
   endfunction
 
-  // Write the SQE into the next SQ slot and hand the command to the model
-  task automatic host_place(tb_cmd cmd);
+  // Write the SQE into the next SQ slot and hand the command to the model.
+  // With past_head the host writes into a slot that only the block's own
+  // head, not yet reported in a CQE, has released.
+  task automatic host_place(tb_cmd cmd, input bit past_head = 0);
     int unsigned q, key;
     longint unsigned addr;
     q = cmd.sqid;
-    while (sq_free(q) == 0) begin
+    while (!past_head && sq_free(q) == 0) begin
       if (unrung[q].size() > 0) host_ring(q);
       @(posedge vif.clk);
       if (!vif.rst_n) return;

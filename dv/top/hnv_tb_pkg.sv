@@ -750,6 +750,9 @@ package hnv_tb_pkg;
   int unsigned     host_w_owed = 0;      // writes whose AW was taken and W is not all in
   int unsigned     host_cqe_b_owed = 0;  // CQE writes whose B has not arrived
   int unsigned     sqe_reads_open = 0;   // SQE reads at the host
+  int unsigned     sqe_reads_open_sq[NumQueuesMax];  // the same, per SQ
+  bit              sqe_resume_armed[NumQueuesMax];  // Resume SQ written, no SQE read since
+  bit              check_resume_order = 0;  // the first read after a resume waits for older ones
   int unsigned     desc_reads_open = 0;  // descriptor reads at the host
   longint unsigned last_desc_rsp = 0;    // last R beat of a descriptor read
   int unsigned     be_open_xfers = 0;    // transfers the back-end model holds open
@@ -809,6 +812,8 @@ package hnv_tb_pkg;
       msix_covered[q] = 0;
       sqe_fetched[q] = 0;
       sqe_reads[q] = 0;
+      sqe_reads_open_sq[q] = 0;
+      sqe_resume_armed[q] = 0;
       cqe_error_stamp[q] = 0;
     end
     vec_settings_reset();
