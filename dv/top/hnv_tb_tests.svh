@@ -944,6 +944,7 @@
         if (!found) run_test_acceptance(name, found);
         if (!found) run_test_coverage(name, found);
         if (!found) run_test_backend(name, found);
+        if (!found) run_test_queues(name, found);
         if (!found) tb_error($sformatf("unknown test %s", name));
       end
     endcase

@@ -1,0 +1,1040 @@
+  // QUEUE POINTERS AND CREDITS
+
+  localparam bit [7:0] AdmAsyncEvent = 8'h0c;
+  localparam int unsigned MeetLimit = 20000;  // cycles an awaited step may take
+
+  // HELPERS
+
+  longint unsigned meet_lba = 0;
+  int unsigned     meet_hist[int];
+  int unsigned     race_taken, race_refused;
+  bit              meet_stop;
+  int unsigned     meet_running;
+  bit              storm_stop[NumQueuesMax];
+  bit              storm_busy[NumQueuesMax];
+
+  // Flushes, with a 512-byte Read now and then, each on its own LBA
+  function automatic tb_cmd meet_cmd(int unsigned q);
+    meet_lba += 8;
+    if (meet_lba % 32 == 0) return build_rw(q, OpcRead, Ns512, meet_lba, 0, layout_default());
+    return build_flush(q, Ns4k);
+  endfunction
+
+  function automatic void meet_note(longint unsigned stamp, longint unsigned target);
+    meet_offset(longint'(stamp) - longint'(target));
+  endfunction
+
+  function automatic void meet_offset(longint distance);
+    int offset;
+    offset = int'(distance);
+    if (!meet_hist.exists(offset)) meet_hist[offset] = 0;
+    meet_hist[offset]++;
+  endfunction
+
+  // An offset of the window that no doorbell reached means the case the
+  // test is written for never happened, which fails the test
+  function automatic void meet_require(string what, int low, int high);
+    string line;
+    line = "";
+    for (int offset = low; offset <= high; offset++) begin
+      line = {line, $sformatf(" %0d:%0d", offset, meet_hist.exists(offset) ? meet_hist[offset] : 0)};
+      if (!meet_hist.exists(offset))
+        tb_error($sformatf("%s: no doorbell at offset %0d", what, offset));
+    end
+    $display("  %s, doorbells by offset:%s", what, line);
+    meet_hist.delete();
+  endfunction
+
+  task automatic wait_fetched(tb_cmd cmd);
+    longint unsigned start;
+    start = cycle;
+    while (cmd.fetch_cycle == 0 && cycle - start < MeetLimit) @(posedge vif.clk);
+    if (cmd.fetch_cycle == 0) tb_error($sformatf("%s: not fetched", cmd.describe()));
+  endtask
+
+  task automatic wait_sq_idle(input int unsigned q);
+    longint unsigned start;
+    start = cycle;
+    while (sqs[q].outstanding != 0 && cycle - start < 10 * MeetLimit) @(posedge vif.clk);
+    if (sqs[q].outstanding != 0)
+      tb_error($sformatf("SQ %0d still has %0d commands open", q, sqs[q].outstanding));
+    repeat (20) @(posedge vif.clk);
+  endtask
+
+  task automatic wait_cqe_written(input tb_cmd cmd, input string what);
+    longint unsigned start;
+    start = cycle;
+    while (cmd.state != CmdCqeWritten && cmd.state != CmdDone && cycle - start < MeetLimit)
+      @(posedge vif.clk);
+    if (cmd.state != CmdCqeWritten && cmd.state != CmdDone)
+      tb_error($sformatf("%s: %s has no CQE (state %s)", what, cmd.describe(), cmd.state.name()));
+  endtask
+
+  // Doorbell to AR handshake of the fetch it starts, at idle
+  task automatic lead_cycles(input int unsigned q, output int unsigned lead);
+    tb_cmd cmd;
+    cmd = meet_cmd(q);
+    host_submit(cmd);
+    wait_fetched(cmd);
+    lead = int'(cmd.fetch_cycle - cmd.db_cycle);
+    wait_sq_idle(q);
+  endtask
+
+  // Model side of an SQ tail doorbell that the block takes
+  function automatic void note_sq_doorbell(int unsigned q, int unsigned value,
+                                           longint unsigned stamp);
+    if (value < sqs[q].db_tail) cover_hit(CovSqTailWrap);
+    sqs[q].db_seq_prev = sqs[q].db_seq;
+    sqs[q].db_seq += ring_dist(sqs[q].db_tail, value, sqs[q].entries);
+    sqs[q].db_tail_prev = sqs[q].db_tail;
+    sqs[q].db_tail = value;
+    sqs[q].db_stamp = stamp;
+    sqs[q].rung = value;
+    foreach (unrung[q][i]) unrung[q][i].db_cycle = stamp;
+    unrung[q].delete();
+  endfunction
+
+  // SQ TAIL DOORBELL MEETING A FETCH
+
+  // Tail doorbell past the head that the block held at the first doorbell,
+  // legal only once the head has passed the SQEs in flight. Either outcome
+  // is allowed, and the model follows the one the block reports. The model
+  // takes the doorbell only once the first read has issued, because before
+  // that the new tail would make the SQ look empty to the fetch checks.
+  task automatic sq_ring_past_head(input int unsigned q, input tb_cmd first,
+                                   input int unsigned count, output longint unsigned stamp);
+    tb_cmd placed[$];
+    tb_cmd cmd;
+    int unsigned db_tail, db_tail_prev, rung, refusals, index, value;
+    longint unsigned db_seq, db_seq_prev, db_stamp, start;
+    bit taken;
+    for (int unsigned i = 0; i < count; i++) begin
+      cmd = meet_cmd(q);
+      host_place(cmd, 1);
+      placed.push_back(cmd);
+    end
+    db_tail = sqs[q].db_tail;
+    db_tail_prev = sqs[q].db_tail_prev;
+    rung = sqs[q].rung;
+    db_seq = sqs[q].db_seq;
+    db_seq_prev = sqs[q].db_seq_prev;
+    db_stamp = sqs[q].db_stamp;
+    refusals = fw_event_count(EvtDoorbellValue);
+    value = sqs[q].tail;
+    ring_sq(q, value, 0, stamp);
+
+    taken = 0;
+    start = cycle;
+    forever begin
+      if (!taken && first.fetch_cycle != 0) begin
+        note_sq_doorbell(q, value, stamp);
+        taken = 1;
+      end
+      if (fw_event_count(EvtDoorbellValue) != refusals || placed[0].fetch_cycle != 0 ||
+          cycle - start >= MeetLimit)
+        break;
+      @(posedge vif.clk);
+    end
+
+    if (fw_event_count(EvtDoorbellValue) != refusals) begin
+      race_refused++;
+      index = last_event(EvtDoorbellValue);
+      if (fw_events[index].event_word.arg != 24'(q))
+        tb_error($sformatf("EvtDoorbellValue argument %h, expected SQ %0d",
+                           fw_events[index].event_word.arg, q));
+      foreach (placed[i])
+        if (placed[i].fetch_cycle != 0)
+          tb_error($sformatf("%s: fetched after its doorbell was refused", placed[i].describe()));
+      sqs[q].db_tail = db_tail;
+      sqs[q].db_tail_prev = db_tail_prev;
+      sqs[q].rung = rung;
+      sqs[q].db_seq = db_seq;
+      sqs[q].db_seq_prev = db_seq_prev;
+      sqs[q].db_stamp = db_stamp;
+      unrung[q] = placed;
+
+      // the same value again once the earlier SQEs have completed
+      start = cycle;
+      while (sqs[q].outstanding > count && cycle - start < MeetLimit) @(posedge vif.clk);
+      host_ring(q);
+    end else if (placed[0].fetch_cycle != 0) begin
+      race_taken++;
+      repeat (200) @(posedge vif.clk);
+      if (fw_event_count(EvtDoorbellValue) != refusals)
+        tb_error($sformatf("SQ %0d doorbell both refused and fetched", q));
+    end else begin
+      tb_error($sformatf("SQ %0d doorbell to %0d neither refused nor fetched", q, value));
+    end
+  endtask
+
+  // Second doorbell swept across the fetch that the first one starts: an
+  // advance within the room the host knows of, an advance that needs the
+  // head to have passed the fetched SQEs, and a rewrite of the same value
+  task automatic sq_meet_sweep(input int unsigned q, input bit with_race);
+    int unsigned entries, ahead, more, lead, span;
+    tb_cmd first, cmd;
+    longint unsigned stamp;
+    entries = sqs[q].entries;
+    span = (entries - 1 < 8) ? entries - 1 : 8;
+    lead_cycles(q, lead);
+    race_taken = 0;
+    race_refused = 0;
+    for (int unsigned delay = 0; delay <= lead + 24; delay++)
+      for (int unsigned kind = 0; kind < 3; kind++) begin
+        ahead = 1 + (delay + kind) % span;
+        if (kind == 0 && ahead + 1 > entries - 1) ahead = entries - 2;
+        if (kind == 0 && entries < 3) continue;
+        if (kind == 1 && !with_race) continue;
+        first = null;
+        for (int unsigned i = 0; i < ahead; i++) begin
+          cmd = meet_cmd(q);
+          host_place(cmd);
+          if (i == 0) first = cmd;
+        end
+        host_ring(q);
+        while (cycle + 1 < first.db_cycle + delay) @(posedge vif.clk);
+
+        case (kind)
+          0: begin
+            more = urange(1, (entries - 1 - ahead < 8) ? entries - 1 - ahead : 8);
+            for (int unsigned i = 0; i < more; i++) host_place(meet_cmd(q));
+            host_ring(q);
+            stamp = sqs[q].db_stamp;
+          end
+          1: sq_ring_past_head(q, first, entries - ahead, stamp);
+          default: ring_sq(q, sqs[q].db_tail, 1, stamp);
+        endcase
+
+        wait_fetched(first);
+        meet_note(stamp, first.fetch_cycle);
+        wait_sq_idle(q);
+      end
+    if (with_race)
+      $display("  SQ %0d: %0d doorbells past the fetched head taken, %0d refused", q, race_taken,
+               race_refused);
+    meet_require($sformatf("SQ %0d of %0d entries, lead %0d", q, entries, lead), 0, 20);
+  endtask
+
+  task automatic test_sq_doorbell_meets_fetch();
+    int unsigned sizes[4] = '{2, 3, 8, 64};
+    knobs_fast();
+    host_consume_delay = 150;
+    bring_up();
+    foreach (sizes[i]) host_create_pair(1 + i, sizes[i], 1 + i, 0, 64);
+    foreach (sizes[i]) sq_meet_sweep(1 + i, sizes[i] <= 8);
+    host_consume_delay = 0;
+  endtask
+
+  // CQ HEAD DOORBELL MEETING A CQE
+
+  task automatic keep_sqs_busy(input int unsigned queues[$], input int unsigned depth);
+    meet_running++;
+    while (!meet_stop) begin
+      foreach (queues[k]) begin
+        int unsigned q;
+        q = queues[k];
+        while (sqs[q].outstanding < depth && sq_free(q) > 0 && !meet_stop) begin
+          host_place(meet_cmd(q));
+          if (chance(50)) host_ring(q);
+        end
+        host_ring(q);
+      end
+      @(posedge vif.clk);
+    end
+    meet_running--;
+  endtask
+
+  // The host consumes a held CQ by hand. Per step it releases what has
+  // arrived after a swept delay, or releases at once and then rewrites the
+  // same head back to back across the CQE that the release lets through, or
+  // rewrites the same head back to back before releasing.
+  task automatic cq_meet_sweep(input int unsigned cq, input int unsigned queues[$]);
+    longint unsigned stamps[$], writes[$], start, best;
+    int unsigned taken;
+    longint offset, nearest;
+    host_cq_hold_one[cq] = 1;
+    meet_stop = 0;
+    done_log.delete();
+    done_log_on = 1;
+    fork
+      keep_sqs_busy(queues, 8);
+    join_none
+
+    for (int unsigned delay = 0; delay < 24; delay++)
+      for (int unsigned kind = 0; kind < 3; kind++) begin
+        start = cycle;
+        while (cqs[cq].arrived == 0 && cycle - start < MeetLimit) @(posedge vif.clk);
+        if (cqs[cq].arrived == 0) begin
+          tb_error($sformatf("no CQE arrived in CQ %0d", cq));
+          break;
+        end
+        case (kind)
+          0: begin
+            host_consume(cq, taken);
+            repeat (delay) @(posedge vif.clk);
+            ring_cq(cq, cqs[cq].head);
+            stamps.push_back(cqs[cq].db_stamp);
+          end
+          1: begin
+            host_consume(cq, taken);
+            ring_cq(cq, cqs[cq].head);
+            stamps.push_back(cqs[cq].db_stamp);
+            repeat (delay % 8) @(posedge vif.clk);
+            for (int unsigned i = 0; i < 40; i++) begin
+              ring_cq(cq, cqs[cq].db_head);
+              stamps.push_back(cqs[cq].db_stamp);
+            end
+          end
+          default: begin
+            repeat (delay % 8) @(posedge vif.clk);
+            for (int unsigned i = 0; i < 12; i++) begin
+              ring_cq(cq, cqs[cq].db_head);
+              stamps.push_back(cqs[cq].db_stamp);
+            end
+            host_consume(cq, taken);
+            ring_cq(cq, cqs[cq].head);
+            stamps.push_back(cqs[cq].db_stamp);
+          end
+        endcase
+      end
+
+    meet_stop = 1;
+    while (meet_running != 0) @(posedge vif.clk);
+    host_cq_hold_one[cq] = 0;
+    foreach (queues[k]) wait_sq_idle(queues[k]);
+    done_log_on = 0;
+
+    // each head doorbell against the nearest CQE AW of its CQ
+    foreach (done_log[i])
+      if (sqs[done_log[i].sqid].cqid == cq) writes.push_back(done_log[i].cqe_aw_cycle);
+    foreach (stamps[s]) begin
+      best = '1;
+      nearest = 0;
+      foreach (writes[w]) begin
+        offset = longint'(stamps[s]) - longint'(writes[w]);
+        if ((offset < 0 ? -offset : offset) < best) begin
+          best = (offset < 0) ? -offset : offset;
+          nearest = offset;
+        end
+      end
+      meet_offset(nearest);
+    end
+    meet_require($sformatf("CQ %0d of %0d entries, %0d CQEs", cq, cqs[cq].entries,
+                           writes.size()), -2, 2);
+  endtask
+
+  task automatic test_cq_doorbell_meets_cqe();
+    knobs_fast();
+    be_lat_min = 1;
+    be_lat_max = 40;
+    bring_up();
+    host_create_pair(1, 16, 1, 0, 2);
+    host_create_pair(2, 16, 1, 0, 0, 1);
+    host_create_pair(3, 16, 3, 0, 3);
+    host_create_pair(4, 16, 3, 0, 0, 3);
+    cq_meet_sweep(1, '{1, 2});
+    cq_meet_sweep(3, '{3, 4});
+  endtask
+
+  // DELETION MEETING DOORBELLS AND CQES
+
+  // Places and rings one SQE at a time while there is room
+  task automatic ring_storm(input int unsigned q, input bit abort_ok);
+    tb_cmd cmd;
+    storm_busy[q] = 1;
+    storm_stop[q] = 0;
+    while (!storm_stop[q]) begin
+      if (sq_free(q) > 0 && sqs[q].outstanding < 24) begin
+        cmd = meet_cmd(q);
+        cmd.abort_ok = abort_ok;
+        host_place(cmd);
+        host_ring(q);
+      end
+      repeat (urange(1, 6)) @(posedge vif.clk);
+    end
+    storm_busy[q] = 0;
+  endtask
+
+  task automatic storm_end(input int unsigned q);
+    storm_stop[q] = 1;
+    while (storm_busy[q]) @(posedge vif.clk);
+  endtask
+
+  task automatic wait_sq_gone(input int unsigned q);
+    longint unsigned start;
+    int unsigned left;
+    start = cycle;
+    do begin
+      @(posedge vif.clk);
+      left = 0;
+      foreach (cmd_live[k]) if (cmd_live[k].sqid == q && cmd_live[k].state == CmdFetched) left++;
+    end while (left != 0 && cycle - start < MeetLimit);
+    if (left != 0) tb_error($sformatf("%0d commands of deleted SQ %0d never completed", left, q));
+  endtask
+
+  task automatic delete_sq_storming(input int unsigned q);
+    int unsigned events_before, refused_before, dropped;
+    bit seen;
+    events_before = fw_event_count(EvtSqDeleted);
+    fw_queue_cmd(QopDeleteSq, q, 0, '0);
+    fw_delete_stamp[q] = lite_b_cycle;
+    wait_event(EvtSqDeleted, events_before, 200000, seen);
+    if (!seen) tb_error($sformatf("no EvtSqDeleted for SQ %0d", q));
+
+    // doorbells after the deletion name a queue that does not exist
+    refused_before = fw_event_count(EvtDoorbellReg);
+    repeat (200) @(posedge vif.clk);
+    storm_end(q);
+    wait_sq_gone(q);
+    dropped = forget_unfetched(q);
+    $display("  SQ %0d deleted with %0d SQEs never fetched, %0d doorbells refused after it", q,
+             dropped, fw_event_count(EvtDoorbellReg) - refused_before);
+    model_drop_sq(q);
+  endtask
+
+  // Head doorbells one slot at a time while firmware deletes the CQ
+  task automatic release_one_by_one(input int unsigned cq, ref bit done);
+    int unsigned taken, head;
+    head = cqs[cq].db_head;
+    host_consume(cq, taken);
+    for (int unsigned i = 1; i <= taken; i++) begin
+      ring_cq(cq, (head + i) % cqs[cq].entries, cqs[cq].valid);
+      repeat (urange(0, 8)) @(posedge vif.clk);
+    end
+    done = 1;
+  endtask
+
+  task automatic test_delete_meets_traffic();
+    bit released, seen;
+    int unsigned events_before, refused_before;
+    knobs_fast();
+    host_rd_lat_max = 100;
+    be_lat_min = 100;
+    be_lat_max = 3000;
+    bring_up();
+    host_create_pair(1, 32, 1, 0, 16);
+    host_create_pair(2, 32, 1, 0, 0, 1);
+    host_create_pair(3, 32, 3);
+    for (int unsigned round = 0; round < 2; round++) begin
+      fork
+        ring_storm(1, 1);
+        ring_storm(2, 1);
+        ring_storm(3, 0);
+      join_none
+      repeat (4000) @(posedge vif.clk);
+
+      // SQ 1 goes while its doorbells and CQEs keep coming
+      delete_sq_storming(1);
+
+      // SQ 2 with its CQEs piling up in CQ 1, then CQ 1 under head doorbells
+      host_cq_hold_one[1] = 1;
+      storm_end(3);
+      delete_sq_storming(2);
+      released = 0;
+      events_before = fw_event_count(EvtCqDeleted);
+      fork
+        release_one_by_one(1, released);
+      join_none
+      repeat (urange(2, 20)) @(posedge vif.clk);
+      fw_queue_cmd(QopDeleteCq, 1, 0, '0);
+      wait_event(EvtCqDeleted, events_before, MeetLimit, seen);
+      if (!seen) tb_error("no EvtCqDeleted for CQ 1");
+      cqs[1].valid = 0;
+      while (!released) @(posedge vif.clk);
+
+      // later head doorbells name a queue that does not exist
+      repeat (300) @(posedge vif.clk);
+      for (int unsigned i = 0; i < 2; i++) begin
+        refused_before = fw_event_count(EvtDoorbellReg);
+        ring_cq(1, cqs[1].head, 0);
+        repeat (200) @(posedge vif.clk);
+        if (fw_event_count(EvtDoorbellReg) != refused_before + 1)
+          tb_error("head doorbell of deleted CQ 1 raised no EvtDoorbellReg");
+        else if (fw_events[last_event(EvtDoorbellReg)].event_word.arg != 24'd3)
+          tb_error($sformatf("EvtDoorbellReg argument %h, expected 3",
+                             fw_events[last_event(EvtDoorbellReg)].event_word.arg));
+      end
+      cqs[1].valid = 1;
+      model_drop_cq(1);
+      host_cq_hold_one[1] = 0;
+
+      // the same IDs again, rung as soon as each create completes
+      host_create_pair(1, 32, 1, 0, 16);
+      host_create_pair(2, 32, 1, 0, 0, 1);
+    end
+    fork
+      ring_storm(1, 0);
+      ring_storm(2, 0);
+    join_none
+    repeat (4000) @(posedge vif.clk);
+    storm_end(1);
+    storm_end(2);
+  endtask
+
+  // HALT MEETING A TAIL DOORBELL
+
+  task automatic test_halt_meets_doorbell();
+    int unsigned lead, ahead, slot, errors_before, resumes_before;
+    tb_cmd first, cmd;
+    longint unsigned base, failed_ar, start;
+    knobs_fast();
+    fw_auto_resume = 1;
+    check_resume_order = 1;
+    host_sqe_slow_sq = 1;
+    bring_up();
+    host_create_pair(1, 32, 1);
+    lead_cycles(1, lead);
+    for (int unsigned step = 0; step < 3 * (lead + 25); step++) begin
+      int unsigned delay;
+      delay = step % (lead + 25);
+      host_sqe_rd_lat_extra = 3 * (step % 4);
+      ahead = 1 + step % 8;
+      slot = (sqs[1].tail + delay % ahead) % 32;
+      base = sqs[1].base + slot * SqeBytes;
+      host_errs.push_back('{lo: base, hi: base + SqeBytes, resp: step[0] ? AxiRespDecerr :
+                            AxiRespSlverr, on_read: 1, on_write: 0});
+      errors_before = fw_event_count(EvtSqeFetchError);
+      resumes_before = fw_event_count(EvtSqResumed);
+      first = null;
+      for (int unsigned i = 0; i < ahead; i++) begin
+        cmd = meet_cmd(1);
+        host_place(cmd);
+        if (i == 0) first = cmd;
+      end
+      host_ring(1);
+      failed_ar = 0;
+      while (cycle + 1 < first.db_cycle + delay) begin
+        @(posedge vif.clk);
+        if (failed_ar == 0) failed_ar = first.fetch_cycle;
+      end
+      for (int unsigned i = 0; i < 1 + step % 3; i++) host_place(meet_cmd(1));
+      host_ring(1);
+
+      // the refetch after the resume moves fetch_cycle, so the first AR is
+      // caught while the test waits
+      if (failed_ar == 0) begin
+        wait_fetched(first);
+        failed_ar = first.fetch_cycle;
+      end
+      meet_note(sqs[1].db_stamp, failed_ar);
+      start = cycle;
+      while (fw_event_count(EvtSqResumed) == resumes_before && cycle - start < MeetLimit)
+        @(posedge vif.clk);
+      if (fw_event_count(EvtSqeFetchError) != errors_before + 1)
+        tb_error($sformatf("%0d EvtSqeFetchError for one failed read",
+                           fw_event_count(EvtSqeFetchError) - errors_before));
+      if (fw_event_count(EvtSqResumed) == resumes_before) tb_error("no EvtSqResumed");
+      wait_sq_idle(1);
+    end
+    meet_require($sformatf("SQ 1 halted, lead %0d", lead), 0, 20);
+    fw_auto_resume = 0;
+    host_sqe_rd_lat_extra = 0;
+    host_sqe_slow_sq = -1;
+  endtask
+
+  // TAIL DOORBELL WRAPPING PAST THE QUEUE SIZE
+
+  task automatic wrap_to_end(input int unsigned q);
+    int unsigned entries;
+    entries = sqs[q].entries;
+    while (sqs[q].tail != entries - 1) begin
+      host_place(meet_cmd(q));
+      if (unrung[q].size() >= 8 || sqs[q].tail == entries - 1) host_ring(q);
+    end
+    host_ring(q);
+    wait_sq_idle(q);
+  endtask
+
+  task automatic test_doorbell_wrap_sizes();
+    int unsigned sizes[9] = '{2, 3, 4, 5, 7, 16, 33, 257, 1024};
+    int unsigned entries, count, rounds, head;
+    longint unsigned seq_before, start;
+    knobs_fast();
+    be_lat_max = 30;
+    bring_up();
+    foreach (sizes[i]) host_create_pair(1 + i, sizes[i], 1 + i, 0, sizes[i]);
+    foreach (sizes[i]) begin
+      int unsigned q;
+      q = 1 + i;
+      entries = sizes[i];
+      rounds = (entries <= 64) ? 4 : 2;
+      for (int unsigned round = 0; round < rounds; round++) begin
+        wrap_to_end(q);
+
+        // one doorbell from entries - 1 to count - 1, and on odd rounds one
+        // head doorbell that wraps the CQ as well
+        case (round)
+          0: count = 1;
+          1: count = entries - 1;
+          default: count = (entries > 2) ? urange(2, (entries - 1 < 9) ? entries - 1 : 9) : 1;
+        endcase
+        host_cq_hold_one[q] = round[0];
+        head = cqs[q].head;
+        seq_before = sqs[q].db_seq;
+        for (int unsigned c = 0; c < count; c++) host_place(meet_cmd(q));
+        host_ring(q);
+        if (sqs[q].db_tail != count - 1 || sqs[q].db_seq - seq_before != count)
+          tb_error($sformatf("SQ %0d doorbell %0d after %0d SQEs", q, sqs[q].db_tail, count));
+        if (round[0]) begin
+          start = cycle;
+          while (cqs[q].arrived < count && cycle - start < 10 * MeetLimit) @(posedge vif.clk);
+          host_cq_hold_one[q] = 0;
+        end
+        wait_sq_idle(q);
+        if (cqs[q].head != (head + count) % entries || cqs[q].db_head != cqs[q].head)
+          tb_error($sformatf("CQ %0d head %0d, doorbell %0d, expected %0d", q, cqs[q].head,
+                             cqs[q].db_head, (head + count) % entries));
+      end
+    end
+  endtask
+
+  // FULL CQ WITH 1,024 COMMANDS COMPLETED
+
+  task automatic test_cq_full_1024();
+    localparam int unsigned Queues = 16;
+    localparam int unsigned Extra = 256;
+    int unsigned open_after;
+    longint unsigned start;
+    knobs_fast();
+    host_rd_lat_max = 200;
+    host_b_lat_max = 200;
+    host_cqe_b_lat_max = 200;
+    host_reorder = 1;
+    be_lat_max = 2000;
+    bring_up();
+    host_create_pair(1, 128, 1, 0, 1025);
+    for (int unsigned q = 2; q <= Queues; q++) host_create_pair(q, 128, 1, 0, 0, 1);
+    host_cq_hold_one[1] = 1;
+    for (int unsigned n = 0; n < 1024 + Extra; n++) begin
+      int unsigned q;
+      q = 1 + n % Queues;
+      host_place(build_rw(q, n[0] ? OpcWrite : OpcRead, Ns512, 64'(n) * 16, urange(0, 7),
+                          layout_random()));
+      if (unrung[q].size() >= 8) host_ring(q);
+    end
+    for (int unsigned q = 1; q <= Queues; q++) host_ring(q);
+
+    start = cycle;
+    while (cqs[1].arrived < 1024 && cycle - start < 2_000_000) @(posedge vif.clk);
+    repeat (20000) @(posedge vif.clk);
+    open_after = 0;
+    foreach (cmd_live[k]) if (cmd_live[k].state != CmdCqeWritten) open_after++;
+    $display("  CQ 1 holds %0d CQEs after %0d cycles, %0d commands wait", cqs[1].arrived,
+             cycle - start, open_after);
+    if (cqs[1].arrived != 1024)
+      tb_error($sformatf("full CQ of 1,025 entries holds %0d CQEs, expected 1,024",
+                         cqs[1].arrived));
+    else begin
+      cover_hit(CovCqFull);
+      cover_hit(CovCqFull1024);
+    end
+    if (open_after != Extra)
+      tb_error($sformatf("%0d commands without CQE, expected %0d", open_after, Extra));
+    host_cq_hold_one[1] = 0;
+  endtask
+
+  // DOORBELLS TO EVERY QUEUE BACK TO BACK
+
+  // One SQ tail doorbell per AXI4-Lite handshake, each write offered in the
+  // cycle after the previous one was taken, B always ready
+  task automatic stream_sq_doorbells(input int unsigned queues[$]);
+    int unsigned sent, answered, waited, q;
+    bit aw_done, w_done;
+    lite_lock.get();
+    sent = 0;
+    answered = 0;
+    waited = 0;
+    aw_done = 0;
+    w_done = 0;
+    vif.reg_req.b_ready <= 1'b1;
+    vif.reg_req.aw_addr <= 32'(RegDoorbellBase) + 8 * queues[0];
+    vif.reg_req.w_data <= sqs[queues[0]].tail;
+    vif.reg_req.w_strb <= 4'hf;
+    vif.reg_req.aw_valid <= 1'b1;
+    vif.reg_req.w_valid <= 1'b1;
+    while (answered < queues.size()) begin
+      @(posedge vif.clk);
+      if (++waited > LiteTimeout || !vif.rst_n) begin
+        tb_error("doorbell stream stalled");
+        break;
+      end
+      if (vif.reg_rsp.b_valid && vif.reg_req.b_ready) begin
+        answered++;
+        if (vif.reg_rsp.b_resp != AxiRespOkay)
+          tb_error($sformatf("doorbell response %0d", vif.reg_rsp.b_resp));
+      end
+      if (sent == queues.size()) continue;
+      if (vif.reg_req.aw_valid && vif.reg_rsp.aw_ready) begin
+        aw_done = 1;
+        vif.reg_req.aw_valid <= 1'b0;
+      end
+      if (vif.reg_req.w_valid && vif.reg_rsp.w_ready) begin
+        w_done = 1;
+        vif.reg_req.w_valid <= 1'b0;
+      end
+      if (aw_done && w_done) begin
+        q = queues[sent];
+        note_sq_doorbell(q, sqs[q].tail, cycle);
+        sent++;
+        aw_done = 0;
+        w_done = 0;
+        if (sent < queues.size()) begin
+          vif.reg_req.aw_addr <= 32'(RegDoorbellBase) + 8 * queues[sent];
+          vif.reg_req.w_data <= sqs[queues[sent]].tail;
+          vif.reg_req.aw_valid <= 1'b1;
+          vif.reg_req.w_valid <= 1'b1;
+        end
+      end
+    end
+    vif.reg_req.aw_valid <= 1'b0;
+    vif.reg_req.w_valid <= 1'b0;
+    vif.reg_req.b_ready <= 1'b0;
+    lite_lock.put();
+  endtask
+
+  task automatic test_doorbells_all_queues();
+    int unsigned order[$];
+    int unsigned count;
+    longint unsigned first, last;
+    hnv_sqe_t sqe;
+    knobs_fast();
+    host_rd_lat_max = 40;
+    be_lat_max = 200;
+    bring_up(0, 64);
+    for (int unsigned q = 1; q < NumQueuesMax; q++)
+      host_create_pair(q, 16, q % HnvDefaultCfg.num_vectors, 0, 16);
+    for (int unsigned q = 0; q < NumQueuesMax; q++) order.push_back(q);
+    for (int unsigned round = 0; round < 6; round++) begin
+      if (round == 1) order.reverse();
+      if (round >= 2) order.shuffle();
+      foreach (order[k]) begin
+        int unsigned q;
+        q = order[k];
+        count = urange(1, 3);
+        if (sq_free(q) < count) continue;
+        for (int unsigned c = 0; c < count; c++) begin
+          if (q == 0) begin
+            sqe = '0;
+            sqe.cdw0.opcode = AdmIdentify;
+            host_place(build_raw(0, sqe));
+          end else host_place(meet_cmd(q));
+        end
+      end
+      first = cycle;
+      stream_sq_doorbells(order);
+      last = cycle;
+      $display("  round %0d: %0d doorbells in %0d cycles", round, order.size(), last - first);
+      repeat (urange(0, 300)) @(posedge vif.clk);
+    end
+    host_wait_idle();
+    for (int unsigned q = 0; q < NumQueuesMax; q++)
+      if (sqe_fetched[q] != sqs[q].placed_seq)
+        tb_error($sformatf("SQ %0d: %0d SQEs fetched, %0d placed", q, sqe_fetched[q],
+                           sqs[q].placed_seq));
+  endtask
+
+  // CQ CREDIT CASES
+
+  // CQ 1 of four entries holds two unreleased CQEs, so one slot is free
+  task automatic fill_to_one_credit(input int unsigned q);
+    tb_cmd cmd;
+    host_cq_hold_one[1] = 1;
+    while (cqs[1].arrived < 2) begin
+      cmd = meet_cmd(q);
+      host_submit(cmd);
+      wait_cqe_written(cmd, "filling CQ 1");
+    end
+    repeat (100) @(posedge vif.clk);
+  endtask
+
+  task automatic release_cq(input int unsigned cq);
+    longint unsigned start;
+    host_cq_hold_one[cq] = 0;
+    start = cycle;
+    while (cqs[cq].arrived != 0 && cycle - start < MeetLimit) @(posedge vif.clk);
+    repeat (50) @(posedge vif.clk);
+  endtask
+
+  task automatic fail_next_sqe(input int unsigned q, output int unsigned slot);
+    longint unsigned base;
+    slot = sqs[q].tail;
+    base = sqs[q].base + slot * SqeBytes;
+    host_errs.push_back('{lo: base, hi: base + SqeBytes, resp: AxiRespSlverr, on_read: 1,
+                          on_write: 0});
+  endtask
+
+  task automatic test_credit_fetch_error();
+    tb_cmd cmds[$];
+    int unsigned slot, events_before;
+    bit seen;
+    knobs_fast();
+    bring_up();
+    host_create_pair(1, 16, 1, 0, 4);
+
+    // one SQE on the last credit fails, then a resume
+    for (int unsigned count = 1; count <= 3; count += 2) begin
+      fill_to_one_credit(1);
+      fail_next_sqe(1, slot);
+      events_before = fw_event_count(EvtSqeFetchError);
+      cmds.delete();
+      for (int unsigned i = 0; i < count; i++) begin
+        cmds.push_back(meet_cmd(1));
+        host_place(cmds[i]);
+      end
+      host_ring(1);
+      wait_event(EvtSqeFetchError, events_before, MeetLimit, seen);
+      if (!seen) tb_error("no EvtSqeFetchError");
+      events_before = fw_event_count(EvtSqResumed);
+      sqe_fetch_rewind(1, slot);
+      fw_resume_sq(1);
+      wait_event(EvtSqResumed, events_before, MeetLimit, seen);
+      if (!seen) tb_error("no EvtSqResumed");
+      wait_cqe_written(cmds[0], $sformatf("resume with one credit, read of %0d", count));
+      release_cq(1);
+      wait_sq_idle(1);
+    end
+
+    // the same, with the SQ deleted instead and another created on CQ 1
+    fill_to_one_credit(1);
+    fail_next_sqe(1, slot);
+    events_before = fw_event_count(EvtSqeFetchError);
+    host_submit(meet_cmd(1));
+    wait_event(EvtSqeFetchError, events_before, MeetLimit, seen);
+    if (!seen) tb_error("no EvtSqeFetchError");
+    sqe_fetch_rewind(1, slot);
+    events_before = fw_event_count(EvtSqDeleted);
+    fw_queue_cmd(QopDeleteSq, 1, 0, '0);
+    wait_event(EvtSqDeleted, events_before, MeetLimit, seen);
+    if (!seen) tb_error("no EvtSqDeleted");
+    if (forget_unfetched(1) != 1) tb_error("the failed SQE was not the only one left");
+    model_drop_sq(1);
+    host_create_pair(2, 16, 2, 0, 0, 1);
+    cmds.delete();
+    cmds.push_back(meet_cmd(2));
+    host_submit(cmds[0]);
+    wait_cqe_written(cmds[0], "SQ 2 on the credit left by deleted SQ 1");
+    release_cq(1);
+  endtask
+
+  // Admin CQ head at 1 and an Asynchronous Event Request held at the
+  // disable, then enable and Identify
+  task automatic test_disable_admin_held();
+    int unsigned acq_sizes[4] = '{32, 2, 4, 3};
+    tb_cmd cmd;
+    hnv_sqe_t sqe;
+    longint unsigned rdy_low, start;
+    knobs_fast();
+    apply_reset();
+    start_processes();
+    repeat (4) @(posedge vif.clk);
+    fw_bring_up();
+    fw_hold_opcode = AdmAsyncEvent;
+    foreach (acq_sizes[round]) begin
+      host_enable(8, acq_sizes[round]);
+      sqe = '0;
+      sqe.cdw0.opcode = AdmIdentify;
+      cmd = build_raw(0, sqe);
+      host_submit(cmd);
+      host_wait(cmd, MeetLimit);
+      if (cmd.state != CmdDone) begin
+        tb_error($sformatf("round %0d: Identify after enable did not complete", round));
+        break;
+      end
+      start = cycle;
+      while (cqs[0].db_head != 1 && cycle - start < MeetLimit) @(posedge vif.clk);
+      if (cqs[0].db_head != 1) tb_error("admin CQ head doorbell never reached 1");
+
+      sqe = '0;
+      sqe.cdw0.opcode = AdmAsyncEvent;
+      host_submit(build_raw(0, sqe));
+      start = cycle;
+      while (fw_held.size() == 0 && cycle - start < MeetLimit) @(posedge vif.clk);
+      if (fw_held.size() == 0) tb_error("Asynchronous Event Request never reached firmware");
+
+      host_disable(rdy_low);
+      forget_all();
+      disable_pending = 0;
+      if (fw_held.size() != 0) tb_error("firmware still holds the request after the drain");
+    end
+
+    // I/O after the last enable
+    host_enable(8, 2);
+    host_create_pair(1, 16, 1);
+    for (int unsigned i = 0; i < 8; i++) run_one(meet_cmd(1));
+    fw_hold_opcode = -1;
+  endtask
+
+  // Two-entry admin CQ with an Asynchronous Event Request held, then admin
+  // commands that must be fetched and completed
+  task automatic test_admin_cq_two_entries();
+    tb_cmd held, cmd;
+    hnv_sqe_t sqe;
+    longint unsigned start;
+    knobs_fast();
+    apply_reset();
+    start_processes();
+    repeat (4) @(posedge vif.clk);
+    fw_bring_up();
+    fw_hold_opcode = AdmAsyncEvent;
+    host_enable(8, 2);
+
+    sqe = '0;
+    sqe.cdw0.opcode = AdmAsyncEvent;
+    held = build_raw(0, sqe);
+    host_submit(held);
+    start = cycle;
+    while (fw_held.size() == 0 && cycle - start < MeetLimit) @(posedge vif.clk);
+    if (fw_held.size() == 0) tb_error("Asynchronous Event Request never reached firmware");
+
+    sqe = '0;
+    sqe.cdw0.opcode = AdmIdentify;
+    cmd = build_raw(0, sqe);
+    host_submit(cmd);
+    host_wait(cmd, MeetLimit);
+    if (cmd.state != CmdDone) begin
+      $display("  Identify behind the held request: state %s", cmd.state.name());
+    end else begin
+      host_create_pair(1, 16, 1);
+      for (int unsigned i = 0; i < 4; i++) run_one(meet_cmd(1));
+    end
+
+    // firmware answers the request at last
+    foreach (fw_held[i])
+      fw_complete(fw_held[i].tag, fw_policy_status(0, fw_held[i].sqe),
+                  fw_policy_dw0(0, fw_held[i].sqe));
+    fw_held.delete();
+    host_wait(held, MeetLimit);
+    fw_hold_opcode = -1;
+  endtask
+
+  // Resume written while later reads of the halted SQ are still out, with
+  // doorbells during the halt and a CQ whose credit cuts reads
+  task automatic test_resume_before_reads_return();
+    int unsigned slot, events_before, early;
+    longint unsigned base;
+    bit seen;
+    knobs_fast();
+    fw_auto_resume = 1;
+    check_resume_order = 1;
+    host_sqe_rd_lat_extra = 300;
+    host_sqe_slow_sq = 1;
+    bring_up();
+    host_create_pair(1, 64, 1, 0, 20);
+    host_create_pair(2, 64, 2);
+    early = 0;
+    for (int unsigned round = 0; round < 6; round++) begin
+      slot = (sqs[1].tail + 8 * (round % 3) + round) % 64;
+      base = sqs[1].base + slot * SqeBytes;
+      host_errs.push_back('{lo: base, hi: base + SqeBytes, resp: round[0] ? AxiRespDecerr :
+                            AxiRespSlverr, on_read: 1, on_write: 0});
+      events_before = fw_event_count(EvtSqeFetchError);
+      for (int unsigned i = 0; i < 32; i++) begin
+        host_place(meet_cmd(1));
+        if (unrung[1].size() >= 8) host_ring(1);
+      end
+      host_ring(1);
+      place_reads(2, 8, 64'h8_0000 + 64'(round) * 64, 0);
+      wait_event(EvtSqeFetchError, events_before, MeetLimit, seen);
+      if (!seen) begin
+        tb_error("no EvtSqeFetchError");
+        continue;
+      end
+      if (sqe_reads_open_sq[1] != 0) early++;
+
+      // doorbells while the SQ is halted
+      for (int unsigned i = 0; i < 4; i++) begin
+        host_place(meet_cmd(1));
+        host_ring(1);
+      end
+      wait_event(EvtSqResumed, fw_event_count(EvtSqeFetchError) - 1, MeetLimit, seen);
+      if (!seen) tb_error("no EvtSqResumed");
+      wait_sq_idle(1);
+    end
+    $display("  %0d of 6 halts with later reads of the SQ still open", early);
+    if (early == 0) tb_error("no resume was written before the later reads returned");
+    fw_auto_resume = 0;
+    host_sqe_rd_lat_extra = 0;
+    host_sqe_slow_sq = -1;
+  endtask
+
+  // URGENT SQ ON A SHARED CQ
+  // The urgent SQ shares CQ 1 with eight loaded normal SQs whose commands
+  // hold every slot of it, so the specification's urgent bound does not
+  // apply and the figure is reported only.
+
+  task automatic test_urgent_shared_cq();
+    localparam int unsigned Normal = 32;
+    localparam int unsigned Urgent = Normal + 1;
+    int unsigned normal[$];
+    int unsigned index, worst, cycles, held;
+    tb_cmd cmd;
+    longint unsigned start;
+    index = seed_index();
+    knobs_fast();
+    be_lat_min = 4000;
+    be_lat_max = 4000 + 400 * index;
+    bring_up(1);
+    host_create_pair(1, 64, 1, 1 + index % 3, 64);
+    normal.push_back(1);
+    for (int unsigned q = 2; q <= Normal; q++) begin
+      host_create_pair(q, 64, q, 1 + (q + index) % 3, 64, (q <= 8) ? 1 : 0);
+      normal.push_back(q);
+    end
+    host_create_pair(Urgent, 32, 1, QprioUrgent, 0, 1);
+    load_stop = 0;
+    load_depth = 40;
+    fork
+      load_flushes(normal);
+    join_none
+
+    // CQ 1 full of reservations and the normal pool nearly exhausted
+    start = cycle;
+    do begin
+      repeat (100) @(posedge vif.clk);
+      held = 0;
+      foreach (cmd_live[k])
+        if (cmd_live[k].sqid != 0 && cmd_live[k].sqid != Urgent && cmd_live[k].state == CmdFetched)
+          held++;
+    end while (held + 8 < NormalContexts - HnvDefaultCfg.urgent_ctx && cycle - start < 200000);
+    $display("  %0d normal commands fetched after %0d cycles", held, cycle - start);
+
+    worst = 0;
+    for (int unsigned i = 0; i < 8; i++) begin
+      cmd = build_rw(Urgent, OpcRead, Ns4k, 64'(i) * 8 + 64'(index) * 1024, 0, layout_default());
+      host_submit(cmd);
+      while (cmd.fetch_cycle == 0 && cycle - cmd.db_cycle < 60000) @(posedge vif.clk);
+      if (cmd.fetch_cycle == 0) begin
+        tb_error("urgent SQE on the shared CQ not fetched within 60,000 cycles");
+        break;
+      end
+      cycles = int'(cmd.fetch_cycle - cmd.db_cycle);
+      $display("  urgent SQE %0d fetched after %0d cycles", i, cycles);
+      if (cycles > worst) worst = cycles;
+      repeat (urange(100, 2000)) @(posedge vif.clk);
+    end
+    load_stop = 1;
+    be_lat_min = 1;
+    be_lat_max = 1;
+    $display("METRIC urgent_shared_cq_fetch_cycles %0d seed_index %0d", worst, index);
+  endtask
+
+  // DISPATCH
+
+  task automatic run_test_queues(input string name, output bit found);
+    found = 1;
+    case (name)
+      "sq_doorbell_meets_fetch": test_sq_doorbell_meets_fetch();
+      "cq_doorbell_meets_cqe": test_cq_doorbell_meets_cqe();
+      "delete_meets_traffic": test_delete_meets_traffic();
+      "halt_meets_doorbell": test_halt_meets_doorbell();
+      "doorbell_wrap_sizes": test_doorbell_wrap_sizes();
+      "cq_full_1024": test_cq_full_1024();
+      "doorbells_all_queues": test_doorbells_all_queues();
+      "credit_fetch_error": test_credit_fetch_error();
+      "disable_admin_held": test_disable_admin_held();
+      "admin_cq_two_entries": test_admin_cq_two_entries();
+      "resume_before_reads_return": test_resume_before_reads_return();
+      "urgent_shared_cq": test_urgent_shared_cq();
+      default: found = 0;
+    endcase
+  endtask
