@@ -8,13 +8,22 @@
   longint unsigned meet_lba = 0;
   int unsigned     meet_hist[int];
   int unsigned     race_taken, race_refused;
+  bit              race_last_taken;
+  int              race_refused_max, race_taken_min;  // offsets from the AR of the first read
   bit              meet_stop;
   int unsigned     meet_running;
   bit              storm_stop[NumQueuesMax];
   bit              storm_busy[NumQueuesMax];
 
-  // Flushes, with a 512-byte Read now and then, each on its own LBA
+  // Flushes, with a 512-byte Read now and then, each on its own LBA. On
+  // the admin SQ an Identify, which firmware completes.
   function automatic tb_cmd meet_cmd(int unsigned q);
+    hnv_sqe_t sqe;
+    if (q == 0) begin
+      sqe = '0;
+      sqe.cdw0.opcode = AdmIdentify;
+      return build_raw(0, sqe);
+    end
     meet_lba += 8;
     if (meet_lba % 32 == 0) return build_rw(q, OpcRead, Ns512, meet_lba, 0, layout_default());
     return build_flush(q, Ns4k);
@@ -37,7 +46,8 @@
     string line;
     line = "";
     for (int offset = low; offset <= high; offset++) begin
-      line = {line, $sformatf(" %0d:%0d", offset, meet_hist.exists(offset) ? meet_hist[offset] : 0)};
+      line = {line, $sformatf(" %0d:%0d", offset,
+                              meet_hist.exists(offset) ? meet_hist[offset] : 0)};
       if (!meet_hist.exists(offset))
         tb_error($sformatf("%s: no doorbell at offset %0d", what, offset));
     end
@@ -138,6 +148,7 @@
 
     if (fw_event_count(EvtDoorbellValue) != refusals) begin
       race_refused++;
+      race_last_taken = 0;
       index = last_event(EvtDoorbellValue);
       if (fw_events[index].event_word.arg != 24'(q))
         tb_error($sformatf("EvtDoorbellValue argument %h, expected SQ %0d",
@@ -159,6 +170,7 @@
       host_ring(q);
     end else if (placed[0].fetch_cycle != 0) begin
       race_taken++;
+      race_last_taken = 1;
       repeat (200) @(posedge vif.clk);
       if (fw_event_count(EvtDoorbellValue) != refusals)
         tb_error($sformatf("SQ %0d doorbell both refused and fetched", q));
@@ -179,6 +191,8 @@
     lead_cycles(q, lead);
     race_taken = 0;
     race_refused = 0;
+    race_refused_max = -1000;
+    race_taken_min = 1000;
     for (int unsigned delay = 0; delay <= lead + 24; delay++)
       for (int unsigned kind = 0; kind < 3; kind++) begin
         ahead = 1 + (delay + kind) % span;
@@ -207,11 +221,16 @@
 
         wait_fetched(first);
         meet_note(stamp, first.fetch_cycle);
+        if (kind == 1 && race_last_taken && int'(stamp - first.fetch_cycle) < race_taken_min)
+          race_taken_min = int'(stamp - first.fetch_cycle);
+        if (kind == 1 && !race_last_taken && int'(stamp - first.fetch_cycle) > race_refused_max)
+          race_refused_max = int'(stamp - first.fetch_cycle);
         wait_sq_idle(q);
       end
     if (with_race)
-      $display("  SQ %0d: %0d doorbells past the fetched head taken, %0d refused", q, race_taken,
-               race_refused);
+      $display("%s", $sformatf({"  SQ %0d: %0d doorbells past the fetched head taken, from ",
+                                "offset %0d, %0d refused, up to offset %0d"}, q, race_taken,
+                               race_taken_min, race_refused, race_refused_max));
     meet_require($sformatf("SQ %0d of %0d entries, lead %0d", q, entries, lead), 0, 20);
   endtask
 
@@ -283,6 +302,7 @@
             for (int unsigned i = 0; i < 40; i++) begin
               ring_cq(cq, cqs[cq].db_head);
               stamps.push_back(cqs[cq].db_stamp);
+              repeat (urange(0, 2)) @(posedge vif.clk);
             end
           end
           default: begin
@@ -290,6 +310,7 @@
             for (int unsigned i = 0; i < 12; i++) begin
               ring_cq(cq, cqs[cq].db_head);
               stamps.push_back(cqs[cq].db_stamp);
+              repeat (urange(0, 2)) @(posedge vif.clk);
             end
             host_consume(cq, taken);
             ring_cq(cq, cqs[cq].head);
@@ -323,17 +344,24 @@
                            writes.size()), -2, 2);
   endtask
 
+  // The admin CQ of three entries comes last. Admin commands take no CQ
+  // credit, so there its CQEs wait for room at the issue stage.
   task automatic test_cq_doorbell_meets_cqe();
     knobs_fast();
     be_lat_min = 1;
     be_lat_max = 40;
-    bring_up();
+    apply_reset();
+    start_processes();
+    repeat (4) @(posedge vif.clk);
+    fw_bring_up();
+    host_enable(16, 3);
     host_create_pair(1, 16, 1, 0, 2);
     host_create_pair(2, 16, 1, 0, 0, 1);
     host_create_pair(3, 16, 3, 0, 3);
     host_create_pair(4, 16, 3, 0, 0, 3);
     cq_meet_sweep(1, '{1, 2});
     cq_meet_sweep(3, '{3, 4});
+    cq_meet_sweep(0, '{0});
   endtask
 
   // DELETION MEETING DOORBELLS AND CQES
