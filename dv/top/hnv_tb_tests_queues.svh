@@ -402,6 +402,7 @@
 
   task automatic delete_sq_storming(input int unsigned q);
     int unsigned events_before, refused_before, dropped;
+    longint unsigned stamp;
     bit seen;
     events_before = fw_event_count(EvtSqDeleted);
     fw_queue_cmd(QopDeleteSq, q, 0, '0);
@@ -409,14 +410,20 @@
     wait_event(EvtSqDeleted, events_before, 200000, seen);
     if (!seen) tb_error($sformatf("no EvtSqDeleted for SQ %0d", q));
 
-    // doorbells after the deletion name a queue that does not exist
-    refused_before = fw_event_count(EvtDoorbellReg);
-    repeat (200) @(posedge vif.clk);
     storm_end(q);
     wait_sq_gone(q);
     dropped = forget_unfetched(q);
-    $display("  SQ %0d deleted with %0d SQEs never fetched, %0d doorbells refused after it", q,
-             dropped, fw_event_count(EvtDoorbellReg) - refused_before);
+    $display("  SQ %0d deleted with %0d SQEs never fetched", q, dropped);
+
+    // a doorbell after the deletion names a queue that does not exist
+    refused_before = fw_event_count(EvtDoorbellReg);
+    ring_sq(q, sqs[q].tail, 0, stamp);
+    repeat (300) @(posedge vif.clk);
+    if (fw_event_count(EvtDoorbellReg) != refused_before + 1)
+      tb_error($sformatf("tail doorbell of deleted SQ %0d raised no EvtDoorbellReg", q));
+    else if (fw_events[last_event(EvtDoorbellReg)].event_word.arg != 24'(2 * q))
+      tb_error($sformatf("EvtDoorbellReg argument %h, expected %h",
+                         fw_events[last_event(EvtDoorbellReg)].event_word.arg, 2 * q));
     model_drop_sq(q);
   endtask
 
@@ -435,6 +442,7 @@
   task automatic test_delete_meets_traffic();
     bit released, seen;
     int unsigned events_before, refused_before;
+    longint unsigned start;
     knobs_fast();
     host_rd_lat_max = 100;
     be_lat_min = 100;
@@ -454,9 +462,17 @@
       // SQ 1 goes while its doorbells and CQEs keep coming
       delete_sq_storming(1);
 
-      // SQ 2 with its CQEs piling up in CQ 1, then CQ 1 under head doorbells
+      // SQ 2 fills CQ 1, which needs every credit back from the grants of
+      // deleted SQ 1, then goes with its CQEs held, then CQ 1 goes under
+      // head doorbells
       host_cq_hold_one[1] = 1;
       storm_end(3);
+      start = cycle;
+      while (cqs[1].arrived < cqs[1].entries - 1 && cycle - start < MeetLimit)
+        @(posedge vif.clk);
+      if (cqs[1].arrived != cqs[1].entries - 1)
+        tb_error($sformatf("CQ 1 holds %0d CQEs after SQ 1 was deleted, expected %0d",
+                           cqs[1].arrived, cqs[1].entries - 1));
       delete_sq_storming(2);
       released = 0;
       events_before = fw_event_count(EvtCqDeleted);
