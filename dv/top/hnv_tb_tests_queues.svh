@@ -571,6 +571,8 @@
       wait_sq_idle(1);
     end
     meet_require($sformatf("SQ 1 halted, lead %0d", lead), 0, 20);
+    host_sqe_rd_lat_extra = 0;
+    check_full_credit(1);
     fw_auto_resume = 0;
     host_sqe_rd_lat_extra = 0;
     host_sqe_slow_sq = -1;
@@ -799,6 +801,31 @@
     repeat (50) @(posedge vif.clk);
   endtask
 
+  // With its CQ held, an idle SQ must fill every slot of that CQ, which
+  // shows that no credit of the CQ was lost
+  task automatic check_full_credit(input int unsigned q);
+    int unsigned cq, slots, count;
+    longint unsigned start;
+    cq = sqs[q].cqid;
+    slots = cqs[cq].entries - 1;
+    count = (slots + 2 < sqs[q].entries - 1) ? slots + 2 : sqs[q].entries - 1;
+    wait_sq_idle(q);
+    host_cq_hold_one[cq] = 1;
+    for (int unsigned i = 0; i < count; i++) begin
+      host_place(meet_cmd(q));
+      if (unrung[q].size() >= 8) host_ring(q);
+    end
+    host_ring(q);
+    start = cycle;
+    while (cqs[cq].arrived < slots && cycle - start < MeetLimit) @(posedge vif.clk);
+    repeat (500) @(posedge vif.clk);
+    if (cqs[cq].arrived != slots)
+      tb_error($sformatf("SQ %0d fills CQ %0d with %0d CQEs, expected %0d", q, cq,
+                         cqs[cq].arrived, slots));
+    release_cq(cq);
+    wait_sq_idle(q);
+  endtask
+
   task automatic fail_next_sqe(input int unsigned q, output int unsigned slot);
     longint unsigned base;
     slot = sqs[q].tail;
@@ -858,6 +885,7 @@
     host_submit(cmds[0]);
     wait_cqe_written(cmds[0], "SQ 2 on the credit left by deleted SQ 1");
     release_cq(1);
+    check_full_credit(2);
   endtask
 
   // Admin CQ head at 1 and an Asynchronous Event Request held at the
@@ -905,6 +933,7 @@
     host_enable(8, 2);
     host_create_pair(1, 16, 1);
     for (int unsigned i = 0; i < 8; i++) run_one(meet_cmd(1));
+    check_full_credit(1);
     fw_hold_opcode = -1;
   endtask
 
@@ -996,6 +1025,7 @@
     end
     $display("  %0d of 6 halts with later reads of the SQ still open", early);
     if (early == 0) tb_error("no resume was written before the later reads returned");
+    check_full_credit(1);
     fw_auto_resume = 0;
     host_sqe_rd_lat_extra = 0;
     host_sqe_slow_sq = -1;
