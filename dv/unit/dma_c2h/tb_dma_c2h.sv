@@ -220,6 +220,54 @@ module tb_dma_c2h;
     end
   endtask
 
+  // RESPONSE AFTER THE LAST B
+  // A transfer response may be raised only when every host write of its
+  // transfer had its B taken in an earlier cycle. The check runs in the first
+  // cycle the response is valid, before the B of that cycle is counted.
+  int unsigned last_b_cycle   [int];
+  bit          rsp_raised     [int];
+  bit          rsp_held;
+  int unsigned stop_cycle;
+  int unsigned late_b_answers;
+  int unsigned late_b_gap_min;
+
+  function automatic void check_rsp_after_b(input hnv_xfer_rsp_t answer);
+    int id;
+    if (!tag_owner.exists(int'(answer.tag))) return;
+    id = tag_owner[int'(answer.tag)][0];
+    rsp_raised[id] = 1;
+    if (xfers[id].writes_open != 0)
+      fail($sformatf(
+           "tag %0d response valid with %0d host writes open", answer.tag, xfers[id].writes_open));
+    if (ctrl.stop && last_b_cycle.exists(id) && last_b_cycle[id] >= stop_cycle) begin
+      late_b_answers++;
+      if (late_b_gap_min == 0 || cycle - last_b_cycle[id] < late_b_gap_min)
+        late_b_gap_min = cycle - last_b_cycle[id];
+    end
+  endfunction
+
+  // STOP WITH LATE HOST B
+  // Every host B comes 1,500 cycles after its last W beat, and the stop is
+  // raised while at least 16 writes wait for theirs.
+  task automatic stop_with_late_b();
+    while (!(xfers_made > num_xfers / 2 && host_bs.size() >= 16)) @(posedge clk);
+    stop_cycle = cycle;
+    ctrl.stop <= 1'b1;
+    foreach (xfers[i]) if (!xfers[i].done) xfers[i].stopped = 1;
+    while (!(seg_queue.size() == 0 && open_xfers() == 0 && !seg_valid)) @(posedge clk);
+    repeat (3) @(posedge clk);
+    if (!idle) fail("not idle after every transfer answered at stop");
+    $display("stop in cycle %0d: %0d answers after a B of the stop, the closest %0d cycles after",
+             stop_cycle, late_b_answers, late_b_gap_min);
+    if (late_b_answers == 0) fail("no transfer answered in the stop waited for a B");
+    ctrl.reinit <= 1'b1;
+    ctrl.stop   <= 1'b0;
+    @(posedge clk);
+    ctrl.reinit <= 1'b0;
+    clear_models();
+    num_xfers = xfers_made + 40;
+  endtask
+
   // W BEAT CHECK
   task automatic check_w(input hnv_host_w_t beat);
     host_aw_t head;
@@ -313,6 +361,8 @@ module tb_dma_c2h;
         ha.id = host_owner.exists(line) ? host_owner[line] : -1;
         if (ha.id < 0) fail($sformatf("host AW to %0h outside every segment", aw.addr));
         else xfers[ha.id].writes_open++;
+        if (ha.id >= 0 && rsp_raised.exists(ha.id))
+          fail($sformatf("host AW to %0h after the response of its transfer", aw.addr));
         host_aws.push_back(ha);
       end
       // The whole payload is staged before the AW, so a burst never pauses
@@ -322,12 +372,15 @@ module tb_dma_c2h;
         check_w(w);
         count_w_beat();
       end
+      if (rsp_valid && !rsp_held) check_rsp_after_b(rsp);
+      rsp_held = rsp_valid && !rsp_fire;
       if (b_fire) begin
         host_b_t hb;
         hb = host_bs[b_index];
         host_bs.delete(b_index);
         id_open[int'(hb.id)] = 0;
         if (hb.xfer >= 0) begin
+          last_b_cycle[hb.xfer] = cycle;
           xfers[hb.xfer].writes_open--;
           if (hb.resp != 2'b00) xfers[hb.xfer].host_err = 1;
         end
@@ -393,6 +446,14 @@ module tb_dma_c2h;
       buf_err_pct = 0;
       bucket_pct = 0;
     end
+    if (mode == "stop_late_b") begin
+      num_xfers = 120;
+      ready_pct = 100;
+      host_delay = 1500;
+      fixed_delay = 1;
+      host_err_pct = 0;
+      buf_err_pct = 0;
+    end
     buf_ar_ready = 0;
     buf_r_valid = 0;
     buf_r = '0;
@@ -406,6 +467,7 @@ module tb_dma_c2h;
     last_progress = cycle;
     fork
       if (mode == "drain_flush") drain_flush_stops();
+      else if (mode == "stop_late_b") stop_with_late_b();
       else stop_or_reset();
     join_none
     finish_test();
