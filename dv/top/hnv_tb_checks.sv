@@ -139,4 +139,15 @@ module hnv_tb_checks
     end
   end
 
+  // TRANSFER RESPONSES AFTER HOST B
+
+  hnv_tb_xrsp_check u_xrsp_check (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .host_req_i(host_req_i),
+      .host_rsp_i(host_rsp_i),
+      .be_req_i  (be_req_i),
+      .be_rsp_i  (be_rsp_i)
+  );
+
 endmodule
