@@ -406,6 +406,42 @@
     test_disable_port(port);
   endtask
 
+  // Read data writes wait 2,000 cycles or more for their B, so the transfers
+  // that the disable aborts still have host writes open
+  task automatic test_disable_late_b();
+    int unsigned waited;
+    knobs_fast();
+    host_b_lat_min = 2000;
+    host_b_lat_max = 3000;
+    be_xfer_min = 4096;
+    be_xfer_max = 16384;
+    bring_up();
+    for (int unsigned q = 1; q <= 2; q++) host_create_pair(q, 64, q);
+    for (int i = 0; i < 24; i++)
+      host_place(build_rw(1 + i % 2, OpcRead, Ns4k, 64 * i, 15, layout_random()));
+    for (int unsigned q = 1; q <= 2; q++) host_ring(q);
+
+    waited = 0;
+    while (!(host_writes_open >= 16 && be_open_xfers >= 2) && waited < 60000) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+    $display("  at the disable: %0d host data writes without B, %0d transfers open",
+             host_writes_open, be_open_xfers);
+    if (host_writes_open < 16 || be_open_xfers < 2)
+      tb_error("the disable found no transfers with host writes waiting for B");
+
+    disable_and_measure();
+    forget_all();
+    disable_pending = 0;
+
+    // reads run again after the enable
+    knobs_fast();
+    host_enable();
+    host_create_pair(1, 64, 1);
+    place_reads(1, 16, 64'h9000, 1);
+  endtask
+
   // Routed commands in the FIFO at the disable are flushed by the block
   task automatic test_disable_routed_fifo();
     bit [31:0] data;
@@ -1205,6 +1241,7 @@
     found = 1;
     case (name)
       "disable": test_disable();
+      "disable_late_b": test_disable_late_b();
       "disable_routed_fifo": test_disable_routed_fifo();
       "disable_full_cq": test_disable_full_cq();
       "disable_enable_during_drain": test_disable_enable_during_drain();
