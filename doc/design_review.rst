@@ -254,7 +254,8 @@ covers the same rule.
      - ``cpl_disable_clears_coalescer``
    * - aborted transfer answered before its B
      - B for an idle transfer
-     - ``dma_c2h_stop``
+     - ``dma_c2h_stop_late_b``, and ``top_disable_late_b`` with the
+       transfer response check of every top-level test
    * - last removal loads the head at R2
      - head overwritten
      - ``cpl_add_after_last_remove``
