@@ -517,7 +517,8 @@ is (NLB + 1) x 512 bytes, or x 4096 bytes with 4 KiB LBAs. A transfer's
 direction is its command's. A transfer response with status OK means that all
 writes of that transfer have been acknowledged at their destination, by the
 host for a Read and by the buffer for a Write. The back end may then free its
-buffer. The transfer responses of one tag come back in the order of its
+buffer. A transfer response of any other status, aborted included, also comes
+only after the B of every host write issued for that transfer. The transfer responses of one tag come back in the order of its
 transfer requests, because a response names only the tag. Responses of
 different tags come back in any order.
 
