@@ -106,6 +106,7 @@ module hnv_backend_model
     entry.media_base = media_addr(request.nsid, request.slba * lba_bytes(request.nsid));
     entry.next_offset = 0;
     entry.due = cycle + urange(be_lat_min, be_lat_max);
+    if (entry.due < be_due_at) entry.due = be_due_at;
     entry.aborted = abort_seen;
     live[request.tag] = entry;
   endfunction

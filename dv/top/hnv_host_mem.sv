@@ -172,6 +172,7 @@ module hnv_host_mem
     if (ax.id == HostIdSqe) sqe_reads_open++;
     if (ax.id == HostIdDesc) begin
       burst.due += host_desc_rd_lat_extra;
+      if (burst.due < host_desc_rd_release) burst.due = host_desc_rd_release;
       desc_reads_open++;
     end
     reads.push_back(burst);
@@ -346,6 +347,8 @@ module hnv_host_mem
       end
       if (burst.cmd != null && cqs[burst.cq].ien && burst.resp == AxiRespOkay) begin
         vec_credit[cqs[burst.cq].vector].push_back(cycle);
+        if (cqs[burst.cq].vector != 0)
+          credit_log.push_back('{stamp: cycle, vector: cqs[burst.cq].vector});
         tb_info($sformatf("CQE B for CQ %0d credits vector %0d", burst.cq, cqs[burst.cq].vector));
       end
     end else if (burst.cmd != null) begin

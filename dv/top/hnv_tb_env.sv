@@ -138,6 +138,7 @@ package hnv_tb_env_pkg;
     `include "hnv_tb_tests_acceptance.svh"
     `include "hnv_tb_tests_coverage.svh"
     `include "hnv_tb_tests_backend.svh"
+    `include "hnv_tb_tests_checks.svh"
 
     task automatic run(input string name);
       vif.rst_n <= 1'b0;

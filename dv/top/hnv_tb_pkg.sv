@@ -59,6 +59,7 @@ package hnv_tb_pkg;
   int unsigned be_xrsp_ready_pct = 100;
   int unsigned be_lat_min = 1;         // command accept to first transfer request
   int unsigned be_lat_max = 1;
+  longint unsigned be_due_at = 0;      // no command is served before this cycle
   int unsigned be_crsp_lat_min = 1;    // last transfer response (request if early) to command response
   int unsigned be_crsp_lat_max = 1;
   int unsigned be_xfer_min = 0;        // transfer size, 0 means the whole command
@@ -81,6 +82,7 @@ package hnv_tb_pkg;
   int unsigned host_sqe_rd_lat_extra = 0;  // added to the latency of SQE reads
   int          host_sqe_slow_sq = -1;  // the only SQ whose reads get it, -1 for all
   int unsigned host_desc_rd_lat_extra = 0;  // added to the latency of descriptor reads
+  longint unsigned host_desc_rd_release = 0;  // no descriptor read is answered before this cycle
   bit [1:0]    buf_err_resp = AxiRespSlverr;  // response of an injected data buffer error
   bit          fw_rcmd_hold = 0;       // firmware leaves the routed-command FIFO alone
   bit          fw_auto_resume = 0;     // firmware resumes an SQ after an SQE fetch error
@@ -541,6 +543,14 @@ package hnv_tb_pkg;
   int unsigned     msix_count[NumQueuesMax];
   longint unsigned msix_last[NumQueuesMax];
 
+  // Every credit B on vectors 1 to 128, in arrival order
+  typedef struct {
+    longint unsigned stamp;
+    int unsigned     vector;
+  } credit_stamp_t;
+
+  credit_stamp_t   credit_log[$];
+
   // Vector settings as firmware wrote them. A write is used from the next
   // request decision, so until the next handshake the sink accepts the
   // loosest of the old and new settings.
@@ -812,6 +822,7 @@ package hnv_tb_pkg;
       cqe_error_stamp[q] = 0;
     end
     vec_settings_reset();
+    credit_log.delete();
     host_errs.delete();
     buf_errs.delete();
     buf_regions.delete();

@@ -827,6 +827,7 @@
                              input bit [7:0] opcode, input int unsigned nlb, input bit sequential);
     longint unsigned next_lba[NumQueuesMax];
     foreach (next_lba[q]) next_lba[q] = 64'(q) << 20;
+    foreach (next_lba[q]) next_lba[q] += 64'(seed_index() - 1) * 4104;
     while (cycle < stop_cycle) begin
       for (int unsigned q = first; q <= last; q++) begin
         while (sqs[q].outstanding < depth && sq_free(q) > 0) begin
@@ -857,6 +858,7 @@
     be_lat_max = 28800;
     bring_up();
     random_queues(64, 64, 0, 0);
+    repeat (777 * (seed_index() - 1)) @(posedge vif.clk);
     window = 60000;
     fork
       keep_loaded(1, 64, 32, cycle + 40000 + window, OpcRead, 0, 0);
@@ -892,6 +894,7 @@
     be_xfer_max = 16384;
     bring_up();
     random_queues(4, 64, 0, 0);
+    repeat (777 * (seed_index() - 1)) @(posedge vif.clk);
     window = 60000;
     fork
       keep_loaded(1, 4, 4, cycle + 30000 + window, opcode, 31, 1);
@@ -944,6 +947,7 @@
         if (!found) run_test_acceptance(name, found);
         if (!found) run_test_coverage(name, found);
         if (!found) run_test_backend(name, found);
+        if (!found) run_test_checks(name, found);
         if (!found) tb_error($sformatf("unknown test %s", name));
       end
     endcase
