@@ -480,7 +480,16 @@ whatever its vector's count and timer.
                    if no other vector is due or requesting in that time.
                    Otherwise the vectors ahead of it in the round robin go
                    first.
+   T_due    8      A vector made due by a credit (count above THR, CD set,
+                   TIME = 0 or vector 0) has its request valid within T_due
+                   cycles in which no other request is valid on the port.
+                   One made due by a FwVectorCtrl write takes at most
+                   T_timer + T_due such cycles.
    =======  =====  ==========================================================
+
+The prescaler starts at the release of ``rst_ni`` and again at the
+reinitialization that ends a drain, and ticks every 48,000 cycles from there.
+A tick may fall one cycle either side of that count.
 
 T_timer is one scan round of 128 cycles, because the scan may have checked the
 vector in the cycle before expiry, and 3 cycles through the due flag, the

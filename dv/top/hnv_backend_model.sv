@@ -24,7 +24,10 @@ module hnv_backend_model
 
   class be_cmd;
     int unsigned     tag;
-    tb_cmd           cmd;
+    tb_cmd           cmd;         // null while its twins are not told apart
+    be_twin_tag      twin;
+    longint unsigned key;
+    bit              moved_clean;  // transfers made before the bind carry no fault
     bit              is_write;
     int unsigned     nsid;
     longint unsigned media_base;
@@ -51,10 +54,25 @@ module hnv_backend_model
 
   // COMMAND INTAKE
 
+  // Twins fetched when the request comes, with the request's FUA, less
+  // those already bound to a tag
+  function automatic void twins_of(hnv_be_cmd_t request, longint unsigned key, bit is_rw,
+                                   ref tb_cmd twins[$]);
+    twins.delete();
+    if (!be_expect.exists(key)) return;
+    foreach (be_expect[key].q[i]) begin
+      if (be_expect[key].q[i].state != CmdFetched) continue;
+      if (is_rw && be_expect[key].q[i].sqe.cdw12[30] != request.fua) continue;
+      twins.push_back(be_expect[key].q[i]);
+    end
+  endfunction
+
   function automatic void accept_cmd(hnv_be_cmd_t request);
     be_cmd entry;
-    tb_cmd cmd;
+    be_twin_tag twin;
+    tb_cmd twins[$];
     longint unsigned key;
+    int unsigned taken;
     bit is_rw;
     if (live.exists(request.tag)) begin
       tb_error($sformatf("back-end command with tag %0d already open", request.tag));
@@ -62,44 +80,41 @@ module hnv_backend_model
     end
     is_rw = request.opcode == OpcRead || request.opcode == OpcWrite;
     key = be_key(request.opcode, request.nsid, request.slba, request.nlb);
-    cmd = null;
-    if (be_expect.exists(key)) begin
-      int pick;
-      pick = -1;
-      // FUA is the one field that can tell twins apart, so a twin with the
-      // request's FUA is taken first.
-      foreach (be_expect[key].q[i]) begin
-        if (be_expect[key].q[i].state != CmdFetched) continue;
-        if (pick < 0) pick = i;
-        if (!is_rw || be_expect[key].q[i].sqe.cdw12[30] == request.fua) begin
-          pick = i;
-          break;
-        end
-      end
-      if (pick >= 0) begin
-        cmd = be_expect[key].q[pick];
-        be_expect[key].q.delete(pick);
-      end
-      if (be_expect[key].q.size() == 0) be_expect.delete(key);
-    end
-    if (cmd == null) begin
-      tb_error($sformatf("back-end command not expected: opc %02h ns %0d slba %0d nlb %0d",
-                         request.opcode, request.nsid, request.slba, request.nlb));
+    twins_of(request, key, is_rw, twins);
+
+    // twins held by tags not yet bound
+    taken = 0;
+    foreach (be_unbound[tag])
+      if (be_unbound[tag].key == key && be_unbound[tag].fua == request.fua) taken++;
+    if (twins.size() <= taken) begin
+      tb_error($sformatf("back-end command not expected: opc %02h ns %0d slba %0d nlb %0d fua %0d",
+                         request.opcode, request.nsid, request.slba, request.nlb, request.fua));
       return;
     end
-    cmd.be_seen = 1;
-    cmd.be_cycle = cycle;
-    tb_info($sformatf("back-end command tag %0d: %s", request.tag, cmd.describe()));
     be_credit[key]++;
-    if (is_rw) begin
-      if (request.fua != cmd.sqe.cdw12[30])
-        tb_error($sformatf("%s: back-end FUA %0d", cmd.describe(), request.fua));
-      if (request.lba_4k != ns_table[request.nsid-1].lba_4k)
-        tb_error($sformatf("%s: back-end LBA size flag %0d", cmd.describe(), request.lba_4k));
+    twin = new();
+    twin.tag = request.tag;
+    twin.key = key;
+    twin.fua = request.fua;
+    twin.stamp = cycle;
+    foreach (twins[i]) if (!twins[i].be_seen) twin.twins.push_back(twins[i]);
+    if (twin.twins.size() == 1) begin
+      twin.bound = twin.twins[0];
+      be_unbound[request.tag] = twin;
+      be_bind(twin, twin.twins[0]);
+    end else begin
+      be_unbound[request.tag] = twin;
+      tb_info($sformatf("back-end command tag %0d: one of %0d twins", request.tag,
+                        twin.twins.size()));
     end
+    if (is_rw && request.lba_4k != ns_table[request.nsid-1].lba_4k)
+      tb_error($sformatf("back-end tag %0d: LBA size flag %0d", request.tag, request.lba_4k));
+
     entry = new();
     entry.tag = request.tag;
-    entry.cmd = cmd;
+    entry.twin = twin;
+    entry.key = key;
+    entry.cmd = twin.bound;
     entry.is_write = request.opcode == OpcWrite;
     entry.nsid = request.nsid;
     entry.data_len = is_rw ? longint'(request.nlb + 1) * lba_bytes(request.nsid) : 0;
@@ -109,6 +124,29 @@ module hnv_backend_model
     if (entry.due < be_due_at) entry.due = be_due_at;
     entry.aborted = abort_seen;
     live[request.tag] = entry;
+    if (entry.cmd != null)
+      tb_info($sformatf("back-end command tag %0d: %s", request.tag, entry.cmd.describe()));
+  endfunction
+
+  // The command of a tag once it is bound. A buffer error of a command bound
+  // after its first transfers moves to the first byte it still moves, or,
+  // with none left, to its command response, which gives the same status.
+  function automatic tb_cmd owner(be_cmd entry);
+    if (entry.cmd == null && entry.twin != null && entry.twin.bound != null) begin
+      entry.cmd = entry.twin.bound;
+      if (entry.cmd.buf_error && entry.next_offset > 0) begin
+        entry.cmd.buf_error = 0;
+        foreach (entry.cmd.segs[i])
+          if (!entry.cmd.segs[i].bit_bucket && !entry.cmd.buf_error &&
+              entry.cmd.segs[i].offset + entry.cmd.segs[i].len > entry.next_offset) begin
+            entry.cmd.buf_error = 1;
+            entry.cmd.buf_error_offset = (entry.cmd.segs[i].offset > entry.next_offset) ?
+                entry.cmd.segs[i].offset : entry.next_offset;
+          end
+        if (!entry.cmd.buf_error) entry.moved_clean = 1;
+      end
+    end
+    return entry.cmd;
   endfunction
 
   // TRANSFERS
@@ -151,11 +189,14 @@ module hnv_backend_model
 
   function automatic be_xfer make_xfer(be_cmd entry);
     be_xfer xfer;
+    tb_cmd cmd;
     longint unsigned remaining, length;
     if (be_breach_kind >= 0) return make_breach(entry);
+    cmd = owner(entry);
     remaining = entry.data_len - entry.next_offset;
     length = (be_xfer_max == 0) ? remaining : 4 * urange(be_xfer_min / 4, be_xfer_max / 4);
     if (length == 0) length = 4;
+    if (cmd == null && length > 512) length = 512;
     if (length > remaining) length = remaining;
     xfer = new();
     xfer.has_error = 0;
@@ -165,15 +206,15 @@ module hnv_backend_model
     xfer.buf_addr = buf_alloc(length);
     entry.next_offset += length;
     xfer.offered = cycle;
-    tb_info($sformatf("back end tag %0d (%s) transfer offset %0d length %0d buffer %h", entry.tag,
-                      entry.cmd.describe(), xfer.offset, length, xfer.buf_addr));
+    tb_info($sformatf("back end tag %0d transfer offset %0d length %0d buffer %h", entry.tag,
+                      xfer.offset, length, xfer.buf_addr));
     if (!entry.is_write)
       mem_copy(SpBuffer, xfer.buf_addr, SpMedia, entry.media_base + xfer.offset, length);
     buf_regions[xfer.number] = '{lo: xfer.buf_addr, hi: xfer.buf_addr + length,
                                  to_device: entry.is_write, tag: entry.tag};
-    if (entry.cmd.buf_error && entry.cmd.buf_error_offset >= xfer.offset &&
-        entry.cmd.buf_error_offset < xfer.offset + length) begin
-      xfer.error_addr = xfer.buf_addr + entry.cmd.buf_error_offset - xfer.offset;
+    if (cmd != null && cmd.buf_error && cmd.buf_error_offset >= xfer.offset &&
+        cmd.buf_error_offset < xfer.offset + length) begin
+      xfer.error_addr = xfer.buf_addr + cmd.buf_error_offset - xfer.offset;
       xfer.has_error = 1;
       buf_errs.push_back('{lo: xfer.error_addr, hi: xfer.error_addr + 4, resp: buf_err_resp,
                            on_read: 1, on_write: 1});
@@ -199,9 +240,10 @@ module hnv_backend_model
     end
     entry = live[xrsp.tag];
     xfer = entry.open.pop_front();
+    if (entry.twin != null && entry.twin.open > 0) entry.twin.open--;
     tb_info($sformatf("back end tag %0d transfer response %0d, taken for offset %0d", xrsp.tag,
                       xrsp.status, xfer.offset));
-    if (xfer_log_on && !xfer.breach && !entry.stray)
+    if (xfer_log_on && !xfer.breach && !entry.stray && owner(entry) != null)
       xfer_log.push_back('{cmd: entry.cmd, offset: xfer.offset, length: xfer.length,
                            offered: xfer.offered, answered: cycle});
     if (xfer.breach) begin
@@ -232,7 +274,8 @@ module hnv_backend_model
 
   function automatic void command_done(be_cmd entry);
     bit success;
-    success = !entry.failed && !entry.aborted && entry.cmd.be_sc == 0;
+    success = !entry.failed && !entry.aborted && owner(entry) != null && entry.cmd.be_sc == 0 &&
+        !entry.moved_clean;
     foreach (entry.done[i]) begin
       if (success)
         mem_copy(SpMedia, entry.media_base + entry.done[i].offset, SpBuffer,
@@ -269,13 +312,39 @@ module hnv_backend_model
 
   // SCHEDULING
 
+  // A tag not yet bound moves data only while no other unbound tag of its
+  // twins has a transfer open, so the host can tell which command it serves.
+  function automatic bit twin_busy(be_cmd entry);
+    if (owner(entry) != null || entry.twin == null) return 0;
+    foreach (live[tag])
+      if (live[tag] != entry && live[tag].twin != null && live[tag].cmd == null &&
+          live[tag].twin.bound == null && live[tag].key == entry.key &&
+          (live[tag].twin.open > 0 || xreq_owner == live[tag]))
+        return 1;
+    return 0;
+  endfunction
+
+  // The command that a command response answers. A tag still unbound there
+  // moved no data the host saw, and it can take any twin left only if every
+  // one of them would get the same response.
+  function automatic tb_cmd crsp_owner(be_cmd entry);
+    if (owner(entry) != null || entry.aborted || entry.twin == null) return entry.cmd;
+    if (entry.twin.twins.size() == 0 || !be_twins_alike(entry.twin)) begin
+      tb_error($sformatf("back-end tag %0d answered with %0d twins left that it cannot tell apart",
+                         entry.tag, entry.twin.twins.size()));
+      return null;
+    end
+    be_bind(entry.twin, entry.twin.twins[0]);
+    return owner(entry);
+  endfunction
+
   function automatic be_cmd next_xfer_owner();
     be_cmd ready[$];
     foreach (live[tag]) begin
       be_cmd entry;
       entry = live[tag];
       if (!entry.aborted && entry.next_offset < entry.data_len && entry.due <= cycle + 1 &&
-          entry.open.size() < be_xfer_open_max)
+          entry.open.size() < be_xfer_open_max && !twin_busy(entry))
         ready.push_back(entry);
     end
     if (ready.size() == 0) return null;
@@ -319,14 +388,15 @@ module hnv_backend_model
         if (be_crsp_early && xreq_owner.next_offset == xreq_owner.data_len)
           xreq_owner.due = cycle + urange(be_crsp_lat_min, be_crsp_lat_max);
         xreq_owner.open.push_back(xreq_pending);
+        if (xreq_owner.twin != null) xreq_owner.twin.open++;
         xreq_pending = null;
         xreq_owner = null;
       end
       if (req_i.xrsp_valid && rsp_o.xrsp_ready) xfer_response(req_i.xrsp);
       if (rsp_o.crsp_valid && req_i.crsp_ready) begin
         last_be_crsp = cycle;
-        be_crsp_note(crsp_pending.cmd);
-        crsp_pending.cmd.be_crsp_cycle = cycle;
+        be_crsp_done[crsp_pending.key].push_back(cycle);
+        if (crsp_pending.cmd != null) crsp_pending.cmd.be_crsp_cycle = cycle;
         if (crsp_pending.open.size() != 0) begin
           be_crsp_early_count++;
           crsp_pending.crsp_taken = 1;
@@ -363,19 +433,28 @@ module hnv_backend_model
         if (entry != null) begin
           crsp_pending = entry;
           entry.crsp_sent = 1;
+          void'(crsp_owner(entry));
         end
       end
       rsp_o.crsp_valid <= crsp_pending != null;
       if (crsp_pending != null) begin
         rsp_o.crsp.tag <= crsp_pending.tag[TagW-1:0];
-        rsp_o.crsp.sct <= crsp_pending.aborted ? SctGeneric : crsp_pending.cmd.be_sct;
-        rsp_o.crsp.sc <= crsp_pending.aborted ? 8'h07 : crsp_pending.cmd.be_sc;
+        if (crsp_pending.aborted || crsp_pending.cmd == null) begin
+          rsp_o.crsp.sct <= SctGeneric;
+          rsp_o.crsp.sc <= crsp_pending.aborted ? 8'h07 : ScInternalError;
+        end else if (crsp_pending.moved_clean) begin
+          rsp_o.crsp.sct <= SctGeneric;
+          rsp_o.crsp.sc <= ScInternalError;
+        end else begin
+          rsp_o.crsp.sct <= crsp_pending.cmd.be_sct;
+          rsp_o.crsp.sc <= crsp_pending.cmd.be_sc;
+        end
       end
 
       if (dump_request)
         foreach (live[tag])
           $display("  back end tag %0d (%s): offset %0d of %0d, %0d open, aborted %0d, response sent %0d",
-                   tag, live[tag].stray ? "stray" : live[tag].cmd.describe(), live[tag].next_offset,
+                   tag, live[tag].stray ? "stray" : live[tag].cmd == null ? "twin" : live[tag].cmd.describe(), live[tag].next_offset,
                    live[tag].data_len, live[tag].open.size(), live[tag].aborted,
                    live[tag].crsp_sent);
       be_open_commands = live.num() - (be_stray_tag >= 0 && live.exists(be_stray_tag));

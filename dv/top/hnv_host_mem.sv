@@ -129,10 +129,11 @@ module hnv_host_mem
       return;
     end
     cmd = data_page_owner[page];
+    be_bind_by_data(cmd);
     if (!cmd.is_write || !cmd.exp_data || cmd.state != CmdFetched ||
-        !(be_reached(cmd) || cmd.fw_moves_data)) begin
+        !(cmd.be_seen || cmd.fw_moves_data)) begin
       tb_error($sformatf("%s: unexpected data read at %h (state %s, back end %0d)", cmd.describe(),
-                         ax.addr, cmd.state.name(), be_reached(cmd)));
+                         ax.addr, cmd.state.name(), cmd.be_seen));
       return;
     end
     lo = (page << 12) + cmd.page_lo[page];
@@ -220,10 +221,11 @@ module hnv_host_mem
         tb_error($sformatf("data write at %h outside every command", ax.addr));
       end else begin
         cmd = data_page_owner[page];
+        be_bind_by_data(cmd);
         if (!cmd.is_read || !cmd.exp_data || cmd.state != CmdFetched ||
-            !(be_reached(cmd) || cmd.fw_moves_data))
+            !(cmd.be_seen || cmd.fw_moves_data))
           tb_error($sformatf("%s: unexpected data write at %h (state %s, back end %0d)",
-                             cmd.describe(), ax.addr, cmd.state.name(), be_reached(cmd)));
+                             cmd.describe(), ax.addr, cmd.state.name(), cmd.be_seen));
         burst.cmd = cmd;
         cmd.data_aw_open++;
         host_writes_open++;

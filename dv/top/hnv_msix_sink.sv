@@ -11,10 +11,11 @@ module hnv_msix_sink
 );
 
   // An interrupt must follow the B of a CQE that credited its vector. The
-  // block counts a credit a few cycles after its B, so a request covers for
-  // certain only credits older than CreditSlack. A younger one may still be
-  // counted later and raise one more request, by threshold or by timer, so it
-  // stays as a grace credit until a later request has surely covered it.
+  // block counts a credit some cycles after its B, and the specification
+  // states no bound for that delay, so a request covers for certain only
+  // credits older than CreditSlack. A younger one may still be counted later
+  // and raise one more request, by threshold or by timer, so it stays as a
+  // grace credit until a later request has surely covered it.
   localparam int unsigned CreditSlack = 64;
 
   // Earliest cycle in which the vector's timer can have started. It starts
@@ -44,6 +45,51 @@ module hnv_msix_sink
                          vec_time_loose[vector]));
   endfunction
 
+  // A timer request is due by T_timer + N cycles after the timer has run
+  // TIME units, and the timer starts at the count of the first credit after
+  // the handshake. Only credits whose B came at or after the handshake surely
+  // started it, and each may be counted up to CreditSlack cycles after its
+  // B. N counts every credit and FwVectorCtrl write that may fall between the
+  // earliest expiry and now. The rule holds only while no other vector is due
+  // or requesting, and a drain clears the timers.
+  localparam int unsigned TimerScan = 131;  // T_timer
+
+  longint unsigned time_high[NumQueuesMax];  // largest TIME since the handshake
+  longint unsigned valid_first[NumQueuesMax];  // first valid cycle since the handshake
+  longint unsigned valid_last[NumQueuesMax];
+  bit              late_reported[NumQueuesMax];
+
+  function automatic int unsigned window_events(longint unsigned from);
+    int unsigned count;
+    count = 0;
+    for (int i = credit_log.size() - 1; i >= 0 && credit_log[i].stamp + CreditSlack >= from; i--)
+      count++;
+    for (int i = vec_write_log.size() - 1; i >= 0 && vec_write_log[i] + CreditSlack >= from; i--)
+      count++;
+    return count;
+  endfunction
+
+  function automatic void check_timer_late(int unsigned vector);
+    longint unsigned first_sure, expiry_low, deadline;
+    int unsigned events;
+    if (vector == 0 || late_reported[vector] || disable_pending) return;
+    if (vec_cd_loose[vector] || vec_time_loose[vector] == 0 || vec_credit[vector].size() == 0)
+      return;
+    if (valid_first[vector] != 0) return;
+    first_sure = vec_credit[vector][0];
+    deadline = first_sure + CreditSlack + time_high[vector] * CyclesPer100us + TimerScan;
+    if (cycle <= deadline) return;
+    expiry_low = msix_last[vector] + longint'(vec_time_loose[vector] - 1) * CyclesPer100us;
+    foreach (valid_last[other])
+      if (other != vector && valid_last[other] != 0 && valid_last[other] + 4 >= expiry_low) return;
+    events = window_events(expiry_low);
+    if (cycle <= deadline + events) return;
+    late_reported[vector] = 1;
+    tb_error($sformatf({"no MSI-X on vector %0d %0d cycles after the B of its first CQE, ",
+                        "timer %0d units, T_timer + N allows %0d"}, vector, cycle - first_sure,
+                       time_high[vector], deadline + events - first_sure));
+  endfunction
+
   function automatic void take(int unsigned vector);
     int unsigned older, possible;
     longint unsigned stamp;
@@ -66,6 +112,9 @@ module hnv_msix_sink
     msix_count[vector]++;
     msix_covered[vector] += older;
     msix_last[vector] = cycle;
+    time_high[vector] = vec_time[vector];
+    valid_first[vector] = 0;
+    late_reported[vector] = 0;
     vec_thr_loose[vector] = vec_thr[vector];
     vec_time_loose[vector] = vec_time[vector];
     vec_cd_loose[vector] = vec_cd[vector];
@@ -75,7 +124,21 @@ module hnv_msix_sink
     if (!rst_ni) begin
       ready_o <= 1'b0;
       vec_settings_reset();
+      foreach (time_high[v]) begin
+        time_high[v] = 0;
+        valid_first[v] = 0;
+        valid_last[v] = 0;
+        late_reported[v] = 0;
+      end
     end else begin
+      if (valid_i && vector_i < HnvDefaultCfg.num_vectors) begin
+        if (valid_first[vector_i] == 0) valid_first[vector_i] = cycle;
+        valid_last[vector_i] = cycle;
+      end
+      foreach (time_high[v]) begin
+        if (vec_time[v] > time_high[v]) time_high[v] = vec_time[v];
+        check_timer_late(v);
+      end
       if (valid_i && ready_o) begin
         if (vector_i >= HnvDefaultCfg.num_vectors)
           tb_error($sformatf("MSI-X vector %0d out of range", vector_i));

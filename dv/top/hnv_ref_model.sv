@@ -686,13 +686,14 @@ package hnv_ref_pkg;
         tb_error($sformatf("%s: CQE AW at %0d, data B at %0d", cmd.describe(), aw_cycle,
                            cmd.last_data_b));
       if (cmd.exp_backend) begin
-        if (!be_reached(cmd)) begin
-          tb_error($sformatf("%s: CQE before the command reached the back end", cmd.describe()));
-        end else begin
+        if (!cmd.be_seen) begin
+          tb_error($sformatf("%s: CQE before a back-end tag was seen to serve the command",
+                             cmd.describe()));
+        end
+        if (be_reached(cmd)) begin
           be_credit[cmd.be_hash]--;
           if (be_credit[cmd.be_hash] == 0) be_credit.delete(cmd.be_hash);
         end
-        // a twin may have been matched at the back end in its place
         be_expect_release(cmd);
       end
 

@@ -98,6 +98,7 @@
     vec.time_100us = time_100us[7:0];
     vec.disable_coalescing = disable_coalescing;
     fw_write(FwVectorCtrl, vec);
+    vec_write_log.push_back(lite_b_cycle);
     vec_thr[vector] = threshold;
     vec_time[vector] = time_100us;
     vec_cd[vector] = disable_coalescing;

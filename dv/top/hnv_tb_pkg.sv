@@ -356,8 +356,7 @@ package hnv_tb_pkg;
     return (sqid << 16) | cid;
   endfunction
 
-  // Commands with equal back-end fields are told apart only by count: a
-  // command may move data or complete once one of them has reached the back end.
+  // Commands taken by the back end and not yet completed, by back-end fields
   function automatic bit be_reached(tb_cmd cmd);
     return be_credit.exists(cmd.be_hash) && be_credit[cmd.be_hash] > 0;
   endfunction
@@ -368,33 +367,114 @@ package hnv_tb_pkg;
     return 0;
   endfunction
 
-  // A command that completes while still queued here had its request matched
-  // to a twin, and that twin's own request is still to come. The twin takes
-  // the queue place to avoid rejecting that request.
-  function automatic void be_expect_release(tb_cmd cmd);
-    tb_cmd twin;
-    if (!be_expected(cmd)) return;
-    twin = null;
-    foreach (cmd_live[k]) begin
-      if (cmd_live[k] != cmd && cmd_live[k].exp_backend && cmd_live[k].be_seen &&
-          cmd_live[k].be_hash == cmd.be_hash && cmd_live[k].state == CmdFetched &&
-          !be_expected(cmd_live[k])) begin
-        twin = cmd_live[k];
-        break;
-      end
-    end
-    foreach (be_expect[cmd.be_hash].q[i])
-      if (be_expect[cmd.be_hash].q[i] == cmd) begin
-        if (twin != null) be_expect[cmd.be_hash].q[i] = twin;
-        else be_expect[cmd.be_hash].q.delete(i);
-        break;
-      end
-    if (be_expect[cmd.be_hash].q.size() == 0) be_expect.delete(cmd.be_hash);
-  endfunction
-
   function automatic longint unsigned be_key(bit [7:0] opcode, int unsigned nsid,
                                              longint unsigned slba, int unsigned nlb);
     return {32'(mix32({opcode, nsid[23:0]}) ^ mix32(slba)), 16'(nlb), opcode, nsid[7:0]};
+  endfunction
+
+  // BACK-END TAGS OF TWINS
+  // A command request names its command only by fields, and Reads with
+  // equal fields (twins) are told apart by where the block moves their data.
+  // The back end keeps the twins that were fetched when the request came,
+  // and binds the tag to one of them when the host sees a data access to that
+  // command's pages while this tag alone among its twins has a transfer open.
+  // A twin bound elsewhere leaves the list, and a tag with one twin left is
+  // bound to it.
+
+  class be_twin_tag;
+    int unsigned     tag;
+    longint unsigned key;
+    bit              fua;
+    longint unsigned stamp;     // command request handshake
+    tb_cmd           twins[$];
+    tb_cmd           bound;
+    int unsigned     open;      // transfers taken and not yet answered
+    bit              crsp_sent;
+  endclass
+
+  be_twin_tag be_unbound[int unsigned];  // by tag
+
+  function automatic void be_bind(be_twin_tag entry, tb_cmd cmd);
+    tb_cmd single;
+    entry.bound = cmd;
+    cmd.be_seen = 1;
+    cmd.be_cycle = entry.stamp;
+    tb_info($sformatf("back-end tag %0d bound to %s", entry.tag, cmd.describe()));
+    if (be_expect.exists(cmd.be_hash)) begin
+      foreach (be_expect[cmd.be_hash].q[i])
+        if (be_expect[cmd.be_hash].q[i] == cmd) begin
+          be_expect[cmd.be_hash].q.delete(i);
+          break;
+        end
+      if (be_expect[cmd.be_hash].q.size() == 0) be_expect.delete(cmd.be_hash);
+    end
+    be_unbound.delete(entry.tag);
+
+    // the twin is gone from every other list
+    foreach (be_unbound[tag])
+      foreach (be_unbound[tag].twins[i])
+        if (be_unbound[tag].twins[i] == cmd) begin
+          be_unbound[tag].twins.delete(i);
+          if (be_unbound[tag].twins.size() == 0)
+            tb_error($sformatf("back-end tag %0d fits no command left", tag));
+          break;
+        end
+    foreach (be_unbound[tag])
+      if (be_unbound[tag].twins.size() == 1) begin
+        single = be_unbound[tag].twins[0];
+        be_bind(be_unbound[tag], single);
+        return;
+      end
+  endfunction
+
+  // Called at each data access the host sees
+  function automatic void be_bind_by_data(tb_cmd cmd);
+    be_twin_tag found;
+    int unsigned count;
+    if (cmd.be_seen || !cmd.exp_backend) return;
+    count = 0;
+    foreach (be_unbound[tag]) begin
+      if (be_unbound[tag].open == 0) continue;
+      foreach (be_unbound[tag].twins[i])
+        if (be_unbound[tag].twins[i] == cmd) begin
+          found = be_unbound[tag];
+          count++;
+        end
+    end
+    if (count > 1)
+      tb_error($sformatf("%s: %0d back-end tags of its twins have transfers open", cmd.describe(),
+                         count));
+    if (count == 1) be_bind(found, cmd);
+  endfunction
+
+  // Whether every twin left would get the same faults from the back end
+  function automatic bit be_twins_alike(be_twin_tag entry);
+    foreach (entry.twins[i])
+      if (entry.twins[i].be_sct != entry.twins[0].be_sct ||
+          entry.twins[i].be_sc != entry.twins[0].be_sc ||
+          entry.twins[i].buf_error != entry.twins[0].buf_error ||
+          entry.twins[i].exp_status != entry.twins[0].exp_status)
+        return 0;
+    return 1;
+  endfunction
+
+  // A command that completes while still queued here never reached the back
+  // end, which the CQE check reports. It leaves the queue so that no later
+  // request is matched to it.
+  function automatic void be_expect_release(tb_cmd cmd);
+    if (!be_expected(cmd)) return;
+    foreach (be_expect[cmd.be_hash].q[i])
+      if (be_expect[cmd.be_hash].q[i] == cmd) begin
+        be_expect[cmd.be_hash].q.delete(i);
+        break;
+      end
+    if (be_expect[cmd.be_hash].q.size() == 0) be_expect.delete(cmd.be_hash);
+    foreach (be_unbound[tag])
+      foreach (be_unbound[tag].twins[i])
+        if (be_unbound[tag].twins[i] == cmd) begin
+          be_unbound[tag].twins.delete(i);
+          break;
+        end
   endfunction
 
   // One AXI burst held by a memory model
@@ -550,6 +630,7 @@ package hnv_tb_pkg;
   } credit_stamp_t;
 
   credit_stamp_t   credit_log[$];
+  longint unsigned vec_write_log[$];  // B of every FwVectorCtrl write
 
   // Vector settings as firmware wrote them. A write is used from the next
   // request decision, so until the next handshake the sink accepts the
@@ -777,10 +858,6 @@ package hnv_tb_pkg;
   longint unsigned cqe_error_stamp[NumQueuesMax];
   int unsigned     cqe_error_tail[NumQueuesMax];
 
-  function automatic void be_crsp_note(tb_cmd cmd);
-    be_crsp_done[cmd.be_hash].push_back(cycle);
-  endfunction
-
   function automatic void check_cqe_after_crsp(tb_cmd cmd, longint unsigned aw_cycle);
     longint unsigned stamp;
     if (!cmd.exp_backend) return;
@@ -806,6 +883,7 @@ package hnv_tb_pkg;
     list_page_owner.delete();
     be_expect.delete();
     be_credit.delete();
+    be_unbound.delete();
     sq_by_page.delete();
     cq_by_page.delete();
     for (int q = 0; q < NumQueuesMax; q++) begin
@@ -823,6 +901,7 @@ package hnv_tb_pkg;
     end
     vec_settings_reset();
     credit_log.delete();
+    vec_write_log.delete();
     host_errs.delete();
     buf_errs.delete();
     buf_regions.delete();
@@ -840,6 +919,7 @@ package hnv_tb_pkg;
     list_page_owner.delete();
     be_expect.delete();
     be_credit.delete();
+    be_unbound.delete();
     sq_by_page.delete();
     cq_by_page.delete();
     for (int q = 0; q < NumQueuesMax; q++) begin

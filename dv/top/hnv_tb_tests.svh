@@ -555,6 +555,16 @@
       slba = urange(0, 1 << 16) * 8;
       tries++;
     end while (!lba_free(nsid, slba, slba + nlb + 1, opcode == OpcWrite) && tries < 50);
+    // a Read with the back-end fields of one in flight
+    if (opcode == OpcRead && lba_busy.size() > 0 && chance(25)) begin
+      lba_range_t twin;
+      twin = lba_busy[$urandom%lba_busy.size()];
+      if (!twin.is_write) begin
+        nsid = twin.nsid;
+        slba = twin.lo;
+        nlb = int'(twin.hi - twin.lo) - 1;
+      end
+    end
 
     if (with_errors && chance(8)) begin
       pick = urange(0, 13);
@@ -665,6 +675,9 @@
     // some vectors coalesce, with the shortest timer so that none waits long
     for (int unsigned v = 1; v <= queues; v++)
       if (chance(40)) fw_program_vector(v, urange(0, 3), 1, 0);
+    // and some with two units, so that a timer that starts early is seen
+    for (int unsigned v = 1; v <= queues; v++)
+      if (chance(30)) fw_program_vector(v, urange(0, 3), 2, 0);
     random_queues(queues, urange(8, 128), 1, wrr);
     run_random(count, queues, urange(4, 32), 1, 1);
   endtask

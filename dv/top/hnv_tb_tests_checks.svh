@@ -2,6 +2,7 @@
 
   localparam int unsigned TimerScanBound = 131;  // T_timer
   localparam int unsigned TimerCreditSlack = 64; // B to credit, as in the MSI-X sink
+  localparam int unsigned PhaseSlack = 3;        // stated cycle, and reset release seen here
 
   // Credits whose B lies in [from, to], on vectors 1 to 128
   function automatic int unsigned credits_between(longint unsigned from, longint unsigned to);
@@ -148,18 +149,20 @@
   endtask
 
   // TIMER EXPIRY IN A RUN OF CREDITS
-  // A timer request first places the prescaler tick to within T_timer. Vector
-  // 1 is then given a timer of two units whose expiry falls inside a run of
-  // Flush completions on vectors 2 to 9, each of which takes a read of the
-  // vector table from the scan.
+  // A timer request first places the prescaler tick to within T_timer, and
+  // the tick must agree with a prescaler counting from the release of reset.
+  // Vector 1 is then given a timer of two units whose expiry falls inside a
+  // run of Flush completions on vectors 2 to 9, each of which takes a read of
+  // the vector table from the scan.
 
   task automatic test_timer_in_credits();
     tb_cmd probe, timed;
     tb_cmd flushes[$];
     longint unsigned tick_lo, tick_hi, expiry_lo, expiry_hi, start_hi, request, limit, due_cycle;
-    longint unsigned response_to_b;
+    longint unsigned response_to_b, released, phase_tick;
     int unsigned count_was, others_was, run, credits, units;
     knobs_fast();
+    released = cycle + 16;
     bring_up();
     for (int unsigned q = 1; q <= 9; q++) host_create_pair(q, 64, q);
     for (int unsigned v = 2; v <= 9; v++) fw_program_vector(v, 255, 255, 0);
@@ -184,6 +187,15 @@
       tb_error($sformatf("timer of one unit fired %0d cycles after the CQE B",
                          request - probe.cqe_b_cycle));
     response_to_b = probe.cqe_b_cycle - probe.be_crsp_cycle;
+
+    // the prescaler counts from the release of reset, a cycle either way
+    phase_tick = released + (tick_hi - released + CyclesPer100us / 2) / CyclesPer100us *
+        CyclesPer100us;
+    if (phase_tick + PhaseSlack < tick_lo || phase_tick > tick_hi + PhaseSlack)
+      tb_error($sformatf("prescaler tick between cycles %0d and %0d, expected at %0d", tick_lo,
+                         tick_hi, phase_tick));
+    if (phase_tick > tick_lo + PhaseSlack) tick_lo = phase_tick - PhaseSlack;
+    if (phase_tick + PhaseSlack < tick_hi) tick_hi = phase_tick + PhaseSlack;
     $display("  prescaler tick between cycles %0d and %0d, command response to CQE B %0d cycles",
              tick_lo, tick_hi, response_to_b);
 
@@ -247,6 +259,40 @@
     for (int unsigned v = 2; v <= 9; v++) fw_program_vector(v, 255, 255, 1);
   endtask
 
+  // BACK-END TWINS
+  // Reads with equal back-end fields on three SQs, each twin with its own
+  // fault, answered by the back end in random order. Every CQE must carry the
+  // status of its own command.
+
+  task automatic test_backend_twins();
+    layout_t layout;
+    tb_cmd cmds[$];
+    inject_e kinds[4] = '{InjNone, InjBuffer, InjBackend, InjHostData};
+    knobs_fast();
+    be_reorder = 1;
+    be_lat_min = 20;
+    be_lat_max = 400;
+    be_xfer_min = 512;
+    be_xfer_max = 4096;
+    host_b_lat_max = 200;
+    host_reorder = 1;
+    bring_up();
+    for (int unsigned q = 1; q <= 3; q++) host_create_pair(q, 64, q);
+    for (int unsigned round = 0; round < 12; round++) begin
+      for (int unsigned i = 0; i < 6; i++) begin
+        layout = layout_default();
+        layout.inject = kinds[(i + round) % 4];
+        layout.sgl = (round % 3) == 1;
+        layout.sgl_buckets = (round % 3) == 1 && i % 2 == 0;
+        cmds.push_back(build_rw(1 + i % 3, OpcRead, Ns512, 64'h7000 + 64 * (round % 4), 15,
+                                layout));
+        host_place(cmds[$]);
+      end
+      for (int unsigned q = 1; q <= 3; q++) host_ring(q);
+    end
+    foreach (cmds[i]) host_wait(cmds[i]);
+  endtask
+
   // DISPATCH
 
   task automatic run_test_checks(input string name, output bit found);
@@ -255,6 +301,7 @@
       "drain_worst": test_drain_worst();
       "credit_flag_late": test_credit_flag_late();
       "timer_in_credits": test_timer_in_credits();
+      "backend_twins": test_backend_twins();
       default: found = 0;
     endcase
   endtask

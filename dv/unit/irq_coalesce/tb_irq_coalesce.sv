@@ -31,9 +31,9 @@ module tb_irq_coalesce;
   localparam int unsigned ScanRound = NumVec - 1;  // vector 0 is never scanned
   localparam int unsigned Spacing = 4;  // between the vectors of the spread scan tests
   localparam int unsigned Spread = (NumVec + Spacing - 1) / Spacing;
-  localparam longint CreditLatency = 8;  // credit to request, with the port free
+  localparam longint CreditLatency = 8;  // T_due, credit to request with the port free
   localparam longint TimerLatency = longint'(ScanRound) + 3;  // T_timer, no credit in the window
-  localparam longint ConfigLag = longint'(ScanRound) + 3;  // cycles a new setting may take to apply
+  localparam longint ConfigLag = longint'(ScanRound) + 3;  // T_timer, for a new setting
   localparam longint Watchdog = 3000000;
 
   // DUT SIGNALS
