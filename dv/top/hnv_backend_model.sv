@@ -259,6 +259,8 @@ module hnv_backend_model
       be_stray_tag = -1;
       return;
     end
+    if (xrsp.status == XferOk && !entry.aborted && owner(entry) == null && entry.twin != null)
+      be_eliminate(entry.twin, xfer.offset, xfer.length);
     if (xrsp.status != XferOk) entry.failed = 1;
     if (entry.is_write) begin
       entry.done.push_back(xfer);
@@ -356,7 +358,7 @@ module hnv_backend_model
     foreach (live[tag]) begin
       be_cmd entry;
       entry = live[tag];
-      if (!entry.crsp_sent && (entry.open.size() == 0 || be_crsp_early) &&
+      if (!entry.crsp_sent && (entry.open.size() == 0 || be_crsp_early && owner(entry) != null) &&
           (entry.next_offset == entry.data_len || entry.aborted) && entry.due <= cycle + 1 &&
           !(xreq_owner == entry && xreq_pending != null))
         ready.push_back(entry);

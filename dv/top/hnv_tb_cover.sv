@@ -107,6 +107,16 @@ module hnv_tb_cover
     end
   end
 
+  int unsigned twin_binds_seen;
+  logic        twin_bound;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    twin_bound <= rst_ni && be_twin_binds != twin_binds_seen;
+    twin_binds_seen <= be_twin_binds;
+  end
+
+  final $display("back-end tags bound among twins by host data: %0d", be_twin_binds);
+
   // COVER PROPERTIES
 
 // The properties are off in reset, where the pulses may still hold their
@@ -124,6 +134,7 @@ module hnv_tb_cover
   `HNV_TB_COVER(cq_phase_wrap, last_slot)
   `HNV_TB_COVER(host_r_interleave, r_interleave)
   `HNV_TB_COVER(host_b_reorder, b_reorder)
+  `HNV_TB_COVER(backend_twin_bound, twin_bound)
 
   `HNV_TB_COVER(status_success, model_hit[CovStSuccess])
   `HNV_TB_COVER(status_invalid_opcode, model_hit[CovStInvalidOpcode])

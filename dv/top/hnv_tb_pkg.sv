@@ -393,10 +393,13 @@ package hnv_tb_pkg;
   endclass
 
   be_twin_tag be_unbound[int unsigned];  // by tag
+  be_twin_tag be_tag_of[int unsigned];   // by command id, the tag it was bound to
+  int unsigned be_twin_binds = 0;        // tags bound by host data among two or more twins
 
   function automatic void be_bind(be_twin_tag entry, tb_cmd cmd);
     tb_cmd single;
     entry.bound = cmd;
+    be_tag_of[cmd.id] = entry;
     cmd.be_seen = 1;
     cmd.be_cycle = entry.stamp;
     tb_info($sformatf("back-end tag %0d bound to %s", entry.tag, cmd.describe()));
@@ -431,7 +434,13 @@ package hnv_tb_pkg;
   function automatic void be_bind_by_data(tb_cmd cmd);
     be_twin_tag found;
     int unsigned count;
-    if (cmd.be_seen || !cmd.exp_backend) return;
+    if (!cmd.exp_backend) return;
+    if (cmd.be_seen) begin
+      if (be_tag_of.exists(cmd.id) && be_tag_of[cmd.id].open == 0 && !cmd.fw_moves_data)
+        tb_error($sformatf("%s: host data access with no transfer of its tag %0d open",
+                           cmd.describe(), be_tag_of[cmd.id].tag));
+      return;
+    end
     count = 0;
     foreach (be_unbound[tag]) begin
       if (be_unbound[tag].open == 0) continue;
@@ -444,7 +453,32 @@ package hnv_tb_pkg;
     if (count > 1)
       tb_error($sformatf("%s: %0d back-end tags of its twins have transfers open", cmd.describe(),
                          count));
-    if (count == 1) be_bind(found, cmd);
+    if (count == 1) begin
+      be_twin_binds++;
+      be_bind(found, cmd);
+    end
+  endfunction
+
+  // A transfer of an unbound tag answered OK has moved no host data, so every
+  // twin with a byte to move in its range is not the tag's command.
+  function automatic void be_eliminate(be_twin_tag entry, longint unsigned offset,
+                                       longint unsigned length);
+    tb_cmd single;
+    for (int i = entry.twins.size() - 1; i >= 0; i--)
+      foreach (entry.twins[i].segs[k])
+        if (!entry.twins[i].segs[k].bit_bucket &&
+            longint'(entry.twins[i].segs[k].offset) < offset + length &&
+            longint'(entry.twins[i].segs[k].offset) + longint'(entry.twins[i].segs[k].len) > offset)
+            begin
+          entry.twins.delete(i);
+          break;
+        end
+    if (entry.twins.size() == 0) begin
+      tb_error($sformatf("back-end tag %0d moved no host data for any twin", entry.tag));
+    end else if (entry.twins.size() == 1) begin
+      single = entry.twins[0];
+      be_bind(entry, single);
+    end
   endfunction
 
   // Whether every twin left would get the same faults from the back end
@@ -884,6 +918,7 @@ package hnv_tb_pkg;
     be_expect.delete();
     be_credit.delete();
     be_unbound.delete();
+    be_tag_of.delete();
     sq_by_page.delete();
     cq_by_page.delete();
     for (int q = 0; q < NumQueuesMax; q++) begin
@@ -920,6 +955,7 @@ package hnv_tb_pkg;
     be_expect.delete();
     be_credit.delete();
     be_unbound.delete();
+    be_tag_of.delete();
     sq_by_page.delete();
     cq_by_page.delete();
     for (int q = 0; q < NumQueuesMax; q++) begin
