@@ -69,9 +69,11 @@
   // LATE SQ CREDIT FLAG
   // Every CQ has two entries, so one unreleased CQE leaves it no credit. The
   // next SQE of each SQ waits for its CQ, and the host then releases all CQs
-  // with back-to-back head doorbells.
+  // with back-to-back head doorbells. With only_last set, only the SQ of the
+  // last CQ released has an SQE waiting, so no other grant goes before it and
+  // its fetch shows the delay of the credit flags alone.
 
-  task automatic test_credit_flag_late();
+  task automatic test_credit_flag_late(input bit only_last);
     localparam int unsigned Pairs = 128;
     tb_cmd first[Pairs+1], second[Pairs+1];
     longint unsigned stamp_was[Pairs+1], released[Pairs+1];
@@ -96,12 +98,12 @@
     end
     if (pending != 0) tb_error($sformatf("%0d CQs did not receive their first CQE", pending));
 
-    for (int unsigned q = 1; q <= Pairs; q++) begin
+    for (int unsigned q = (only_last ? Pairs : 1); q <= Pairs; q++) begin
       second[q] = build_rw(q, OpcRead, Ns512, 64'h6_0000 + 8 * q, 0, layout_default());
       host_submit(second[q]);
     end
     repeat (2000) @(posedge vif.clk);
-    for (int unsigned q = 1; q <= Pairs; q++)
+    for (int unsigned q = (only_last ? Pairs : 1); q <= Pairs; q++)
       if (second[q].fetch_cycle != 0)
         tb_error($sformatf("SQ %0d fetched with its CQ of two entries holding a CQE", q));
 
@@ -114,7 +116,7 @@
       pending = 0;
       for (int unsigned q = 1; q <= Pairs; q++) begin
         if (released[q] == 0 && cqs[q].db_stamp != stamp_was[q]) released[q] = cqs[q].db_stamp;
-        if (released[q] == 0 || second[q].fetch_cycle == 0) pending++;
+        if (released[q] == 0 || second[q] != null && second[q].fetch_cycle == 0) pending++;
       end
       if (pending == 0) break;
       @(posedge vif.clk);
@@ -125,12 +127,13 @@
     spread_lo = 0;
     spread_hi = 0;
     for (int unsigned q = 1; q <= Pairs; q++) begin
+      if (spread_lo == 0 || released[q] < spread_lo) spread_lo = released[q];
+      if (released[q] > spread_hi) spread_hi = released[q];
+      if (second[q] == null) continue;
       if (released[q] == 0 || second[q].fetch_cycle == 0) begin
         tb_error($sformatf("SQ %0d: no SQE fetch after its CQ head doorbell", q));
         continue;
       end
-      if (spread_lo == 0 || released[q] < spread_lo) spread_lo = released[q];
-      if (released[q] > spread_hi) spread_hi = released[q];
       if (second[q].fetch_cycle <= released[q]) begin
         tb_error($sformatf("SQ %0d fetched in cycle %0d, before its CQ head doorbell in %0d", q,
                            second[q].fetch_cycle, released[q]));
@@ -143,9 +146,9 @@
       end
     end
     $display("  %0d CQ head doorbells within %0d cycles", Pairs, spread_hi - spread_lo);
-    $display("METRIC credit_flag_fetch_cycles %0d (SQ %0d, head doorbell to SQE fetch AR, no bound stated)",
-             worst, worst_q);
-    foreach (second[q]) if (q > 0) host_wait(second[q]);
+    $display("METRIC credit_flag_fetch_cycles%s %0d (SQ %0d, head doorbell to SQE fetch AR)",
+             only_last ? "_last" : "", worst, worst_q);
+    foreach (second[q]) if (second[q] != null) host_wait(second[q]);
   endtask
 
   // TIMER EXPIRY IN A RUN OF CREDITS
@@ -299,7 +302,8 @@
     found = 1;
     case (name)
       "drain_worst": test_drain_worst();
-      "credit_flag_late": test_credit_flag_late();
+      "credit_flag_late": test_credit_flag_late(0);
+      "credit_flag_last": test_credit_flag_late(1);
       "timer_in_credits": test_timer_in_credits();
       "backend_twins": test_backend_twins();
       default: found = 0;
