@@ -110,14 +110,14 @@ First review
        beat, so host W gets at most half the cycles.
      - target missed
      - Fill and drain never share a RAM port.
-     - ``dma_c2h_throughput`` and ``dma_c2h_latency``, and ``top_perf_seq_read``
+     - ``dma_c2h_throughput`` and ``dma_c2h_latency``, and ``top_perf_seq_read_s1`` to ``_s3``
    * - 11
      - Write IDs tied to staging slots allow 8 writes in flight, about
        3.8 GB/s at 2 us.
      - target missed
      - A staging slot is freed at WLAST. The 64 write IDs are tracked in
        flops until their B.
-     - ``dma_c2h_latency`` and ``top_perf_seq_read``
+     - ``dma_c2h_latency`` and ``top_perf_seq_read_s1`` to ``_s3``
    * - 12
      - The arbiter grants a normal queue that has no context, and the fetcher
        waits up to 28,800 cycles while an urgent doorbell waits behind it.
@@ -143,7 +143,7 @@ First review
        quarter of the time, capping writes near 12.3 GB/s.
      - target missed
      - Banks by row (row modulo 4) with a landing buffer of a few beats.
-     - ``dma_h2c_throughput`` and ``dma_h2c_latency``, and ``top_perf_seq_write``
+     - ``dma_h2c_throughput`` and ``dma_h2c_latency``, and ``top_perf_seq_write_s1`` to ``_s3``
 
 Second review
 -------------

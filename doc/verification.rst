@@ -547,11 +547,11 @@ the commit of the RTL it ran on. The RTL of ``2a31867`` differs from that of
    QD1 4 KiB read, cycles added        <= 120   119 on each seed       ``make test``, ``top_latency_s*``    ``772dcc9``  ``772dcc9``
    Urgent SQE doorbell to fetch        <= 256   24 (19 to 24)          ``make test``,                       ``772dcc9``  ``772dcc9``
                                                                        ``top_urgent_latency_s*``
-   4 KiB random reads, M/s             >= 3.0   3.72                   ``make test``, ``top_perf_reads``    ``772dcc9``  ``772dcc9``
+   4 KiB random reads, M/s             >= 3.0   3.72                   ``make test``, ``top_perf_reads_s1`` to ``_s3``    ``772dcc9``  ``772dcc9``
    128 KiB sequential reads, GB/s      >= 13.5  15.36                  ``make test``,                       ``772dcc9``  ``772dcc9``
-                                                                       ``top_perf_seq_read``
+                                                                       ``top_perf_seq_read_s1`` to ``_s3``
    128 KiB sequential writes, GB/s     >= 13.5  15.32                  ``make test``,                       ``772dcc9``  ``772dcc9``
-                                                                       ``top_perf_seq_write``
+                                                                       ``top_perf_seq_write_s1`` to ``_s3``
    Disable, last request start after   <= 2     0                      ``make test``, eight disable tests   ``772dcc9``  ``772dcc9``
    the CC.EN = 0 B (``N_stop``)
    Disable, last response owed to      <= 82    21                     ``make test``, eight disable tests   ``772dcc9``  ``772dcc9``

@@ -129,10 +129,11 @@ module hnv_host_mem
       return;
     end
     cmd = data_page_owner[page];
+    be_bind_by_data(cmd);
     if (!cmd.is_write || !cmd.exp_data || cmd.state != CmdFetched ||
-        !(be_reached(cmd) || cmd.fw_moves_data)) begin
+        !(cmd.be_seen || cmd.fw_moves_data)) begin
       tb_error($sformatf("%s: unexpected data read at %h (state %s, back end %0d)", cmd.describe(),
-                         ax.addr, cmd.state.name(), be_reached(cmd)));
+                         ax.addr, cmd.state.name(), cmd.be_seen));
       return;
     end
     lo = (page << 12) + cmd.page_lo[page];
@@ -177,6 +178,7 @@ module hnv_host_mem
     if (ax.id == HostIdSqe) sqe_reads_open++;
     if (ax.id == HostIdDesc) begin
       burst.due += host_desc_rd_lat_extra;
+      if (burst.due < host_desc_rd_release) burst.due = host_desc_rd_release;
       desc_reads_open++;
     end
     reads.push_back(burst);
@@ -224,10 +226,11 @@ module hnv_host_mem
         tb_error($sformatf("data write at %h outside every command", ax.addr));
       end else begin
         cmd = data_page_owner[page];
+        be_bind_by_data(cmd);
         if (!cmd.is_read || !cmd.exp_data || cmd.state != CmdFetched ||
-            !(be_reached(cmd) || cmd.fw_moves_data))
+            !(cmd.be_seen || cmd.fw_moves_data))
           tb_error($sformatf("%s: unexpected data write at %h (state %s, back end %0d)",
-                             cmd.describe(), ax.addr, cmd.state.name(), be_reached(cmd)));
+                             cmd.describe(), ax.addr, cmd.state.name(), cmd.be_seen));
         burst.cmd = cmd;
         cmd.data_aw_open++;
         host_writes_open++;
@@ -351,6 +354,8 @@ module hnv_host_mem
       end
       if (burst.cmd != null && cqs[burst.cq].ien && burst.resp == AxiRespOkay) begin
         vec_credit[cqs[burst.cq].vector].push_back(cycle);
+        if (cqs[burst.cq].vector != 0)
+          credit_log.push_back('{stamp: cycle, vector: cqs[burst.cq].vector});
         tb_info($sformatf("CQE B for CQ %0d credits vector %0d", burst.cq, cqs[burst.cq].vector));
       end
     end else if (burst.cmd != null) begin

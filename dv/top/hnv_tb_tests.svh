@@ -555,6 +555,16 @@
       slba = urange(0, 1 << 16) * 8;
       tries++;
     end while (!lba_free(nsid, slba, slba + nlb + 1, opcode == OpcWrite) && tries < 50);
+    // a Read with the back-end fields of one in flight
+    if (opcode == OpcRead && lba_busy.size() > 0 && chance(25)) begin
+      lba_range_t twin;
+      twin = lba_busy[$urandom%lba_busy.size()];
+      if (!twin.is_write) begin
+        nsid = twin.nsid;
+        slba = twin.lo;
+        nlb = int'(twin.hi - twin.lo) - 1;
+      end
+    end
 
     if (with_errors && chance(8)) begin
       pick = urange(0, 13);
@@ -665,6 +675,9 @@
     // some vectors coalesce, with the shortest timer so that none waits long
     for (int unsigned v = 1; v <= queues; v++)
       if (chance(40)) fw_program_vector(v, urange(0, 3), 1, 0);
+    // and some with two units, so that a timer that starts early is seen
+    for (int unsigned v = 1; v <= queues; v++)
+      if (chance(30)) fw_program_vector(v, urange(0, 3), 2, 0);
     random_queues(queues, urange(8, 128), 1, wrr);
     run_random(count, queues, urange(4, 32), 1, 1);
   endtask
@@ -827,6 +840,7 @@
                              input bit [7:0] opcode, input int unsigned nlb, input bit sequential);
     longint unsigned next_lba[NumQueuesMax];
     foreach (next_lba[q]) next_lba[q] = 64'(q) << 20;
+    foreach (next_lba[q]) next_lba[q] += 64'(seed_index() - 1) * 4104;
     while (cycle < stop_cycle) begin
       for (int unsigned q = first; q <= last; q++) begin
         while (sqs[q].outstanding < depth && sq_free(q) > 0) begin
@@ -857,6 +871,7 @@
     be_lat_max = 28800;
     bring_up();
     random_queues(64, 64, 0, 0);
+    repeat (777 * (seed_index() - 1)) @(posedge vif.clk);
     window = 60000;
     fork
       keep_loaded(1, 64, 32, cycle + 40000 + window, OpcRead, 0, 0);
@@ -892,6 +907,7 @@
     be_xfer_max = 16384;
     bring_up();
     random_queues(4, 64, 0, 0);
+    repeat (777 * (seed_index() - 1)) @(posedge vif.clk);
     window = 60000;
     fork
       keep_loaded(1, 4, 4, cycle + 30000 + window, opcode, 31, 1);
@@ -945,6 +961,7 @@
         if (!found) run_test_coverage(name, found);
         if (!found) run_test_backend(name, found);
         if (!found) run_test_queues(name, found);
+        if (!found) run_test_checks(name, found);
         if (!found) tb_error($sformatf("unknown test %s", name));
       end
     endcase

@@ -96,9 +96,9 @@ items in `doc/known_issues.rst`.
 | Tests passing | all | 159 of 159 | `make test` | `772dcc9` |
 | QD1 4 KiB read, cycles added, worst of five seeds | at most 120 | 119 | `make test`, `top_latency_s1` to `_s5` | `772dcc9` |
 | Urgent SQE doorbell to fetch under full WRR load, worst of five seeds | at most 256 cycles | 24 cycles | `make test`, `top_urgent_latency_s1` to `_s5` | `772dcc9` |
-| 4 KiB random reads, 64 queues at QD 32, back end 60 us | 3.0 M/s | 3.72 M/s | `make test`, `top_perf_reads` | `772dcc9` |
-| 128 KiB sequential reads, host latency 1 us | 13.5 GB/s | 15.36 GB/s | `make test`, `top_perf_seq_read` | `772dcc9` |
-| 128 KiB sequential writes, host latency 1 us | 13.5 GB/s | 15.32 GB/s | `make test`, `top_perf_seq_write` | `772dcc9` |
+| 4 KiB random reads, 64 queues at QD 32, back end 60 us | 3.0 M/s | 3.72 M/s | `make test`, `top_perf_reads_s1` to `_s3` | `772dcc9` |
+| 128 KiB sequential reads, host latency 1 us | 13.5 GB/s | 15.36 GB/s | `make test`, `top_perf_seq_read_s1` to `_s3` | `772dcc9` |
+| 128 KiB sequential writes, host latency 1 us | 13.5 GB/s | 15.32 GB/s | `make test`, `top_perf_seq_write_s1` to `_s3` | `772dcc9` |
 | Disable, last request start after the CC.EN = 0 B (`N_stop`) | at most 2 cycles | 0 cycles | `make test`, eight disable tests | `772dcc9` |
 | Disable, last response owed to last CSTS poll with RDY = 1 (`T_drain`) | at most 82 cycles | 21 cycles | `make test`, eight disable tests | `772dcc9` |
 | Added wait of a 4 KiB Read behind a 1 MiB Read of 512-byte transfers | at most 420 cycles | 368 cycles | `make test`, `top_hol_blocking` | `772dcc9` |
