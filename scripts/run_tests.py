@@ -17,10 +17,7 @@ KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
 FAILURE = re.compile(r"%Error|%Fatal|FAIL|Assertion failed")
 VERILATOR = ["verilator", "--binary", "--timing", "--assert",
              "--x-initial", "unique", "--x-assign", "unique", WAIVERS]
-# With the coverage counters in, Verilator reports UNOPTFLAT in
-# hnv_irq_coalesce, which the plain build does not. Drop it here only, since
-# lint and make test still check the plain build.
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "-Wno-UNOPTFLAT"]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 COVERAGE_EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
 COVER_POINTS = ROOT / "dv" / "top" / "hnv_tb_cover.sv"
 COVERAGE_TARGET = 90.0
