@@ -5,6 +5,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 import zlib
 from concurrent.futures import ThreadPoolExecutor
@@ -387,25 +388,38 @@ def main():
         for test in tests:
             (test.build_dir / f"{test.name}.dat").unlink(missing_ok=True)
 
-    # BUILD
-    keys = sorted({(test.directory, test.top) for test in tests})
-    workers = max(1, min(len(keys), arguments.jobs))
-    with ThreadPoolExecutor(workers) as pool:
-        built = dict(zip(keys, pool.map(
-            lambda key: build(key, max(1, arguments.jobs // workers)), keys)))
+    # BUILD AND RUN
+    # The tests of a bench start as soon as it is built. The top-level bench
+    # takes longest to build and to run, so it is built first with at least
+    # half of the compile jobs.
+    keys = sorted({(test.directory, test.top) for test in tests},
+                  key=lambda key: (key[0].name != "top", key))
+    runs = []
+    lock = threading.Lock()
 
-    # RUN
-    runnable = []
-    for test in tests:
-        if built[(test.directory, test.top)]:
-            runnable.append(test)
-        else:
-            log = test.build_dir / "build.log"
-            first = next((line for line in log.read_text(errors="replace").splitlines()
-                          if line.startswith(("%Error", "%Warning"))), "")
+    def build_then_run(key, threads):
+        members = [test for test in tests if (test.directory, test.top) == key]
+        if build(key, threads):
+            with lock:
+                runs.extend(pool.submit(run, test, arguments.timeout) for test in members)
+            return
+        log = members[0].build_dir / "build.log"
+        first = next((line for line in log.read_text(errors="replace").splitlines()
+                      if line.startswith(("%Error", "%Warning"))), "")
+        for test in members:
             test.reason = f"build failed ({log.relative_to(ROOT)}) {first}".strip()
+
+    share = max(1, arguments.jobs // len(keys)) if keys else 1
+    top_share = arguments.jobs if len(keys) == 1 else max(share, arguments.jobs // 2)
     with ThreadPoolExecutor(arguments.jobs) as pool:
-        list(pool.map(lambda test: run(test, arguments.timeout), runnable))
+        builds = [pool.submit(build_then_run, key, top_share if key[0].name == "top" else share)
+                  for key in keys]
+        for future in builds:
+            future.result()
+        with lock:
+            pending = list(runs)
+        for future in pending:
+            future.result()
 
     # SUMMARY
     passed = failed = known_failed = 0
