@@ -68,7 +68,7 @@ The design is described in `doc/architecture.rst`, the ports and registers in
 ## Running
 
 ```
-make lint elab formal mutants test   # the checks that CI runs, in its order
+make lint elab formal mutants coverage   # the checks that CI runs
 make test-one T='dma_c2h_throughput dma_h2c_throughput'
 make coverage              # line, branch and cover-point coverage of the make test suite
 make acceptance JOBS=4     # 200,000 random commands in 16 jobs of fixed seed
