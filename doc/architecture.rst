@@ -124,7 +124,8 @@ Units
                          and the descriptor checks (``hnv_desc_list``,
                          ``hnv_desc_fill``, ``hnv_desc_pool``).
    ``hnv_seg_walk``      Host segments of a transfer, from PRP pages or SGL data
-                         descriptors.
+                         descriptors. It reads the context fields through the
+                         same request stage as the prefetch (``hnv_fld_stage``).
    ``hnv_dispatch``      Back-end command requests, transfer intake from the back
                          end and from firmware, transfer and command responses.
    ``hnv_dma_c2h``       Device to host: buffer reads, lane shift, host write

@@ -15,6 +15,7 @@ rtl/hnv_ctx_update.sv
 rtl/hnv_ctx_table.sv
 rtl/hnv_fw_queue.sv
 rtl/hnv_desc_pool.sv
+rtl/hnv_fld_stage.sv
 rtl/hnv_desc_list.sv
 rtl/hnv_desc_fill.sv
 rtl/hnv_desc_fetch.sv

@@ -103,19 +103,9 @@ module hnv_desc_fetch
 
   // INTAKE
 
-  // Inputs are refused while the unit is held in reset
-  logic running_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      running_q <= 1'b0;
-    end else begin
-      running_q <= 1'b1;
-    end
-  end
-
-  logic                       intake_valid_q;
-  intake_t                    intake_q;
+  logic                       intake_free;
+  logic                       intake_valid;
+  intake_t                    intake_in;
   logic                       fw_turn_q;
   logic                       pick_fw;
   logic                       intake_load;
@@ -124,8 +114,6 @@ module hnv_desc_fetch
   logic                       front_done;
   logic    [DirectCountW-1:0] direct_count;
   logic    [  ListCountW-1:0] list_count;
-  logic                       pend_valid;
-  logic                       pend_ready;
   logic    [      FrontW-1:0] pend_count;
   intake_t                    pend_head;
 
@@ -133,62 +121,56 @@ module hnv_desc_fetch
   // can hold the intake back.
   assign intake_room = (front_count_q != FrontW'(FrontDepth)) &&
       (32'(front_count_q) + 32'(direct_count) < DirectDepth);
-  assign intake_load = running_q & (!intake_valid_q | fld_req_ready_i) & intake_room &
-      (hw_cmd_valid_i | fw_fetch_valid_i);
+  assign intake_load = intake_free & intake_room & (hw_cmd_valid_i | fw_fetch_valid_i);
   assign pick_fw = fw_fetch_valid_i & (!hw_cmd_valid_i | fw_turn_q);
   assign hw_cmd_ready_o = intake_load & !pick_fw;
   assign fw_fetch_ready_o = intake_load & pick_fw;
 
+  always_comb begin
+    intake_in = '0;
+    if (pick_fw) begin
+      intake_in.tag       = fw_fetch_i.tag;
+      intake_in.fw        = 1'b1;
+      intake_in.len       = fw_fetch_i.length;
+      intake_in.to_device = fw_fetch_i.to_device;
+    end else begin
+      intake_in.tag = hw_cmd_tag_i;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      intake_valid_q <= 1'b0;
-      intake_q       <= '0;
-      fw_turn_q      <= 1'b0;
-      front_count_q  <= '0;
+      fw_turn_q     <= 1'b0;
+      front_count_q <= '0;
     end else if (ctrl_i.reinit) begin
-      intake_valid_q <= 1'b0;
-      fw_turn_q      <= 1'b0;
-      front_count_q  <= '0;
+      fw_turn_q     <= 1'b0;
+      front_count_q <= '0;
     end else begin
-      if (fld_req_ready_i) begin
-        intake_valid_q <= 1'b0;
-      end
       if (intake_load) begin
-        intake_valid_q <= 1'b1;
-        fw_turn_q      <= !pick_fw;
-        if (pick_fw) begin
-          intake_q.tag       <= fw_fetch_i.tag;
-          intake_q.fw        <= 1'b1;
-          intake_q.len       <= fw_fetch_i.length;
-          intake_q.to_device <= fw_fetch_i.to_device;
-        end else begin
-          intake_q.tag       <= hw_cmd_tag_i;
-          intake_q.fw        <= 1'b0;
-          intake_q.len       <= '0;
-          intake_q.to_device <= 1'b0;
-        end
+        fw_turn_q <= !pick_fw;
       end
       front_count_q <= front_count_q + FrontW'(intake_load) - FrontW'(front_done);
     end
   end
 
-  assign fld_req_valid_o = intake_valid_q;
-  assign fld_req_tag_o   = intake_q.tag;
-
-  hnv_fifo #(
+  hnv_fld_stage #(
       .T    (intake_t),
       .Depth(FrontDepth)
-  ) u_pend_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (ctrl_i.reinit),
-      .in_valid_i (fld_req_valid_o & fld_req_ready_i),
-      .in_ready_o (pend_ready),
-      .in_data_i  (intake_q),
-      .out_valid_o(pend_valid),
-      .out_ready_i(fld_rsp_valid_i),
-      .out_data_o (pend_head),
-      .count_o    (pend_count)
+  ) u_fld_stage (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (ctrl_i.reinit),
+      .free_o         (intake_free),
+      .load_i         (intake_load),
+      .data_i         (intake_in),
+      .tag_i          (intake_in.tag),
+      .held_o         (intake_valid),
+      .fld_req_valid_o(fld_req_valid_o),
+      .fld_req_tag_o  (fld_req_tag_o),
+      .fld_req_ready_i(fld_req_ready_i),
+      .fld_rsp_valid_i(fld_rsp_valid_i),
+      .pend_head_o    (pend_head),
+      .pend_count_o   (pend_count)
   );
 
   // CLASSIFY
@@ -585,17 +567,12 @@ module hnv_desc_fetch
   logic unused_fields;
   assign unused_fields = ^{fld_rsp_i, sgl1.reserved, ctrl_i.enabled};
 
-  assign idle_o = !intake_valid_q & (front_count_q == '0) & !direct_valid & (list_count == '0) &
+  assign idle_o = !intake_valid & (front_count_q == '0) & !direct_valid & (list_count == '0) &
       list_idle & pool_idle & !out_valid_q;
 
   // ASSERTIONS
 
 `ifndef SYNTHESIS
-  fld_req_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fld_req_valid_o && !fld_req_ready_i |=> fld_req_valid_o && fld_req_tag_o == $past(
-      fld_req_tag_o
-  ));
   ev_stable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ev_valid_o && !ev_ready_i |=> ev_valid_o && ev_o == $past(
@@ -611,15 +588,13 @@ module hnv_desc_fetch
       evt_valid_o && !evt_ready_i |=> evt_valid_o && evt_o == $past(
       evt_o
   ));
-  fld_rsp_expected_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fld_rsp_valid_i |-> pend_valid);
   direct_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) c2_valid_q && !c2_list |-> direct_ready);
   list_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) c2_valid_q && c2_list |-> list_ready);
-  pend_room_a :
+  pend_count_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fld_req_valid_o |-> pend_ready && pend_count < front_count_q);
+      fld_req_valid_o |-> pend_count < front_count_q);
   prp_chunks_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       c2_valid_q && c2_list && c2_psdt_q == PsdtPrp |-> 32'(c2_chunks) <= MapSlots);

@@ -75,23 +75,10 @@ module hnv_seg_walk
 
   // INTAKE
 
-  // Inputs are refused while the unit is held in reset
-  logic running_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      running_q <= 1'b0;
-    end else begin
-      running_q <= 1'b1;
-    end
-  end
-
-  logic                   intake_valid_q;
-  hnv_xfer_t              intake_q;
+  logic                   intake_free;
+  logic                   intake_valid;
   logic      [DepthW-1:0] credit_q;
   logic                   intake_load;
-  logic                   pend_valid;
-  logic                   pend_ready;
   hnv_xfer_t              pend_head;
   logic                   walk_push;
   walk_t                  walk_in;
@@ -102,47 +89,37 @@ module hnv_seg_walk
   logic      [DepthW-1:0] walk_count;
   logic                   walk_pop;
 
-  assign intake_load  = running_q & xfer_valid_i & (!intake_valid_q | fld_req_ready_i) &
-      (credit_q != DepthW'(Depth));
+  assign intake_load  = intake_free & xfer_valid_i & (credit_q != DepthW'(Depth));
   assign xfer_ready_o = intake_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      intake_valid_q <= 1'b0;
-      intake_q       <= '0;
-      credit_q       <= '0;
+      credit_q <= '0;
     end else if (ctrl_i.reinit) begin
-      intake_valid_q <= 1'b0;
-      credit_q       <= '0;
+      credit_q <= '0;
     end else begin
-      if (fld_req_ready_i) begin
-        intake_valid_q <= 1'b0;
-      end
-      if (intake_load) begin
-        intake_valid_q <= 1'b1;
-        intake_q       <= xfer_i;
-      end
       credit_q <= credit_q + DepthW'(intake_load) - DepthW'(walk_pop);
     end
   end
 
-  assign fld_req_valid_o = intake_valid_q;
-  assign fld_req_tag_o   = intake_q.tag;
-
-  hnv_fifo #(
+  hnv_fld_stage #(
       .T    (hnv_xfer_t),
       .Depth(Depth)
-  ) u_pend_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (ctrl_i.reinit),
-      .in_valid_i (fld_req_valid_o & fld_req_ready_i),
-      .in_ready_o (pend_ready),
-      .in_data_i  (intake_q),
-      .out_valid_o(pend_valid),
-      .out_ready_i(fld_rsp_valid_i),
-      .out_data_o (pend_head),
-      .count_o    (pend_count)
+  ) u_fld_stage (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (ctrl_i.reinit),
+      .free_o         (intake_free),
+      .load_i         (intake_load),
+      .data_i         (xfer_i),
+      .tag_i          (xfer_i.tag),
+      .held_o         (intake_valid),
+      .fld_req_valid_o(fld_req_valid_o),
+      .fld_req_tag_o  (fld_req_tag_o),
+      .fld_req_ready_i(fld_req_ready_i),
+      .fld_rsp_valid_i(fld_rsp_valid_i),
+      .pend_head_o    (pend_head),
+      .pend_count_o   (pend_count)
   );
 
   // Fields arrive with the transfer they belong to. The PRP byte position
@@ -486,7 +463,7 @@ module hnv_seg_walk
   assign c2h_seg_o = seg_q;
   assign h2c_seg_o = seg_q;
 
-  assign idle_o = !intake_valid_q & (credit_q == '0) & (state_q == WkIdle) & !seg_valid_q &
+  assign idle_o = !intake_valid & (credit_q == '0) & (state_q == WkIdle) & !seg_valid_q &
       !dr_valid_q;
 
   // Only the fields that steer the walk are used here
@@ -497,11 +474,6 @@ module hnv_seg_walk
   // ASSERTIONS
 
 `ifndef SYNTHESIS
-  fld_req_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fld_req_valid_o && !fld_req_ready_i |=> fld_req_valid_o && fld_req_tag_o == $past(
-      fld_req_tag_o
-  ));
   desc_rd_stable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       desc_rd_valid_o && !desc_rd_ready_i |=> desc_rd_valid_o && desc_rd_o == $past(
@@ -517,13 +489,8 @@ module hnv_seg_walk
       h2c_seg_valid_o && !h2c_seg_ready_i |=> h2c_seg_valid_o && h2c_seg_o == $past(
       h2c_seg_o
   ));
-  fld_rsp_expected_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fld_rsp_valid_i |-> pend_valid);
   walk_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) walk_push |-> walk_ready);
-  pend_room_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fld_req_valid_o && fld_req_ready_i |-> pend_ready);
   desc_rsp_expected_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       desc_rsp_valid_i |-> state_q == WkDescWait);
@@ -533,7 +500,7 @@ module hnv_seg_walk
       32'(seg_q.host_addr[PageOffW-1:0]) + 32'(seg_q.length) <= PageBytes);
   credit_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(pend_count) + 32'(walk_count) + 32'(intake_valid_q) <= 32'(credit_q));
+      32'(pend_count) + 32'(walk_count) + 32'(intake_valid) <= 32'(credit_q));
   xfer_length_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) xfer_valid_i |-> xfer_i.length != '0);
 `endif

@@ -1,6 +1,7 @@
 rtl/hnv_pkg.sv
 -f rtl/hnv_common.f
 rtl/hnv_desc_pool.sv
+rtl/hnv_fld_stage.sv
 rtl/hnv_desc_fill.sv
 rtl/hnv_desc_list.sv
 rtl/hnv_desc_fetch.sv
