@@ -83,38 +83,6 @@ module hnv_desc_fill
   logic rd_valid;
   logic rd_pop;
 
-  typedef struct packed {
-    logic                marker;
-    logic [7:0]          sc;
-    logic [TagW-1:0]     tag;
-    logic                fw;
-    logic                sgl;
-    logic                to_device;
-    logic [XferLenW-1:0] len;
-    logic [CountW-1:0]   chunks;
-    logic [LaneW-1:0]    lane;
-    logic [ReadQwW-1:0]  qwords;
-    logic                last;
-    logic                chain_end;
-  } read_head_t;
-
-  read_head_t rd_head;
-
-  always_comb begin
-    rd_head.marker    = rd_marker_i;
-    rd_head.sc        = rd_sc_i;
-    rd_head.tag       = rd_tag_i;
-    rd_head.fw        = rd_fw_i;
-    rd_head.sgl       = rd_sgl_i;
-    rd_head.to_device = rd_to_device_i;
-    rd_head.len       = rd_len_i;
-    rd_head.chunks    = rd_chunks_i;
-    rd_head.lane      = rd_lane_i;
-    rd_head.qwords    = rd_qwords_i;
-    rd_head.last      = rd_last_i;
-    rd_head.chain_end = rd_chain_end_i;
-  end
-
   assign rd_valid = rd_valid_i;
   assign rd_pop_o = rd_pop;
 
@@ -158,15 +126,15 @@ module hnv_desc_fill
   // queue could not take every command still in the pipeline.
   assign done_room      = done_count <= ($clog2(DoneDepth + 1))'(DoneDepth - 5);
   assign s1_load        = (!s1_valid_q | s1_adv) & done_room;
-  assign s1_take_marker = s1_load & rd_valid & rd_head.marker;
-  assign s1_take_beat   = !stop_i & s1_load & rd_valid & !rd_head.marker & r_valid_i;
-  assign s1_take_token  = stop_i & s1_load & rd_valid & !rd_head.marker & (stop_reads_q != '0);
+  assign s1_take_marker = s1_load & rd_valid & rd_marker_i;
+  assign s1_take_beat   = !stop_i & s1_load & rd_valid & !rd_marker_i & r_valid_i;
+  assign s1_take_token  = stop_i & s1_load & rd_valid & !rd_marker_i & (stop_reads_q != '0);
   assign rd_pop         = s1_take_marker | s1_take_token | (s1_take_beat & r_i.last);
 
   // Under a stop every beat is taken at once and dropped, so a stalled pipeline
   // can never hold the shared R channel. Each read whose last beat has arrived
   // then passes the pipeline as one empty token marked as a read error.
-  assign r_ready_o      = stop_i | (s1_load & rd_valid & !rd_head.marker);
+  assign r_ready_o      = stop_i | (s1_load & rd_valid & !rd_marker_i);
   assign stop_last      = stop_i & r_valid_i & r_i.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -186,41 +154,41 @@ module hnv_desc_fill
     logic [LaneW-1:0] last_lane;
     logic [LaneW-1:0] chain_lane;
     s1_d           = '0;
-    s1_d.marker    = rd_head.marker;
-    s1_d.sc        = rd_head.sc;
-    s1_d.tag       = rd_head.tag;
-    s1_d.fw        = rd_head.fw;
-    s1_d.sgl       = rd_head.sgl;
-    s1_d.to_device = rd_head.to_device;
-    s1_d.len       = rd_head.len;
-    s1_d.chunks    = rd_head.chunks;
+    s1_d.marker    = rd_marker_i;
+    s1_d.sc        = rd_sc_i;
+    s1_d.tag       = rd_tag_i;
+    s1_d.fw        = rd_fw_i;
+    s1_d.sgl       = rd_sgl_i;
+    s1_d.to_device = rd_to_device_i;
+    s1_d.len       = rd_len_i;
+    s1_d.chunks    = rd_chunks_i;
     s1_d.data      = r_i.data;
-    s1_d.rerr      = rerr_q | (!rd_head.marker & r_i.resp[1]);
-    s1_d.cmd_end   = rd_head.marker | (r_i.last & rd_head.last);
-    lo             = (beat_q == '0) ? (LaneW + 2)'(rd_head.lane) : '0;
-    last_lane      = rd_head.lane + LaneW'(rd_head.qwords) - 1'b1;
+    s1_d.rerr      = rerr_q | (!rd_marker_i & r_i.resp[1]);
+    s1_d.cmd_end   = rd_marker_i | (r_i.last & rd_last_i);
+    lo             = (beat_q == '0) ? (LaneW + 2)'(rd_lane_i) : '0;
+    last_lane      = rd_lane_i + LaneW'(rd_qwords_i) - 1'b1;
     end_excl       = r_i.last ? (LaneW + 2)'(last_lane) + 1'b1 : (LaneW + 2)'(Lanes);
     chain_lanes    = '0;
-    if (r_i.last && rd_head.chain_end) begin
-      chain_lanes = rd_head.sgl ? (LaneW + 2)'(2) : (LaneW + 2)'(1);
+    if (r_i.last && rd_chain_end_i) begin
+      chain_lanes = rd_sgl_i ? (LaneW + 2)'(2) : (LaneW + 2)'(1);
     end
     s1_d.lo    = lo[LaneW-1:0];
     s1_d.count = (LaneW + 1)'(end_excl - chain_lanes - lo);
-    s1_d.chain = r_i.last & rd_head.chain_end;
+    s1_d.chain = r_i.last & rd_chain_end_i;
     chain_lane = LaneW'(end_excl - 1'b1);
-    if (rd_head.sgl) begin
+    if (rd_sgl_i) begin
       s1_d.chain_data = r_i.data[{chain_lane[LaneW-1:1], 1'b0}*QwordW+:DescW];
     end else begin
       s1_d.chain_data = {{(DescW - QwordW) {1'b0}}, r_i.data[chain_lane*QwordW+:QwordW]};
     end
-    if (rd_head.marker) begin
+    if (rd_marker_i) begin
       s1_d.count = '0;
       s1_d.chain = 1'b0;
     end else if (stop_i) begin
       s1_d.rerr    = 1'b1;
-      s1_d.cmd_end = rd_head.last;
+      s1_d.cmd_end = rd_last_i;
       s1_d.count   = '0;
-      s1_d.chain   = rd_head.chain_end;
+      s1_d.chain   = rd_chain_end_i;
     end
   end
 
@@ -599,7 +567,7 @@ module hnv_desc_fill
   r_last_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s1_take_beat |-> r_i.last == (32'(beat_q) ==
-      ((32'(rd_head.lane) + 32'(rd_head.qwords) + 3) >> 2) - 1));
+      ((32'(rd_lane_i) + 32'(rd_qwords_i) + 3) >> 2) - 1));
   stop_beat_owed_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       stop_i && r_valid_i |-> rd_valid && 32'(stop_reads_q) < ReadsOut);
