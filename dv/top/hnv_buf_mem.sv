@@ -15,25 +15,6 @@ module hnv_buf_mem
   hnv_buf_w_t wbeats[$];
   tb_burst    r_current;
 
-  function automatic int pick(ref tb_burst list[$], input bit reorder);
-    bit [3:0] seen;
-    int candidates[$];
-    seen = '0;
-    foreach (list[i]) begin
-      if (seen[list[i].id[1:0]]) continue;
-      seen[list[i].id[1:0]] = 1'b1;
-      if (list[i].due <= cycle + 1) candidates.push_back(i);
-    end
-    if (candidates.size() == 0) return -1;
-    if (!reorder) return candidates[0];
-    return candidates[$urandom%candidates.size()];
-  endfunction
-
-  function automatic longint unsigned beat_addr(tb_burst burst, int unsigned beat);
-    if (beat == 0) return burst.addr;
-    return (burst.addr & ~64'd31) + 32 * beat;
-  endfunction
-
   function automatic tb_burst accept(hnv_buf_ax_t ax, bit is_write);
     tb_burst burst;
     longint unsigned hi;
@@ -100,7 +81,9 @@ module hnv_buf_mem
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
-    int index;
+    tb_burst burst;
+    hnv_host_r_t beat;
+    bit send;
     if (!rst_ni) begin
       reads.delete();
       writes.delete();
@@ -132,44 +115,22 @@ module hnv_buf_mem
                              r_current.addr));
         r_current.beat++;
         if (r_current.beat > r_current.len) begin
-          foreach (reads[i]) if (reads[i] == r_current) begin
-            reads.delete(i);
-            break;
-          end
+          drop_burst(reads, r_current);
           r_current = null;
         end
       end
       if (rsp_o.b_valid && req_i.b_ready) void'(bresps.pop_front());
 
       if (!(rsp_o.r_valid && !req_i.r_ready)) begin
-        if (r_current == null) begin
-          index = pick(reads, buf_reorder);
-          if (index >= 0) r_current = reads[index];
-        end
-        if (r_current != null && !chance(buf_resp_gap_pct)) begin
-          rsp_o.r_valid <= 1'b1;
-          rsp_o.r.id <= r_current.id[BufIdW-1:0];
-          rsp_o.r.data <= line_rd(SpBuffer, beat_addr(r_current, r_current.beat) & ~64'd31);
-          rsp_o.r.resp <= r_current.resp;
-          rsp_o.r.last <= (r_current.beat == r_current.len);
-        end else begin
-          rsp_o.r_valid <= 1'b0;
-        end
+        send = next_r(reads, r_current, SpBuffer, buf_reorder, 1'b0, buf_resp_gap_pct, beat);
+        rsp_o.r_valid <= send;
+        if (send) rsp_o.r <= '{beat.id[BufIdW-1:0], beat.data, beat.resp, beat.last};
       end
 
       if (!(rsp_o.b_valid && !req_i.b_ready)) begin
-        index = pick(bresps, buf_reorder);
-        if (index >= 0 && !chance(buf_resp_gap_pct)) begin
-          tb_burst burst;
-          burst = bresps[index];
-          bresps.delete(index);
-          bresps.push_front(burst);
-          rsp_o.b_valid <= 1'b1;
-          rsp_o.b.id <= burst.id[BufIdW-1:0];
-          rsp_o.b.resp <= burst.resp;
-        end else begin
-          rsp_o.b_valid <= 1'b0;
-        end
+        burst = next_b(bresps, buf_reorder, buf_resp_gap_pct);
+        rsp_o.b_valid <= burst != null;
+        if (burst != null) rsp_o.b <= '{burst.id[BufIdW-1:0], burst.resp};
       end
 
       rsp_o.ar_ready <= chance(buf_ready_pct);

@@ -18,29 +18,6 @@ module hnv_host_mem
   bit [63:0]   rd_id_busy;
   bit [63:0]   wr_id_busy;
 
-  // SELECTION
-  // Bursts of one ID are answered in their order. Across IDs any ready burst
-  // may go first when reordering is on.
-
-  function automatic int pick(ref tb_burst list[$], input bit reorder);
-    bit [255:0] seen;
-    int candidates[$];
-    seen = '0;
-    foreach (list[i]) begin
-      if (seen[list[i].id[7:0]]) continue;
-      seen[list[i].id[7:0]] = 1'b1;
-      if (list[i].due <= cycle + 1) candidates.push_back(i);
-    end
-    if (candidates.size() == 0) return -1;
-    if (!reorder) return candidates[0];
-    return candidates[$urandom%candidates.size()];
-  endfunction
-
-  function automatic longint unsigned beat_addr(tb_burst burst, int unsigned beat);
-    if (beat == 0) return burst.addr;
-    return (burst.addr & ~64'd31) + 32 * beat;
-  endfunction
-
   // REQUEST CHECKS
 
   function automatic void check_shape(string kind, hnv_host_ax_t ax);
@@ -357,7 +334,9 @@ module hnv_host_mem
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
-    int index;
+    tb_burst burst;
+    hnv_host_r_t beat;
+    bit send;
     if (!rst_ni) begin
       reads.delete();
       writes.delete();
@@ -404,10 +383,7 @@ module hnv_host_mem
             rd_id_busy[r_current.id[5:0]] = 0;
             host_reads_open--;
           end
-          foreach (reads[i]) if (reads[i] == r_current) begin
-            reads.delete(i);
-            break;
-          end
+          drop_burst(reads, r_current);
           r_current = null;
         end
       end
@@ -418,35 +394,16 @@ module hnv_host_mem
 
       // R for the next cycle
       if (!(rsp_o.r_valid && !req_i.r_ready)) begin
-        if (r_current == null || host_interleave) begin
-          index = pick(reads, host_reorder);
-          if (index >= 0) r_current = reads[index];
-        end
-        if (r_current != null && !chance(host_resp_gap_pct)) begin
-          rsp_o.r_valid <= 1'b1;
-          rsp_o.r.id <= r_current.id[HostIdW-1:0];
-          rsp_o.r.data <= line_rd(SpHost, beat_addr(r_current, r_current.beat) & ~64'd31);
-          rsp_o.r.resp <= r_current.resp;
-          rsp_o.r.last <= (r_current.beat == r_current.len);
-        end else begin
-          rsp_o.r_valid <= 1'b0;
-        end
+        send = next_r(reads, r_current, SpHost, host_reorder, host_interleave, host_resp_gap_pct, beat);
+        rsp_o.r_valid <= send;
+        if (send) rsp_o.r <= beat;
       end
 
-      // B for the next cycle, the chosen burst moves to the front
+      // B for the next cycle
       if (!(rsp_o.b_valid && !req_i.b_ready)) begin
-        index = pick(bresps, host_reorder);
-        if (index >= 0 && !chance(host_resp_gap_pct)) begin
-          tb_burst burst;
-          burst = bresps[index];
-          bresps.delete(index);
-          bresps.push_front(burst);
-          rsp_o.b_valid <= 1'b1;
-          rsp_o.b.id <= burst.id[HostIdW-1:0];
-          rsp_o.b.resp <= burst.resp;
-        end else begin
-          rsp_o.b_valid <= 1'b0;
-        end
+        burst = next_b(bresps, host_reorder, host_resp_gap_pct);
+        rsp_o.b_valid <= burst != null;
+        if (burst != null) rsp_o.b <= '{burst.id[HostIdW-1:0], burst.resp};
       end
 
       host_w_owed = writes.size();

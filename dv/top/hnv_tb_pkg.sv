@@ -411,6 +411,68 @@ package hnv_tb_pkg;
     longint unsigned aw_cycle;
   endclass
 
+  // Bursts of one ID are answered in their order. Across IDs any burst that
+  // is due may go first when reordering is on.
+  function automatic int pick_burst(ref tb_burst list[$], input bit reorder);
+    bit [255:0] seen;
+    int candidates[$];
+    seen = '0;
+    foreach (list[i]) begin
+      if (seen[list[i].id[7:0]]) continue;
+      seen[list[i].id[7:0]] = 1'b1;
+      if (list[i].due <= cycle + 1) candidates.push_back(i);
+    end
+    if (candidates.size() == 0) return -1;
+    if (!reorder) return candidates[0];
+    return candidates[$urandom%candidates.size()];
+  endfunction
+
+  function automatic longint unsigned beat_addr(tb_burst burst, int unsigned beat);
+    if (beat == 0) return burst.addr;
+    return (burst.addr & ~64'd31) + 32 * beat;
+  endfunction
+
+  // The R burst for the next cycle stays current until its last beat unless
+  // bursts interleave. A gap cycle or no due burst returns 0. The beat is
+  // given with the host ID width.
+  function automatic bit next_r(ref tb_burst reads[$], ref tb_burst current, input space_e space,
+                                input bit reorder, input bit interleave,
+                                input int unsigned gap_pct, output hnv_host_r_t beat);
+    int index;
+    beat = '0;
+    if (current == null || interleave) begin
+      index = pick_burst(reads, reorder);
+      if (index >= 0) current = reads[index];
+    end
+    if (current == null || chance(gap_pct)) return 0;
+    beat.id = current.id[7:0];
+    beat.data = line_rd(space, beat_addr(current, current.beat) & ~64'd31);
+    beat.resp = current.resp;
+    beat.last = current.beat == current.len;
+    return 1;
+  endfunction
+
+  // The B for the next cycle moves to the front, where its handshake pops it.
+  // A gap cycle or no due burst returns null.
+  function automatic tb_burst next_b(ref tb_burst bresps[$], input bit reorder,
+                                     input int unsigned gap_pct);
+    tb_burst burst;
+    int index;
+    index = pick_burst(bresps, reorder);
+    if (index < 0 || chance(gap_pct)) return null;
+    burst = bresps[index];
+    bresps.delete(index);
+    bresps.push_front(burst);
+    return burst;
+  endfunction
+
+  function automatic void drop_burst(ref tb_burst list[$], input tb_burst burst);
+    foreach (list[i]) if (list[i] == burst) begin
+      list.delete(i);
+      break;
+    end
+  endfunction
+
   // HOST PAGE ALLOCATION
 
   localparam longint unsigned QueueRegion = 64'h0000_0000_1000_0000;
