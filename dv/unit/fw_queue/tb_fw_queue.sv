@@ -55,23 +55,7 @@ module tb_fw_queue;
       .idle_o           (idle)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $display("TEST FAILED: watchdog at cycle %0d", cycle);
-      $finish;
-    end
-  end
-
-  function automatic void fail(input string message);
-    errors++;
-    if (errors < 20) $display("ERROR at cycle %0d: %s", cycle, message);
-  endfunction
+  `include "tb_watchdog.svh"
 
   function automatic hnv_rcmd_t random_rcmd();
     hnv_rcmd_t value;
@@ -206,12 +190,7 @@ module tb_fw_queue;
       end
     end
     if (pushed < 1000 || popped < 1000 || completions < 1000) fail("too little traffic");
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule

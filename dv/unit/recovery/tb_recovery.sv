@@ -59,23 +59,7 @@ module tb_recovery;
       .evt_ready_i (evt_ready)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $display("TEST FAILED: watchdog at cycle %0d", cycle);
-      $finish;
-    end
-  end
-
-  function automatic void fail(input string message);
-    errors++;
-    if (errors < 20) $display("ERROR at cycle %0d: %s", cycle, message);
-  endfunction
+  `include "tb_watchdog.svh"
 
   // MONITOR
   // Outputs are sampled just before the rising edge.
@@ -320,12 +304,7 @@ module tb_recovery;
     enable_and_check();
     disable_and_check(1'b0);
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -120,25 +120,7 @@ module tb_regs;
       .fw_irq_o        (fw_irq)
   );
 
-  // CLOCK AND WATCHDOG
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $display("TEST FAILED: watchdog at cycle %0d", cycle);
-      $finish;
-    end
-  end
-
-  function automatic void fail(input string message);
-    errors++;
-    $display("ERROR at cycle %0d: %s", cycle, message);
-  endfunction
+  `include "tb_watchdog.svh"
 
   // AXI4-LITE MASTER
   // Inputs change on the falling edge and outputs are sampled just before
@@ -840,12 +822,7 @@ module tb_regs;
     $display("cycle %0d: check_events", cycle);
     check_events(50);
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule
