@@ -499,9 +499,18 @@ module tb_regs;
   endtask
 
   // A request register holds B until its consumer takes the request.
+  task automatic write_request(input logic [11:0] offset, input logic [31:0] value,
+                               input string name);
+    int handshakes;
+    handshakes = request_handshakes;
+    write_ok(FwBase + 32'(offset), value);
+    if (request_handshakes != handshakes + 1 || request_cycle >= b_cycle) begin
+      fail({name, " answered before its request was taken"});
+    end
+  endtask
+
   task automatic check_requests();
     for (int round = 0; round < 24; round++) begin
-      int                           handshakes;
       logic                  [31:0] lo;
       logic                  [31:0] hi;
       logic                  [31:0] cfg_value;
@@ -523,11 +532,7 @@ module tb_regs;
       write_ok(FwBase + 32'(FwQueueBaseLo), lo);
       write_ok(FwBase + 32'(FwQueueBaseHi), hi);
       write_ok(FwBase + 32'(FwQueueCfg), cfg_value);
-      handshakes = request_handshakes;
-      write_ok(FwBase + 32'(FwQueueCmd), cmd_value);
-      if (request_handshakes != handshakes + 1 || request_cycle >= b_cycle) begin
-        fail("FwQueueCmd answered count_before its request was taken");
-      end
+      write_request(FwQueueCmd, cmd_value, "FwQueueCmd");
       if (seen_qcmd.op !== hnv_qop_e'(queue_cmd.op) || seen_qcmd.qid !== queue_cmd.qid ||
           seen_qcmd.base !== {hi, lo[31:12], 12'd0} || seen_qcmd.size !== queue_cfg.size ||
           seen_qcmd.prio !== hnv_qprio_e'(queue_cfg.prio) || seen_qcmd.burst !== queue_cfg.burst ||
@@ -543,11 +548,7 @@ module tb_regs;
       cmd_value = $urandom;
       cpl_reg = hnv_fw_cpl_reg_t'(cmd_value);
       write_ok(FwBase + 32'(FwCplDw0), lo);
-      handshakes = request_handshakes;
-      write_ok(FwBase + 32'(FwCplCtrl), cmd_value);
-      if (request_handshakes != handshakes + 1 || request_cycle >= b_cycle) begin
-        fail("FwCplCtrl answered count_before its request was taken");
-      end
+      write_request(FwCplCtrl, cmd_value, "FwCplCtrl");
       if (seen_cpl.tag !== cpl_reg.tag || seen_cpl.status !== cpl_reg.status ||
           seen_cpl.dw0 !== lo) begin
         fail("completion fields differ from the registers");
@@ -562,11 +563,7 @@ module tb_regs;
       write_ok(FwBase + 32'(FwXferOffset), lo);
       write_ok(FwBase + 32'(FwXferLength), hi);
       write_ok(FwBase + 32'(FwXferBuffer), data);
-      handshakes = request_handshakes;
-      write_ok(FwBase + 32'(FwXferCtrl), cmd_value);
-      if (request_handshakes != handshakes + 1 || request_cycle >= b_cycle) begin
-        fail("FwXferCtrl answered count_before its request was taken");
-      end
+      write_request(FwXferCtrl, cmd_value, "FwXferCtrl");
       if (seen_xfer.tag !== tag_dir.tag || seen_xfer.to_device !== tag_dir.to_device ||
           seen_xfer.offset !== lo[XferOffW-1:0] || seen_xfer.length !== hi[XferLenW-1:0] ||
           seen_xfer.buf_addr !== data[BufAddrW-1:0]) begin
@@ -580,11 +577,7 @@ module tb_regs;
       cmd_value = $urandom;
       tag_dir = hnv_fw_tag_dir_reg_t'(cmd_value);
       write_ok(FwBase + 32'(FwFetchLength), hi);
-      handshakes = request_handshakes;
-      write_ok(FwBase + 32'(FwFetchCtrl), cmd_value);
-      if (request_handshakes != handshakes + 1 || request_cycle >= b_cycle) begin
-        fail("FwFetchCtrl answered count_before its request was taken");
-      end
+      write_request(FwFetchCtrl, cmd_value, "FwFetchCtrl");
       if (seen_fetch.tag !== tag_dir.tag || seen_fetch.to_device !== tag_dir.to_device ||
           seen_fetch.length !== hi[XferLenW-1:0]) begin
         fail("fetch fields differ from the registers");
