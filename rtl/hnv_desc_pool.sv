@@ -274,6 +274,8 @@ module hnv_desc_pool
       if (desc_rd_ready_o) begin
         xlate_valid_q <= desc_rd_valid_i;
         xlate_q       <= desc_rd_i;
+      end else if (xlate_go) begin
+        xlate_valid_q <= 1'b0;
       end
       xlate_credit_q   <= xlate_credit_q + XlateCountW'(xlate_accept) - XlateCountW'(xq_pop);
       mpipe_valid_q    <= {mpipe_valid_q[0], xlate_go};
