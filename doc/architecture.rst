@@ -124,7 +124,8 @@ Units
                          and the descriptor checks (``hnv_desc_list``,
                          ``hnv_desc_fill``, ``hnv_desc_pool``).
    ``hnv_seg_walk``      Host segments of a transfer, from PRP pages or SGL data
-                         descriptors.
+                         descriptors. It reads the context fields through the
+                         same request stage as the prefetch (``hnv_fld_stage``).
    ``hnv_dispatch``      Back-end command requests, transfer intake from the back
                          end and from firmware, transfer and command responses.
    ``hnv_dma_c2h``       Device to host: buffer reads, lane shift, host write
@@ -233,6 +234,14 @@ are listed below.
                         walk takes one list command at a time (list reads up
                         to eight outstanding on ID 65), packing into the pool
                         and the checks.
+   Segment walker       A front stage reads the SGL cursor of a later transfer and
+                        issues the pool read of each transfer's first
+                        descriptor. A back stage loads the transfer with its
+                        pool response, adds the SGL offset (two cycles), sizes
+                        and emits. Up to four transfers sit between the intake
+                        and the back stage. A later SGL transfer waits in the
+                        front stage until the transfer of its tag ahead of it
+                        has written its cursor back.
    Host port            One register slice on each of AR, R, AW, W and B.
    ===================  ==========================================================
 
