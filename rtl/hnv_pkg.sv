@@ -638,6 +638,16 @@ package hnv_pkg;
     logic [QPtrW-1:0] size;    // entries minus one
   } hnv_cq_cfg_t;
 
+  // QUEUE FLAG DELAYS
+  // Cycles from a fetch advance request to the fetch pointer write, from a
+  // pointer write to the SQ non-empty flag, and from that flag to the ready
+  // vector of the arbiter. The arbiter's settle time after a grant is their
+  // sum.
+  localparam int unsigned SqFetchWriteDelay = 1;
+  localparam int unsigned SqFlagDelay = 0;
+  localparam int unsigned SqReadyDelay = 0;
+  localparam int unsigned SqFetchToReady = SqFetchWriteDelay + SqFlagDelay + SqReadyDelay;
+
   // Accepted CQ head doorbell
   typedef struct packed {
     logic [QidW-1:0]  qid;
@@ -972,6 +982,26 @@ package hnv_pkg;
     result = '0;
     for (int q = 0; q < NumQueuesMax; q++) result = result | (table_i[q] & {QidW{select[q]}});
     return result;
+  endfunction
+
+  // QUEUE NUMBERS
+  // A queue number at or above the configured count names no queue. Its
+  // index is 0, and the caller masks what it reads there.
+
+  function automatic logic hnv_queue_in_range(input logic [QidW-1:0] qid,
+                                              input int unsigned num_queues);
+    return 32'(qid) < num_queues;
+  endfunction
+
+  function automatic logic [QidW-1:0] hnv_queue_index(input logic [QidW-1:0] qid,
+                                                      input int unsigned num_queues);
+    return hnv_queue_in_range(qid, num_queues) ? qid : '0;
+  endfunction
+
+  function automatic logic hnv_queue_exists(input logic [NumQueuesMax-1:0] valid,
+                                            input logic [QidW-1:0] qid,
+                                            input int unsigned num_queues);
+    return hnv_queue_in_range(qid, num_queues) && valid[hnv_queue_index(qid, num_queues)];
   endfunction
 
 endpackage

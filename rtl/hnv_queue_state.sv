@@ -36,16 +36,20 @@ module hnv_queue_state
     // parser and context table
     output logic           [NumQueuesMax-1:0]            sq_deleting_o,
     input  logic           [NumQueuesMax-1:0]            sq_idle_i,
-    // completion engine
+    output logic                                         sq_create_valid_o,
+    output logic           [        QidW-1:0]            sq_create_qid_o,
+    // completion engine and CQ credit
     output logic           [NumQueuesMax-1:0][ QidW-1:0] sq_cqid_o,
-    output logic           [NumQueuesMax-1:0][QPtrW-1:0] sq_head_o,
-    output logic           [NumQueuesMax-1:0]            cq_valid_o,
-    output logic           [NumQueuesMax-1:0][QPtrW-1:0] cq_size_o,
-    output logic           [NumQueuesMax-1:0][QPtrW-1:0] cq_head_o,
-    output logic                                         cq_free_valid_o,
-    output logic           [        QidW-1:0]            cq_free_qid_o,
-    output logic           [       QPtrW-1:0]            cq_free_count_o,
-    input  logic           [NumQueuesMax-1:0][QPtrW-1:0] cq_tail_i,
+    output logic                                         cq_cfg_valid_o,
+    output hnv_cq_cfg_t                                  cq_cfg_o,
+    output logic                                         cq_head_valid_o,
+    output hnv_cq_head_t                                 cq_head_o,
+    output logic                                         cq_tail_rd_valid_o,
+    output logic           [        QidW-1:0]            cq_tail_rd_qid_o,
+    input  logic           [       QPtrW-1:0]            cq_tail_rd_i,
+    input  logic                                         sq_head_rd_valid_i,
+    input  logic           [        QidW-1:0]            sq_head_rd_qid_i,
+    output logic           [       QPtrW-1:0]            sq_head_rd_o,
     input  logic                                         cq_lookup_valid_i,
     input  logic           [        QidW-1:0]            cq_lookup_qid_i,
     output logic                                         cq_info_valid_o,
@@ -74,12 +78,8 @@ module hnv_queue_state
     logic             ien;
   } cq_ram_t;
 
-  function automatic logic in_range(input logic [QidW-1:0] qid);
-    return 32'(qid) < NumQueues;
-  endfunction
-
   function automatic logic [RamAddrW-1:0] index(input logic [QidW-1:0] qid);
-    return in_range(qid) ? RamAddrW'(qid) : '0;
+    return RamAddrW'(hnv_queue_index(qid, NumQueues));
   endfunction
 
   // PER-QUEUE STATE
@@ -91,7 +91,6 @@ module hnv_queue_state
     logic            deleting;
     logic            resume_pending;
     logic            delete_pending;
-    logic            ready;           // registered fetch request to the arbiter
     logic            candidate;       // deletion or resume can finish
     hnv_qprio_e      prio;
     logic [2:0]      burst;
@@ -104,14 +103,6 @@ module hnv_queue_state
   logic [NumQueuesMax-1:0] sq_posted;
   logic cq_valid_q[NumQueues];
   logic [NumQueuesMax-1:0] cq_valid;
-
-  function automatic logic sq_exists(input logic [QidW-1:0] qid);
-    return in_range(qid) && sq_q[index(qid)].valid;
-  endfunction
-
-  function automatic logic cq_exists(input logic [QidW-1:0] qid);
-    return in_range(qid) && cq_valid_q[index(qid)];
-  endfunction
 
   // DOORBELL RESULT
 
@@ -173,6 +164,11 @@ module hnv_queue_state
   logic finish_delete;
   logic finish_resume;
   logic resume;
+
+  // CONFIGURATION EVENTS
+
+  logic cq_cfg_valid_q;
+  logic sq_create_valid_q;
 
   // EVENTS
 
@@ -237,8 +233,8 @@ module hnv_queue_state
 
   // CONFIGURATION RAMS
 
-  assign sq_ram_we = cmd_apply && cmd_q.op == QopCreateSq && in_range(cmd_q.qid);
-  assign sq_lookup_live = sq_lookup_valid_i && sq_exists(sq_lookup_qid_i);
+  assign sq_ram_we = cmd_apply && cmd_q.op == QopCreateSq && hnv_queue_in_range(cmd_q.qid, NumQueues);
+  assign sq_lookup_live = sq_lookup_valid_i && hnv_queue_exists(sq_valid, sq_lookup_qid_i, NumQueues);
   assign sq_ram_req = sq_ram_we || sq_lookup_live;
   assign sq_ram_addr = sq_ram_we ? index(cmd_q.qid) : index(sq_lookup_qid_i);
 
@@ -255,8 +251,8 @@ module hnv_queue_state
       .rdata_o(sq_ram_rdata)
   );
 
-  assign cq_ram_we = cmd_apply && cmd_q.op == QopCreateCq && in_range(cmd_q.qid);
-  assign cq_lookup_live = cq_lookup_valid_i && cq_exists(cq_lookup_qid_i);
+  assign cq_ram_we = cmd_apply && cmd_q.op == QopCreateCq && hnv_queue_in_range(cmd_q.qid, NumQueues);
+  assign cq_lookup_live = cq_lookup_valid_i && hnv_queue_exists(cq_valid, cq_lookup_qid_i, NumQueues);
   assign cq_ram_req = cq_ram_we || cq_lookup_live;
   assign cq_ram_addr = cq_ram_we ? index(cmd_q.qid) : index(cq_lookup_qid_i);
   assign cq_ram_wdata = '{
@@ -282,7 +278,7 @@ module hnv_queue_state
 
   assign create_sq = cmd_apply && cmd_q.op == QopCreateSq;
   assign create_cq = cmd_apply && cmd_q.op == QopCreateCq;
-  assign resume    = finish_resume && sq_q[index(pick_qid_q)].halted;
+  assign resume    = finish && finish_resume && sq_q[index(pick_qid_q)].halted;
 
   hnv_queue_ptrs #(
       .Cfg(Cfg)
@@ -306,6 +302,14 @@ module hnv_queue_state
       .db_bad_value_o   (db_bad_value),
       .db_qid_o         (db_qid),
       .db_is_cq_o       (db_is_cq),
+      .cq_tail_rd_valid_o(cq_tail_rd_valid_o),
+      .cq_tail_rd_qid_o (cq_tail_rd_qid_o),
+      .cq_tail_rd_i     (cq_tail_rd_i),
+      .cq_head_valid_o  (cq_head_valid_o),
+      .cq_head_o        (cq_head_o),
+      .sq_head_rd_valid_i(sq_head_rd_valid_i),
+      .sq_head_rd_qid_i (sq_head_rd_qid_i),
+      .sq_head_rd_o     (sq_head_rd_o),
       .sq_lookup_qid_i  (sq_lookup_qid_i),
       .sq_info_size_o   (sq_info_size),
       .sq_info_tail_o   (sq_info_tail),
@@ -318,14 +322,7 @@ module hnv_queue_state
       .sq_halt_i        (sq_halt_i),
       .halt_valid_o     (halt_valid),
       .halt_qid_o       (halt_qid),
-      .sq_posted_o      (sq_posted),
-      .sq_head_o        (sq_head_o),
-      .cq_size_o        (cq_size_o),
-      .cq_head_o        (cq_head_o),
-      .cq_free_valid_o  (cq_free_valid_o),
-      .cq_free_qid_o    (cq_free_qid_o),
-      .cq_free_count_o  (cq_free_count_o),
-      .cq_tail_i        (cq_tail_i)
+      .sq_posted_o      (sq_posted)
   );
 
   // PER-QUEUE UPDATE
@@ -348,8 +345,6 @@ module hnv_queue_state
         command  = cmd_apply && 32'(cmd_q.qid) == q;
         finished = finish && 32'(pick_qid_q) == q;
 
-        sq_q[q].ready <= sq_q[q].valid && !sq_q[q].halted && !sq_q[q].deleting &&
-            ctrl_i.enabled && !ctrl_i.stop && sq_posted[q];
         sq_q[q].candidate <= !sq_drop_busy_i[q] &&
             (sq_q[q].resume_pending || (sq_q[q].delete_pending && sq_idle_i[q]));
 
@@ -502,9 +497,30 @@ module hnv_queue_state
       .evt_lost_o          (evt_lost_o)
   );
 
-  // OUTPUTS
+  // CONFIGURATION EVENTS
+  // The CQ credit and the completion engine keep their own copies of each
+  // CQ, loaded by these events. Reinit clears the copies without an event.
 
-  assign cq_valid_o = cq_valid;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cq_cfg_valid_q    <= 1'b0;
+      cq_cfg_o          <= '0;
+      sq_create_valid_q <= 1'b0;
+      sq_create_qid_o   <= '0;
+    end else begin
+      cq_cfg_valid_q <= cmd_apply && hnv_queue_in_range(cmd_q.qid, NumQueues) &&
+          cmd_q.op inside {QopCreateCq, QopDeleteCq};
+      cq_cfg_o <= '{qid: cmd_q.qid, create: cmd_q.op == QopCreateCq, size: cmd_q.size};
+      sq_create_valid_q <= create_sq && hnv_queue_in_range(cmd_q.qid, NumQueues);
+      sq_create_qid_o <= cmd_q.qid;
+    end
+  end
+
+  // An event of the cycle before a reinit is dropped with it.
+  assign cq_cfg_valid_o    = cq_cfg_valid_q && !ctrl_i.reinit;
+  assign sq_create_valid_o = sq_create_valid_q && !ctrl_i.reinit;
+
+  // OUTPUTS
 
   always_comb begin
     sq_ready_o    = '0;
@@ -516,7 +532,8 @@ module hnv_queue_state
     sq_halted     = '0;
     cq_valid      = '0;
     for (int unsigned q = 0; q < NumQueues; q++) begin
-      sq_ready_o[q]    = sq_q[q].ready;
+      sq_ready_o[q]    = sq_q[q].valid && !sq_q[q].halted && !sq_q[q].deleting &&
+          ctrl_i.enabled && !ctrl_i.stop && sq_posted[q];
       sq_prio_o[q]     = sq_q[q].prio;
       sq_burst_o[q]    = sq_q[q].burst;
       sq_deleting_o[q] = sq_q[q].deleting;
@@ -540,13 +557,13 @@ module hnv_queue_state
   assert property (@(posedge clk_i) disable iff (!rst_ni) cq_ram_we |-> !cq_lookup_valid_i);
 
   a_sq_lookup_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sq_lookup_valid_i |-> in_range(
-      sq_lookup_qid_i
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sq_lookup_valid_i |-> hnv_queue_in_range(
+      sq_lookup_qid_i, NumQueues
   ));
 
   a_cq_lookup_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cq_lookup_valid_i |-> in_range(
-      cq_lookup_qid_i
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cq_lookup_valid_i |-> hnv_queue_in_range(
+      cq_lookup_qid_i, NumQueues
   ));
 `endif
 

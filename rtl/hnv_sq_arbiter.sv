@@ -14,11 +14,12 @@ module hnv_sq_arbiter
     input  hnv_qprio_e   [NumQueuesMax-1:0]              sq_prio_i,
     input  logic         [NumQueuesMax-1:0][        2:0] sq_burst_i,
     input  logic         [NumQueuesMax-1:0][   QidW-1:0] sq_cqid_i,
-    input  logic         [NumQueuesMax-1:0]              cq_valid_i,
-    input  logic         [NumQueuesMax-1:0][  QPtrW-1:0] cq_size_i,
-    input  logic                                         cq_free_valid_i,
-    input  logic         [        QidW-1:0]              cq_free_qid_i,
-    input  logic         [       QPtrW-1:0]              cq_free_count_i,
+    input  logic                                         sq_create_valid_i,
+    input  logic         [        QidW-1:0]              sq_create_qid_i,
+    input  logic                                         cq_cfg_valid_i,
+    input  hnv_cq_cfg_t                                  cq_cfg_i,
+    input  logic                                         cq_head_valid_i,
+    input  hnv_cq_head_t                                 cq_head_i,
     // grant to the fetcher
     output logic                                         grant_valid_o,
     output hnv_grant_t                                   grant_o,
@@ -53,7 +54,8 @@ module hnv_sq_arbiter
   localparam int unsigned CtxFreeW = $clog2(Cfg.num_ctx + 1);
   localparam int unsigned StageFreeW = $clog2(Cfg.sqe_stage_entries + 1);
   localparam int unsigned BurstMax = $clog2(Cfg.sqe_per_fetch);
-  localparam int unsigned SettleCycles = 3;
+  localparam int unsigned SettleCycles = SqFetchToReady;
+  localparam int unsigned SettleW = $clog2(SettleCycles + 1);
 
   typedef enum logic [2:0] {
     ClsAdmin  = 3'd0,
@@ -78,13 +80,17 @@ module hnv_sq_arbiter
   logic [NumQueuesMax-1:0] sq_credit_ok;
   logic [SqeBurstW-1:0] e_cap;
   logic e_live;
+  logic e_exempt;  // admin SQ, not gated by CQ credit
+  logic [SqeBurstW-1:0] cand_cap;
+  logic cand_live;
+  logic charge;
   logic miss;
 
   // RECENT GRANTS
   logic fetch_busy_q;  // handshaken grant still in the fetcher
   logic fetch_seen_q;  // handshake lies in the past
   logic [QidW-1:0] fetch_qid_q;
-  logic [1:0] settle_cnt_q;
+  logic [SettleW-1:0] settle_cnt_q;
   logic [QidW-1:0] settle_qid_q;
   logic [NumQ-1:0] recent_mask;
 
@@ -194,8 +200,9 @@ module hnv_sq_arbiter
 
   // RECENTLY GRANTED QUEUES
   // A queue stays masked from its grant until its fetch pointer advance has
-  // reached sq_ready_i. The fetcher applies fetch_adv before it raises
-  // grant_ready again, and sq_ready_i lags that by up to two cycles.
+  // reached sq_ready_i. The fetcher sends fetch_adv in the cycle in which it
+  // raises grant_ready again, the mask holds from the next cycle, and
+  // sq_ready_i shows the advance SqFetchToReady cycles after that.
 
   always_comb begin
     recent_mask = '0;
@@ -226,7 +233,7 @@ module hnv_sq_arbiter
 
       if (fetch_busy_q && fetch_seen_q && grant_ready_i) begin
         fetch_busy_q <= 1'b0;
-        settle_cnt_q <= 2'(SettleCycles);
+        settle_cnt_q <= SettleW'(SettleCycles);
         settle_qid_q <= fetch_qid_q;
       end
 
@@ -246,7 +253,8 @@ module hnv_sq_arbiter
     any_present = '0;
     any_elig = '0;
     for (int q = 0; q < NumQ; q++) begin
-      present[q] = sq_ready_i[q] && sq_credit_ok[q] && room[pool_of(q, sq_prio_i[q], wrr_i)];
+      present[q] = sq_ready_i[q] && (q == 0 || sq_credit_ok[q]) &&
+          room[pool_of(q, sq_prio_i[q], wrr_i)];
       elig[q] = present[q] && !recent_mask[q];
       if (present[q]) any_present[class_of(q, sq_prio_i[q], wrr_i)] = 1'b1;
       if (elig[q]) any_elig[class_of(q, sq_prio_i[q], wrr_i)] = 1'b1;
@@ -442,7 +450,13 @@ module hnv_sq_arbiter
 
   // GRANT LOAD
   // The candidate is up to five cycles old, so readiness, the mask, the pool
-  // and the CQ credit are checked again here against current state.
+  // and the CQ credit are checked again here against current state. The
+  // admin SQ takes no CQ credit, because its own contexts bound what it
+  // holds.
+
+  assign e_exempt  = e_qid_q == '0;
+  assign cand_cap  = e_exempt ? SqeBurstW'(Cfg.sqe_per_fetch) : e_cap;
+  assign cand_live = e_exempt || e_live;
 
   always_comb begin
     logic [SqeBurstW-1:0] ctx_cap;
@@ -459,15 +473,16 @@ module hnv_sq_arbiter
     cand_count = e_burst_q;
     if (ctx_cap < cand_count) cand_count = ctx_cap;
     if (stage_cap < cand_count) cand_count = stage_cap;
-    if (e_cap < cand_count) cand_count = e_cap;
+    if (cand_cap < cand_count) cand_count = cand_cap;
 
     cand_ok = e_valid_q && run &&
         (NumQ'(hnv_qid_select(QidW'(e_qid_q))) & NumQ'(sq_ready_i) & ~recent_mask) != '0 &&
-        pool_ok[cand_pool] && e_live && e_cap != '0;
+        pool_ok[cand_pool] && cand_live && cand_cap != '0;
   end
 
-  assign load = cand_ok && !grant_valid_o;
-  assign miss = e_valid_q && (!e_live || e_cap == '0);
+  assign load   = cand_ok && !grant_valid_o;
+  assign charge = load && !e_exempt;
+  assign miss   = e_valid_q && !e_exempt && (!e_live || e_cap == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -559,14 +574,14 @@ module hnv_sq_arbiter
   ) u_cq_credit (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .reinit_i        (ctrl_i.reinit),
-      .sq_ready_i      (sq_ready_i),
-      .sq_cqid_i       (sq_cqid_i),
-      .cq_valid_i      (cq_valid_i),
-      .cq_size_i       (cq_size_i),
-      .cq_free_valid_i (cq_free_valid_i),
-      .cq_free_qid_i   (cq_free_qid_i),
-      .cq_free_count_i (cq_free_count_i),
+      .reinit_i         (ctrl_i.reinit),
+      .sq_cqid_i        (sq_cqid_i),
+      .sq_create_valid_i(sq_create_valid_i),
+      .sq_create_qid_i  (sq_create_qid_i),
+      .cq_cfg_valid_i   (cq_cfg_valid_i),
+      .cq_cfg_i         (cq_cfg_i),
+      .cq_head_valid_i  (cq_head_valid_i),
+      .cq_head_i        (cq_head_i),
       .size_ret_valid_i(size_ret_valid_i),
       .size_ret_i      (size_ret_i),
       .drop_ret_valid_i(drop_ret_valid_i),
@@ -575,7 +590,7 @@ module hnv_sq_arbiter
       .lookup_cap_o    (e_cap),
       .charge_cqid_i   (e_cqid_q),
       .charge_live_o   (e_live),
-      .charge_valid_i  (load),
+      .charge_valid_i  (charge),
       .charge_count_i  (cand_count),
       .miss_valid_i    (miss),
       .sq_credit_ok_o  (sq_credit_ok)
@@ -627,7 +642,7 @@ module hnv_sq_arbiter
   ));
 
   a_load_within_credit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> cand_count <= e_cap);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) charge |-> cand_count <= e_cap);
 
   a_no_regrant :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

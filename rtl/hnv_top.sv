@@ -72,14 +72,18 @@ module hnv_top
   logic            [   NumQueuesMax-1:0]              sq_idle;
   logic            [   NumQueuesMax-1:0]              sq_drop_busy;
   logic            [   NumQueuesMax-1:0][   QidW-1:0] sq_cqid;
-  logic            [   NumQueuesMax-1:0][  QPtrW-1:0] sq_head;
-  logic            [   NumQueuesMax-1:0]              cq_valid;
-  logic            [   NumQueuesMax-1:0][  QPtrW-1:0] cq_size;
-  logic            [   NumQueuesMax-1:0][  QPtrW-1:0] cq_head;
-  logic            [   NumQueuesMax-1:0][  QPtrW-1:0] cq_tail;
-  logic                                               cq_free_valid;
-  logic            [           QidW-1:0]              cq_free_qid;
-  logic            [          QPtrW-1:0]              cq_free_count;
+  logic                                               sq_create_valid;
+  logic            [           QidW-1:0]              sq_create_qid;
+  logic                                               cq_cfg_valid;
+  hnv_cq_cfg_t                                        cq_cfg;
+  logic                                               cq_head_valid;
+  hnv_cq_head_t                                       cq_head;
+  logic                                               cq_tail_rd_valid;
+  logic            [           QidW-1:0]              cq_tail_rd_qid;
+  logic            [          QPtrW-1:0]              cq_tail_rd;
+  logic                                               sq_head_rd_valid;
+  logic            [           QidW-1:0]              sq_head_rd_qid;
+  logic            [          QPtrW-1:0]              sq_head_rd;
   logic                                               sq_lookup_valid;
   logic            [           QidW-1:0]              sq_lookup_qid;
   logic                                               sq_info_valid;
@@ -322,15 +326,19 @@ module hnv_top
       .sq_drop_busy_i    (sq_drop_busy),
       .sq_deleting_o     (sq_deleting),
       .sq_idle_i         (sq_idle),
+      .sq_create_valid_o (sq_create_valid),
+      .sq_create_qid_o   (sq_create_qid),
       .sq_cqid_o         (sq_cqid),
-      .sq_head_o         (sq_head),
-      .cq_valid_o        (cq_valid),
-      .cq_size_o         (cq_size),
+      .cq_cfg_valid_o    (cq_cfg_valid),
+      .cq_cfg_o          (cq_cfg),
+      .cq_head_valid_o   (cq_head_valid),
       .cq_head_o         (cq_head),
-      .cq_free_valid_o   (cq_free_valid),
-      .cq_free_qid_o     (cq_free_qid),
-      .cq_free_count_o   (cq_free_count),
-      .cq_tail_i         (cq_tail),
+      .cq_tail_rd_valid_o(cq_tail_rd_valid),
+      .cq_tail_rd_qid_o  (cq_tail_rd_qid),
+      .cq_tail_rd_i      (cq_tail_rd),
+      .sq_head_rd_valid_i(sq_head_rd_valid),
+      .sq_head_rd_qid_i  (sq_head_rd_qid),
+      .sq_head_rd_o      (sq_head_rd),
       .cq_lookup_valid_i (cq_lookup_valid),
       .cq_lookup_qid_i   (cq_lookup_qid),
       .cq_info_valid_o   (cq_info_valid),
@@ -352,12 +360,13 @@ module hnv_top
       .sq_ready_i      (sq_ready),
       .sq_prio_i       (sq_prio),
       .sq_burst_i      (sq_burst),
-      .sq_cqid_i       (sq_cqid),
-      .cq_valid_i      (cq_valid),
-      .cq_size_i       (cq_size),
-      .cq_free_valid_i (cq_free_valid),
-      .cq_free_qid_i   (cq_free_qid),
-      .cq_free_count_i (cq_free_count),
+      .sq_cqid_i        (sq_cqid),
+      .sq_create_valid_i(sq_create_valid),
+      .sq_create_qid_i  (sq_create_qid),
+      .cq_cfg_valid_i   (cq_cfg_valid),
+      .cq_cfg_i         (cq_cfg),
+      .cq_head_valid_i  (cq_head_valid),
+      .cq_head_i        (cq_head),
       .grant_valid_o   (grant_valid),
       .grant_o         (grant),
       .grant_ready_i   (grant_ready),
@@ -722,12 +731,17 @@ module hnv_top
       .cpl_valid_i      (cpl_valid),
       .cpl_i            (cpl),
       .cpl_ready_o      (cpl_ready),
-      .sq_cqid_i        (sq_cqid),
-      .sq_head_i        (sq_head),
-      .cq_valid_i       (cq_valid),
-      .cq_size_i        (cq_size),
-      .cq_head_i        (cq_head),
-      .cq_tail_o        (cq_tail),
+      .sq_cqid_i         (sq_cqid),
+      .cq_cfg_valid_i    (cq_cfg_valid),
+      .cq_cfg_i          (cq_cfg),
+      .cq_head_valid_i   (cq_head_valid),
+      .cq_head_i         (cq_head),
+      .cq_tail_rd_valid_i(cq_tail_rd_valid),
+      .cq_tail_rd_qid_i  (cq_tail_rd_qid),
+      .cq_tail_rd_o      (cq_tail_rd),
+      .sq_head_rd_valid_o(sq_head_rd_valid),
+      .sq_head_rd_qid_o  (sq_head_rd_qid),
+      .sq_head_rd_i      (sq_head_rd),
       .cq_lookup_valid_o(cq_lookup_valid),
       .cq_lookup_qid_o  (cq_lookup_qid),
       .cq_info_valid_i  (cq_info_valid),

@@ -61,6 +61,9 @@ module tb_queue_state;
   int resumes;
   int deletes;
   int last_doorbell;
+  int last_handshake;
+  int last_adv;
+  int last_halt;
   hnv_ctrl_t ctrl_before;
 
   // DUT PORTS
@@ -93,14 +96,18 @@ module tb_queue_state;
   logic [NumQueuesMax-1:0] sq_deleting;
   logic [NumQueuesMax-1:0] sq_idle;
   logic [NumQueuesMax-1:0][QidW-1:0] sq_cqid;
-  logic [NumQueuesMax-1:0][QPtrW-1:0] sq_head;
-  logic [NumQueuesMax-1:0] cq_valid;
-  logic [NumQueuesMax-1:0][QPtrW-1:0] cq_size;
-  logic [NumQueuesMax-1:0][QPtrW-1:0] cq_head;
-  logic [NumQueuesMax-1:0][QPtrW-1:0] cq_tail;
-  logic cq_free_valid;
-  logic [QidW-1:0] cq_free_qid;
-  logic [QPtrW-1:0] cq_free_count;
+  logic sq_create_valid;
+  logic [QidW-1:0] sq_create_qid;
+  logic cq_cfg_valid;
+  hnv_cq_cfg_t cq_cfg;
+  logic cq_head_valid;
+  hnv_cq_head_t cq_head;
+  logic cq_tail_rd_valid;
+  logic [QidW-1:0] cq_tail_rd_qid;
+  logic [QPtrW-1:0] cq_tail_rd;
+  logic sq_head_rd_valid;
+  logic [QidW-1:0] sq_head_rd_qid;
+  logic [QPtrW-1:0] sq_head_rd;
   logic cq_lookup_valid;
   logic [QidW-1:0] cq_lookup_qid;
   logic cq_info_valid;
@@ -141,15 +148,19 @@ module tb_queue_state;
       .sq_drop_busy_i    (sq_drop_busy),
       .sq_deleting_o     (sq_deleting),
       .sq_idle_i         (sq_idle),
+      .sq_create_valid_o (sq_create_valid),
+      .sq_create_qid_o   (sq_create_qid),
       .sq_cqid_o         (sq_cqid),
-      .sq_head_o         (sq_head),
-      .cq_valid_o        (cq_valid),
-      .cq_size_o         (cq_size),
+      .cq_cfg_valid_o    (cq_cfg_valid),
+      .cq_cfg_o          (cq_cfg),
+      .cq_head_valid_o   (cq_head_valid),
       .cq_head_o         (cq_head),
-      .cq_free_valid_o   (cq_free_valid),
-      .cq_free_qid_o     (cq_free_qid),
-      .cq_free_count_o   (cq_free_count),
-      .cq_tail_i         (cq_tail),
+      .cq_tail_rd_valid_o(cq_tail_rd_valid),
+      .cq_tail_rd_qid_o  (cq_tail_rd_qid),
+      .cq_tail_rd_i      (cq_tail_rd),
+      .sq_head_rd_valid_i(sq_head_rd_valid),
+      .sq_head_rd_qid_i  (sq_head_rd_qid),
+      .sq_head_rd_o      (sq_head_rd),
       .cq_lookup_valid_i (cq_lookup_valid),
       .cq_lookup_qid_i   (cq_lookup_qid),
       .cq_info_valid_o   (cq_info_valid),
@@ -212,6 +223,9 @@ module tb_queue_state;
       delete_cycle[q] = 0;
     end
     free_expected.delete();
+    cfg_expected.delete();
+    sq_create_expected.delete();
+    head_reads.delete();
   endfunction
 
   // DRIVEN INPUTS
@@ -222,8 +236,12 @@ module tb_queue_state;
     for (int q = 0; q < NumQueuesMax; q++) begin
       sq_drop_busy[q] = q < NumQueues && cycle < drop_until[q];
       sq_idle[q] = q >= NumQueues || (cycle >= idle_from[q] && reads[q].size() == 0);
-      cq_tail[q] = q < NumQueues ? QPtrW'(cq[q].tail) : '0;
     end
+  end
+
+  // Completion engine: the issued CQ tail of the requested CQ, one cycle later
+  always @(posedge clk) begin
+    if (cq_tail_rd_valid) cq_tail_rd <= QPtrW'(cq[int'(cq_tail_rd_qid)].tail);
   end
 
   // EXPECTED LOOKUP ANSWERS
@@ -241,8 +259,21 @@ module tb_queue_state;
   typedef struct {
     int due;
     int qid;
-    int count;
+    int head;
+    int freed;
   } free_expect_t;
+
+  typedef struct {
+    int due;
+    int qid;
+    int head;
+  } head_read_t;
+
+  hnv_cq_cfg_t cfg_expected[$];
+  int sq_create_expected[$];
+  head_read_t head_reads[$];
+  int cfg_checked;
+  int head_reads_checked;
 
   sq_expect_t sq_expected[$];
   cq_expect_t cq_expected[$];
@@ -298,27 +329,72 @@ module tb_queue_state;
         void'(cq_expected.pop_front());
       end
 
-      // CQ slots released by head doorbells, three cycles after the write
-      if (cq_free_valid) begin
+      // CQ head events, one per accepted head doorbell, three cycles after it
+      if (cq_head_valid) begin
         if (free_expected.size() == 0 || free_expected[0].due != cycle) begin
-          fail($sformatf("unexpected CQ %0d head advance of %0d", cq_free_qid, cq_free_count));
+          fail($sformatf("unexpected CQ %0d head event of %0d", cq_head.qid, cq_head.freed));
         end else begin
-          if (32'(cq_free_qid) != free_expected[0].qid ||
-              32'(cq_free_count) != free_expected[0].count) begin
+          if (32'(cq_head.qid) != free_expected[0].qid ||
+              32'(cq_head.head) != free_expected[0].head ||
+              32'(cq_head.freed) != free_expected[0].freed) begin
             fail($sformatf(
-                 "CQ head advance %0d by %0d, expected %0d by %0d",
-                 cq_free_qid,
-                 cq_free_count,
+                 "CQ head event %0d head %0d freed %0d, expected %0d head %0d freed %0d",
+                 cq_head.qid,
+                 cq_head.head,
+                 cq_head.freed,
                  free_expected[0].qid,
-                 free_expected[0].count
+                 free_expected[0].head,
+                 free_expected[0].freed
                  ));
           end
           frees_checked++;
           void'(free_expected.pop_front());
         end
       end else if (free_expected.size() != 0 && free_expected[0].due <= cycle) begin
-        fail($sformatf("CQ %0d head advance missing", free_expected[0].qid));
+        fail($sformatf("CQ %0d head event missing", free_expected[0].qid));
         void'(free_expected.pop_front());
+      end
+
+      // CQ create and delete events and SQ create events, in command order
+      if (cq_cfg_valid) begin
+        if (cfg_expected.size() == 0) begin
+          fail($sformatf("unexpected CQ %0d configuration event", cq_cfg.qid));
+        end else begin
+          if (cq_cfg != cfg_expected[0]) begin
+            fail($sformatf(
+                 "CQ event %0d create %0d size %0d, expected %0d %0d %0d",
+                 cq_cfg.qid,
+                 cq_cfg.create,
+                 cq_cfg.size,
+                 cfg_expected[0].qid,
+                 cfg_expected[0].create,
+                 cfg_expected[0].size
+                 ));
+          end
+          cfg_checked++;
+          void'(cfg_expected.pop_front());
+        end
+      end
+      if (sq_create_valid) begin
+        if (sq_create_expected.size() == 0 || sq_create_expected[0] != int'(sq_create_qid)) begin
+          fail($sformatf("unexpected SQ %0d create event", sq_create_qid));
+        end else begin
+          void'(sq_create_expected.pop_front());
+        end
+      end
+
+      // SQ head reads, answered in the next cycle
+      if (head_reads.size() != 0 && head_reads[0].due == cycle) begin
+        if (32'(sq_head_rd) != head_reads[0].head) begin
+          fail($sformatf(
+               "SQ %0d head read %0d, expected %0d",
+               head_reads[0].qid,
+               sq_head_rd,
+               head_reads[0].head
+               ));
+        end
+        head_reads_checked++;
+        void'(head_reads.pop_front());
       end
 
       // Events, matched in any order against the expected list
@@ -342,28 +418,20 @@ module tb_queue_state;
       for (int q = 0; q < NumQueues; q++) begin
         if (quiet(q)) begin
           bit ready;
-          // sq_ready_o is registered, so it follows ctrl_i one cycle late.
-          ready = sq[q].valid && !sq[q].halted && !sq[q].deleting && ctrl_before.enabled &&
-              !ctrl_before.stop && sq[q].tail != sq[q].fetch;
+          ready = sq[q].valid && !sq[q].halted && !sq[q].deleting && ctrl.enabled &&
+              !ctrl.stop && sq[q].tail != sq[q].fetch;
           if (sq_ready[q] !== ready) fail($sformatf("sq_ready_o[%0d] is %0d", q, sq_ready[q]));
           if (sq_deleting[q] !== 1'b0) fail($sformatf("sq_deleting_o[%0d] set", q));
           if (sq[q].valid) begin
-            if (32'(sq_head[q]) != sq[q].head) fail($sformatf("sq_head_o[%0d]", q));
             if (sq_prio[q] !== sq[q].prio || 32'(sq_burst[q]) != sq[q].burst ||
                 32'(sq_cqid[q]) != sq[q].cqid) begin
               fail($sformatf("SQ %0d configuration outputs", q));
             end
           end
         end
-        if (cycle >= cq_busy_until[q]) begin
-          if (cq_valid[q] !== cq[q].valid) fail($sformatf("cq_valid_o[%0d]", q));
-          if (cq[q].valid && (32'(cq_size[q]) != cq[q].size || 32'(cq_head[q]) != cq[q].head)) begin
-            fail($sformatf("CQ %0d size or head output", q));
-          end
-        end
       end
       for (int q = NumQueues; q < NumQueuesMax; q++) begin
-        if (sq_ready[q] || cq_valid[q]) fail("output of a queue beyond the configuration");
+        if (sq_ready[q]) fail("output of a queue beyond the configuration");
       end
       ctrl_before = ctrl;
     end else if (cycle > 1) begin
@@ -451,6 +519,7 @@ module tb_queue_state;
   function automatic void apply_command(input hnv_queue_cmd_t command);
     int q;
     q = int'(command.qid);
+    last_handshake = cycle;
     touch(q);
     cq_busy_until[q] = cycle + QuietCycles + 4;
     busy_until[q] = cycle + QuietCycles + 4;
@@ -471,8 +540,10 @@ module tb_queue_state;
             base: {command.base[63:12], 12'd0}
         };
         reads[q].delete();
+        sq_create_expected.push_back(q);
       end
       QopCreateCq: begin
+        cfg_expected.push_back('{qid: QidW'(q), create: 1'b1, size: command.size});
         cq[q] = '{
             valid: 1,
             size: int'(command.size),
@@ -491,6 +562,7 @@ module tb_queue_state;
       QopDeleteCq: begin
         cq[q].valid = 0;
         expected_events.push_back(make_event(EvtCqDeleted, q));
+        cfg_expected.push_back('{qid: QidW'(q), create: 1'b0, size: command.size});
       end
       QopResumeSq: begin
         if (!sq[q].deleting) sq[q].resuming = 1;
@@ -586,10 +658,8 @@ module tb_queue_state;
         doorbell_errors++;
       end else begin
         if (value < cq[q].head) wraps++;
-        if (value != cq[q].head) begin
-          free_expected.push_back('{due: cycle + 3, qid: q, count: ring(value - cq[q].head, size)
-                                  });
-        end
+        free_expected.push_back('{due: cycle + 3, qid: q, head: value,
+                                  freed: ring(value - cq[q].head, size)});
         cq[q].head = value;
       end
     end
@@ -609,6 +679,7 @@ module tb_queue_state;
     sq_halt_valid = 1'b0;
     sq_lookup_valid = 1'b0;
     cq_lookup_valid = 1'b0;
+    sq_head_rd_valid = 1'b0;
     evt_ready = $urandom_range(0, 3) != 0;
 
     // Doorbell, at most one every other cycle as the register file sends them
@@ -646,9 +717,10 @@ module tb_queue_state;
       end
     end
 
-    // Fetcher: issue, complete or fail a read
+    // Fetcher: issue, complete or fail a read. Its fetch advances and its
+    // halts each come at most every other cycle.
     q = pick_queue();
-    if (cycle >= busy_until[q] && sq[q].valid && !sq[q].halted && !sq[q].deleting &&
+    if (cycle > last_adv + 1 && cycle >= busy_until[q] && sq[q].valid && !sq[q].halted && !sq[q].deleting &&
         ctrl.enabled && !ctrl.stop) begin
       int available;
       available = ring(sq[q].tail - sq[q].fetch, sq[q].size);
@@ -658,6 +730,7 @@ module tb_queue_state;
         fetch_adv_valid = 1'b1;
         fetch_adv.qid = QidW'(q);
         fetch_adv.count = SqeBurstW'(count);
+        last_adv = cycle;
         reads[q].push_back('{slot: sq[q].fetch, count: count});
         sq[q].fetch = ring(sq[q].fetch + count, sq[q].size);
         touch(q);
@@ -665,19 +738,21 @@ module tb_queue_state;
     end
     // A stale advance for a halted SQ is dropped.
     q = pick_queue();
-    if (!fetch_adv_valid && sq[q].valid && sq[q].halted && !sq[q].deleting && !sq[q].resuming && $urandom_range(
+    if (!fetch_adv_valid && cycle > last_adv + 1 && sq[q].valid && sq[q].halted && !sq[q].deleting && !sq[q].resuming && $urandom_range(
             0, 7
         ) == 0) begin
       fetch_adv_valid = 1'b1;
       fetch_adv.qid   = QidW'(q);
       fetch_adv.count = SqeBurstW'($urandom_range(1, 8));
+      last_adv = cycle;
       touch(q);
     end
     q = pick_queue();
     if (cycle >= busy_until[q] && reads[q].size() != 0 && !sq[q].halted) begin
       read_t oldest;
       oldest = reads[q].pop_front();
-      if ($urandom_range(0, 15) == 0) begin
+      if ($urandom_range(0, 15) == 0 && cycle > last_halt + 1) begin
+        last_halt = cycle;
         sq_halt_valid = 1'b1;
         sq_halt.qid   = QidW'(q);
         sq_halt.slot  = QPtrW'(oldest.slot);
@@ -728,6 +803,14 @@ module tb_queue_state;
       end
       busy_until[q] = cycle + 3;
     end
+    // SQ head read of the completion engine
+    q = pick_queue();
+    if ($urandom_range(0, 2) == 0 && quiet(q) && sq[q].valid) begin
+      sq_head_rd_valid = 1'b1;
+      sq_head_rd_qid = QidW'(q);
+      head_reads.push_back('{due: cycle + 1, qid: q, head: sq[q].head});
+    end
+
     q = pick_queue();
     if ($urandom_range(0, 3) == 0 && cycle >= cq_busy_until[q] && cq[q].valid) begin
       cq_expect_t expect_value;
@@ -750,6 +833,7 @@ module tb_queue_state;
     sq_halt_valid = 1'b0;
     sq_lookup_valid = 1'b0;
     cq_lookup_valid = 1'b0;
+    sq_head_rd_valid = 1'b0;
   endtask
 
   // Queue commands run beside the random traffic.
@@ -912,7 +996,14 @@ module tb_queue_state;
     sq_halt = '0;
     cq_lookup_valid = 1'b0;
     cq_lookup_qid = '0;
+    sq_head_rd_valid = 1'b0;
+    sq_head_rd_qid = '0;
     evt_ready = 1'b1;
+    cfg_checked = 0;
+    head_reads_checked = 0;
+    last_handshake = 0;
+    last_adv = 0;
+    last_halt = 0;
     model_reset();
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -981,9 +1072,11 @@ module tb_queue_state;
       end
     end
 
-    $display("%0d CQ head advances checked", frees_checked);
+    $display("%0d CQ head events, %0d CQ configuration events, %0d SQ head reads checked",
+             frees_checked, cfg_checked, head_reads_checked);
     if (doorbell_errors == 0 || wraps == 0 || resumes == 0 || deletes == 0 ||
-        lookups_checked < 1000 || frees_checked < 100) begin
+        lookups_checked < 1000 || frees_checked < 100 || cfg_checked < 20 ||
+        head_reads_checked < 1000) begin
       fail("random traffic missed a case");
     end
     if (errors == 0) begin

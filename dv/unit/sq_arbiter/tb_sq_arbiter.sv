@@ -53,11 +53,12 @@ module tb_sq_arbiter;
   logic ctx_free_valid;
   hnv_pool_e ctx_free_pool;
   logic [NumQueuesMax-1:0][QidW-1:0] sq_cqid;
-  logic [NumQueuesMax-1:0] cq_valid;
-  logic [NumQueuesMax-1:0][QPtrW-1:0] cq_size;
-  logic cq_free_valid;
-  logic [QidW-1:0] cq_free_qid;
-  logic [QPtrW-1:0] cq_free_count;
+  logic sq_create_valid;
+  logic [QidW-1:0] sq_create_qid;
+  logic cq_cfg_valid;
+  hnv_cq_cfg_t cq_cfg;
+  logic cq_head_valid;
+  hnv_cq_head_t cq_head;
   logic size_ret_valid;
   hnv_sq_adv_t size_ret;
   logic drop_ret_valid;
@@ -113,6 +114,15 @@ module tb_sq_arbiter;
   int sq_inflight[NumQ];  // SQEs granted and not yet completed or returned
   bit sq_gone[NumQ];  // deleted by the testbench, no doorbells
   int meet_count;  // grants that met a slot return on the same CQ
+  int head_meet_same;  // charges that met a head event on their CQ in one cycle
+  int head_meet_before;  // head event in the cycle before the charge
+  int head_meet_after;  // head event in the cycle after the charge
+  bit charge_before;
+  bit head_before;
+  logic [QidW-1:0] charge_cqid_before;
+  logic [QidW-1:0] head_cqid_before;
+  int admin_grants;
+
   int miss_count;  // candidates refused for CQ credit at the grant check
   int lent_grants;  // round-robin grants from the urgent reserve
   int
@@ -150,11 +160,12 @@ module tb_sq_arbiter;
       .ctx_free_valid_i(ctx_free_valid),
       .ctx_free_pool_i (ctx_free_pool),
       .sq_cqid_i       (sq_cqid),
-      .cq_valid_i      (cq_valid),
-      .cq_size_i       (cq_size),
-      .cq_free_valid_i (cq_free_valid),
-      .cq_free_qid_i   (cq_free_qid),
-      .cq_free_count_i (cq_free_count),
+      .sq_create_valid_i(sq_create_valid),
+      .sq_create_qid_i (sq_create_qid),
+      .cq_cfg_valid_i  (cq_cfg_valid),
+      .cq_cfg_i        (cq_cfg),
+      .cq_head_valid_i (cq_head_valid),
+      .cq_head_i       (cq_head),
       .size_ret_valid_i(size_ret_valid),
       .size_ret_i      (size_ret),
       .drop_ret_valid_i(drop_ret_valid),
@@ -187,21 +198,44 @@ module tb_sq_arbiter;
     return cq_entries[c] - cq_used[c] - cq_inflight[c];
   endfunction
 
-  // CQ create and delete as the queue state shows them
+  // CQ create and delete events as the queue state sends them, one per cycle.
+  // The admin CQ keeps no credit, so the model leaves it out.
   task automatic cq_config(input int c, input bit on, input int entries);
     if (on && cq_inflight[c] != 0) fail($sformatf("CQ %0d created with SQEs in flight", c));
+    if (!on && !cq_on[c]) return;
+    cq_forget(c);
     cq_on[c] = on;
     cq_entries[c] = entries;
-    cq_used[c] = 0;
-    cq_inflight[c] = 0;
-    cq_valid[c] = on;
-    cq_size[c] = QPtrW'(entries);
+    cq_cfg_valid = 1'b1;
+    cq_cfg = '{qid: QidW'(c), create: on, size: QPtrW'(entries)};
+    @(negedge clk);
+    cq_cfg_valid = 1'b0;
   endtask
 
+  // Reinit and reset clear the CQ copies without an event.
+  function automatic void cq_forget(input int c);
+    cq_on[c] = 0;
+    cq_entries[c] = 0;
+    cq_used[c] = 0;
+    cq_inflight[c] = 0;
+  endfunction
+
+  // An SQ moves to another CQ only by a delete and a create, which the queue
+  // state reports with an SQ create event.
   task automatic map_sq(input int q, input int c);
-    cq_of[q]   = c;
+    cq_of[q] = c;
     sq_cqid[q] = QidW'(c);
+    sq_create_valid = 1'b1;
+    sq_create_qid = QidW'(q);
+    @(negedge clk);
+    sq_create_valid = 1'b0;
   endtask
+
+  // I/O SQs never use the admin CQ.
+  function automatic int io_cq(input int q, input bit random_map);
+    if (q == 0) return 0;
+    return random_map ? $urandom_range(1, NumCq - 1) : 1 + (q - 1) % (NumCq - 1);
+  endfunction
 
   task automatic clear_model();
     foreach (pending[q]) begin
@@ -242,7 +276,7 @@ module tb_sq_arbiter;
       stage_ret <= '0;
       ctx_free_valid <= 1'b0;
       sq_ready <= '0;
-      cq_free_valid <= 1'b0;
+      cq_head_valid <= 1'b0;
       size_ret_valid <= 1'b0;
       drop_ret_valid <= 1'b0;
     end else begin
@@ -265,7 +299,7 @@ module tb_sq_arbiter;
         last_ret_ctx[ctx_free_pool]++;
         prev_ret_ctx[ctx_free_pool]++;
       end
-      cq_free_valid  <= 1'b0;
+      cq_head_valid  <= 1'b0;
       size_ret_valid <= 1'b0;
       drop_ret_valid <= 1'b0;
 
@@ -287,8 +321,11 @@ module tb_sq_arbiter;
         exp_count = burst_of(q);
         if (grant.count == 0 || int'(grant.count) > exp_count) fail("grant count out of range");
 
-        // CQ slots: the model credit can only run ahead of the arbiter's
-        if (!cq_on[cq_of[q]]) begin
+        // CQ slots: the model credit can only run ahead of the arbiter's.
+        // The admin SQ is not gated by CQ credit.
+        if (q == 0) begin
+          admin_grants++;
+        end else if (!cq_on[cq_of[q]]) begin
           fail($sformatf("grant of SQ %0d whose CQ %0d does not exist", q, cq_of[q]));
         end else if (int'(grant.count) > credit_of(cq_of[q])) begin
           fail($sformatf(
@@ -301,8 +338,10 @@ module tb_sq_arbiter;
                )
                ));
         end
-        if (int'(grant.count) < exp_count && credit_of(cq_of[q]) < exp_count) credit_grants++;
-        cq_inflight[cq_of[q]] += int'(grant.count);
+        if (q != 0 && int'(grant.count) < exp_count && credit_of(cq_of[q]) < exp_count) begin
+          credit_grants++;
+        end
+        if (q != 0) cq_inflight[cq_of[q]] += int'(grant.count);
         sq_inflight[q] += int'(grant.count);
         if (sq_gone[q] && cycle > quiet_until) fail($sformatf("grant of deleted SQ %0d", q));
         if (cq_used[cq_of[q]] + cq_inflight[cq_of[q]] > cq_peak[cq_of[q]]) begin
@@ -320,9 +359,9 @@ module tb_sq_arbiter;
         if (int'(grant.count) < exp_count &&
             PoolSizeCtx[p] - ctx_out[p] > last_ret_ctx[p] &&
             PoolSizeStage[p] - stage_out[p] > last_ret_stage[p] &&
-            credit_of(
+            (q == 0 || credit_of(
                 cq_of[q]
-            ) + int'(grant.count) >= exp_count && cycle > cq_gain_cycle[cq_of[q]] + CreditLag) begin
+            ) + int'(grant.count) >= exp_count && cycle > cq_gain_cycle[cq_of[q]] + CreditLag)) begin
           fail($sformatf(
                "grant of %0d below burst %0d with the pool not short", grant.count, exp_count));
         end
@@ -366,7 +405,7 @@ module tb_sq_arbiter;
         if (int'(taken.count) > n) begin
           size_ret_valid <= 1'b1;
           size_ret <= '{qid: QidW'(q), count: SqeBurstW'(int'(taken.count) - n)};
-          cq_inflight[cq_of[q]] -= int'(taken.count) - n;
+          if (q != 0) cq_inflight[cq_of[q]] -= int'(taken.count) - n;
           sq_inflight[q] -= int'(taken.count) - n;
           cq_gain_cycle[cq_of[q]] = cycle;
         end
@@ -401,7 +440,7 @@ module tb_sq_arbiter;
         if (!sq_gone[d.qid]) pending[d.qid] += d.count;
         drop_ret_valid <= 1'b1;
         drop_ret <= '{qid: QidW'(d.qid), count: SqeBurstW'(d.count)};
-        cq_inflight[cq_of[d.qid]] -= d.count;
+        if (d.qid != 0) cq_inflight[cq_of[d.qid]] -= d.count;
         sq_inflight[d.qid] -= d.count;
         cq_gain_cycle[cq_of[d.qid]] = cycle;
       end
@@ -417,12 +456,14 @@ module tb_sq_arbiter;
       // has found a free slot
       ctx_free_valid <= 1'b0;
       foreach (ctx_releases[i]) begin
-        if (ctx_releases[i].due <= cycle &&
-            cq_used[ctx_releases[i].cq] < cq_entries[ctx_releases[i].cq]) begin
+        if (ctx_releases[i].due <= cycle && (ctx_releases[i].sq == 0 ||
+            cq_used[ctx_releases[i].cq] < cq_entries[ctx_releases[i].cq])) begin
           ctx_free_valid <= 1'b1;
           ctx_free_pool  <= ctx_releases[i].pool;
-          cq_used[ctx_releases[i].cq]++;
-          cq_inflight[ctx_releases[i].cq]--;
+          if (ctx_releases[i].sq != 0) begin
+            cq_used[ctx_releases[i].cq]++;
+            cq_inflight[ctx_releases[i].cq]--;
+          end
           sq_inflight[ctx_releases[i].sq]--;
           ctx_releases.delete(i);
           break;
@@ -440,10 +481,13 @@ module tb_sq_arbiter;
           int k;
           k = $urandom_range(1, cq_used[c]);
           cq_used[c] -= k;
-          cq_free_valid <= 1'b1;
-          cq_free_qid   <= QidW'(c);
-          cq_free_count <= QPtrW'(k);
+          cq_head_valid <= 1'b1;
+          cq_head <= '{qid: QidW'(c), head: QPtrW'($urandom), freed: QPtrW'(k)};
           cq_gain_cycle[c] = cycle;
+        end else if ($urandom_range(15) == 0) begin
+          // Admin CQ head doorbells, which the credit ignores
+          cq_head_valid <= 1'b1;
+          cq_head <= '{qid: '0, head: QPtrW'($urandom), freed: QPtrW'($urandom_range(1, 7))};
         end
       end
 
@@ -474,11 +518,23 @@ module tb_sq_arbiter;
 
   // A grant that meets a slot return on its own CQ, seen between edges
   always @(negedge clk) begin
-    if (rst_n && u_dut.load && (cq_free_valid && cq_free_qid == u_dut.e_cqid_q ||
-                                u_dut.u_cq_credit.return_valid_q &&
-                                u_dut.u_cq_credit.return_cqid_q == u_dut.e_cqid_q)) begin
+    if (rst_n && u_dut.charge && (cq_head_valid && cq_head.qid == u_dut.e_cqid_q ||
+                                  u_dut.u_cq_credit.return_valid_q &&
+                                  u_dut.u_cq_credit.return_cqid_q == u_dut.e_cqid_q)) begin
       meet_count++;
     end
+    // A head event on the CQ of the charge one cycle before or after it
+    if (rst_n && u_dut.charge && cq_head_valid && cq_head.qid == u_dut.e_cqid_q) head_meet_same++;
+    if (rst_n && charge_before && cq_head_valid && cq_head.qid == charge_cqid_before) begin
+      head_meet_after++;
+    end
+    if (rst_n && u_dut.charge && head_before && head_cqid_before == u_dut.e_cqid_q) begin
+      head_meet_before++;
+    end
+    charge_before = rst_n && u_dut.charge;
+    charge_cqid_before = u_dut.e_cqid_q;
+    head_before = rst_n && cq_head_valid;
+    head_cqid_before = cq_head.qid;
     if (rst_n && u_dut.miss) miss_count++;
   end
 
@@ -525,7 +581,7 @@ module tb_sq_arbiter;
   task automatic map_all(input bit random_map);
     @(negedge clk);
     for (int q = 0; q < NumQ; q++)
-      map_sq(q, (q == 0 || !random_map) ? q % NumCq : $urandom_range(NumCq - 1));
+      map_sq(q, io_cq(q, random_map));
   endtask
 
   // Round robin over every queue, pools never short
@@ -716,7 +772,7 @@ module tb_sq_arbiter;
     for (int q = 0; q < NumQ; q++) begin
       sq_prio[q]  = hnv_qprio_e'($urandom_range(3));
       sq_burst[q] = 3'($urandom_range(7));
-      map_sq(q, (q == StuckSq) ? StuckCq : (q % NumCq == StuckCq) ? StuckCq + 1 : q % NumCq);
+      map_sq(q, (q == StuckSq) ? StuckCq : (io_cq(q, 0) == StuckCq) ? StuckCq + 1 : io_cq(q, 0));
     end
     cq_config(StuckCq, 1'b0, 0);
     cq_stuck[StuckCq] = 1;
@@ -787,10 +843,10 @@ module tb_sq_arbiter;
     @(negedge clk);
     for (int c = 0; c < NumQ; c++) cq_config(c, 1'b0, 0);
     repeat (3) @(negedge clk);
-    cq_config(0, 1'b1, 3);
-    cq_config(1, 1'b1, 4);
+    cq_config(1, 1'b1, 3);
+    cq_config(2, 1'b1, 4);
     for (int q = 0; q < NumQ; q++) begin
-      map_sq(q, q % 2);
+      map_sq(q, q == 0 ? 0 : 1 + q % 2);
       sq_burst[q] = 3'($urandom_range(3));
     end
     foreach (cq_peak[c]) cq_peak[c] = 0;
@@ -805,9 +861,14 @@ module tb_sq_arbiter;
     repeat (20000) @(posedge clk);
     settle();
     drop_pct = 0;
-    if (cq_peak[0] > 3 || cq_peak[1] > 4) fail("small CQ overbooked");
-    $display("credit meet: %0d grants met a slot return on their own CQ", meet_count);
+    if (cq_peak[1] > 3 || cq_peak[2] > 4) fail("small CQ overbooked");
+    $display(
+        "credit meet: %0d charges met a slot return, head events in the same cycle %0d, before %0d, after %0d",
+        meet_count, head_meet_same, head_meet_before, head_meet_after);
     if (meet_count < 20) fail("too few grants met a slot return");
+    if (head_meet_same == 0 || head_meet_before == 0 || head_meet_after == 0) begin
+      fail("a charge never met a head event of its CQ in one of the three cycles");
+    end
     map_all(1'b0);
     recreate_cqs(0, 0);
   endtask
@@ -832,7 +893,7 @@ module tb_sq_arbiter;
       int c;
       int timeout;
       bit cq_too;
-      c = $urandom_range(NumCq - 1);
+      c = $urandom_range(1, NumCq - 1);
       cq_too = round % 3 == 0;
       repeat ($urandom_range(50, 400)) @(posedge clk);
       @(negedge clk);
@@ -865,7 +926,7 @@ module tb_sq_arbiter;
         cq_peak[c] = 0;
       end
       foreach (victims[i]) begin
-        map_sq(victims[i], $urandom_range(NumCq - 1));
+        map_sq(victims[i], $urandom_range(1, NumCq - 1));
         if (victims[i] != 0) sq_prio[victims[i]] = hnv_qprio_e'($urandom_range(3));
       end
       repeat ($urandom_range(0, 5)) @(negedge clk);
@@ -878,6 +939,89 @@ module tb_sq_arbiter;
     $display("map churn: %0d candidates refused for CQ credit", miss_count);
     map_all(1'b0);
     recreate_cqs(0, 0);
+  endtask
+
+  // Grants of one SQ seen so far
+  function automatic int grants_of(input int q);
+    int count;
+    count = 0;
+    foreach (grants[i]) if (grants[i] == q) count++;
+    return count;
+  endfunction
+
+  task automatic wait_grants(input int q, input int count, input int limit, input string what);
+    int waited;
+    waited = 0;
+    while (grants_of(q) < count && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (grants_of(q) < count) begin
+      fail($sformatf("%s: %0d of %0d grants of SQ %0d", what, grants_of(q), count, q));
+    end
+  endtask
+
+  // The one credit of a CQ is taken by a grant whose read fails, whose read
+  // is cut short, or which is cancelled by the SQ's deletion. Each time the
+  // credit must come back and the SQ must be granted again.
+  task automatic phase_credit_returns();
+    localparam int Sq = 33;
+    localparam int Cq = 20;
+    setup(1'b0, 0, 0, 0);
+    refill = 0;
+    fetch_min = 3;
+    fetch_max = 3;
+    life_min = 5;
+    life_max = 20;
+    @(negedge clk);
+    map_sq(Sq, Cq);
+    cq_config(Cq, 1'b1, 1);
+    sq_burst[Sq] = 3'd3;
+    grants.delete();
+
+    // Read errors: every read drops, so each grant waits for the drain
+    drop_pct = 100;
+    pending[Sq] = 1;
+    wait_grants(Sq, 4, 4000, "read error return");
+    drop_pct = 0;
+    settle();
+
+    // Cut read: eight reserved, one posted
+    @(negedge clk);
+    cq_config(Cq, 1'b0, 0);
+    cq_config(Cq, 1'b1, 8);
+    grants.delete();
+    pending[Sq] = 1;
+    wait_grants(Sq, 1, 1000, "cut read");
+    repeat (40) @(posedge clk);
+    pending[Sq] += 7;
+    while (pending[Sq] != 0 && grants.size() < 20) @(posedge clk);
+    if (pending[Sq] != 0) fail("cut read: unused slots did not return");
+    settle();
+
+    // Grant cancelled by the deletion of its SQ
+    @(negedge clk);
+    cq_config(Cq, 1'b0, 0);
+    cq_config(Cq, 1'b1, 1);
+    grants.delete();
+    fetch_min = 20;
+    fetch_max = 20;
+    pending[Sq] = 1;
+    wait_grants(Sq, 1, 1000, "cancel");
+    sq_gone[Sq] = 1;
+    pending[Sq] = 0;
+    quiet_until = cycle + 40;
+    while (busy_left != 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+    sq_gone[Sq] = 0;
+    pending[Sq] = 1;
+    wait_grants(Sq, 2, 1000, "return of a cancelled grant");
+    fetch_min = 3;
+    fetch_max = 3;
+    settle();
+    @(negedge clk);
+    cq_config(Cq, 1'b0, 0);
+    map_sq(Sq, io_cq(Sq, 0));
   endtask
 
   // Admin and urgent doorbells under full weighted load
@@ -939,20 +1083,27 @@ module tb_sq_arbiter;
     miss_count = 0;
     lent_grants = 0;
     sq_cqid = '0;
-    cq_valid = '0;
-    cq_size = '0;
-    cq_free_qid = '0;
-    cq_free_count = '0;
+    sq_create_valid = 1'b0;
+    sq_create_qid = '0;
+    cq_cfg_valid = 1'b0;
+    cq_cfg = '0;
+    cq_head = '0;
     size_ret = '0;
     drop_ret = '0;
+    head_meet_same = 0;
+    head_meet_before = 0;
+    head_meet_after = 0;
+    admin_grants = 0;
     setup(1'b0, 0, 0, 0);
     clear_model();
-    for (int q = 0; q < NumQ; q++) map_sq(q, q % NumCq);
-    for (int c = 0; c < NumQ; c++) cq_config(c, c < NumCq, Cfg.queue_entries_max - 1);
+    for (int c = 0; c < NumQ; c++) cq_forget(c);
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     ctrl.enabled <= 1'b1;
+    repeat (2) @(negedge clk);
+    for (int q = 0; q < NumQ; q++) map_sq(q, io_cq(q, 0));
+    for (int c = 0; c < NumCq; c++) cq_config(c, 1'b1, Cfg.queue_entries_max - 1);
     repeat (2) @(posedge clk);
 
     phase = "round robin";
@@ -972,6 +1123,8 @@ module tb_sq_arbiter;
     phase_credit_meet();
     phase = "map churn";
     phase_map_churn();
+    phase = "credit returns";
+    phase_credit_returns();
     phase = "urgent";
     phase_urgent(1'b1);
     phase_urgent(1'b0);
@@ -989,7 +1142,7 @@ module tb_sq_arbiter;
     refill = 0;
     clear_model();
     ctrl.reinit = 1'b1;
-    for (int c = 0; c < NumQ; c++) cq_config(c, 1'b0, 0);
+    for (int c = 0; c < NumQ; c++) cq_forget(c);
     @(negedge clk);
     ctrl.reinit = 1'b0;
     if (grant_valid) fail("grant valid after reinit");
@@ -1008,7 +1161,7 @@ module tb_sq_arbiter;
     refill = 0;
     clear_model();
     rst_n = 1'b0;
-    for (int c = 0; c < NumQ; c++) cq_config(c, 1'b0, 0);
+    for (int c = 0; c < NumQ; c++) cq_forget(c);
     repeat (2) @(negedge clk);
     rst_n  = 1'b1;
     refill = 1;
