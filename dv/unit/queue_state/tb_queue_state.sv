@@ -963,6 +963,353 @@ module tb_queue_state;
     end
   endtask
 
+  // EXACT FLAG TIMELINE
+  // The collision tests record each change of an SQ with the first cycle in
+  // which the interface specification makes it visible on sq_ready_o, and
+  // check sq_ready_o of those SQs in every cycle. Cycle n is the cycle in
+  // which an input is driven.
+  localparam int DoorbellVisible = 3;  // tail doorbell
+  localparam int FetchVisible = 2;  // fetch advance or halt
+  localparam int HeldHaltVisible = 3;  // halt that meets a fetch advance
+  localparam int CommandVisible = 2;  // queue command handshake
+
+  typedef enum int {
+    FieldTail,
+    FieldFetch,
+    FieldValid,
+    FieldHalted,
+    FieldDeleting
+  } field_e;
+
+  typedef struct {
+    int at;
+    int value;
+  } stamp_t;
+
+  stamp_t timeline[NumQueues][5][$];
+  bit exact[NumQueues];
+  int exact_checks;
+  int scenarios;
+
+  function automatic void stamp(input int q, input field_e field, input int at, input int value);
+    timeline[q][field].push_back('{at: at, value: value});
+  endfunction
+
+  function automatic int value_at(input int q, input field_e field, input int at);
+    int best;
+    int value;
+    best  = -1;
+    value = 0;
+    foreach (timeline[q][field][i]) begin
+      if (timeline[q][field][i].at <= at && timeline[q][field][i].at >= best) begin
+        best  = timeline[q][field][i].at;
+        value = timeline[q][field][i].value;
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic int last_value(input int q, input field_e field);
+    return value_at(q, field, 1 << 30);
+  endfunction
+
+  function automatic bit ready_at(input int q, input int at);
+    return value_at(q, FieldValid, at) != 0 && value_at(q, FieldHalted, at) == 0 &&
+        value_at(q, FieldDeleting, at) == 0 && ctrl.enabled && !ctrl.stop &&
+        value_at(q, FieldTail, at) != value_at(q, FieldFetch, at);
+  endfunction
+
+  // Start exact checks of an SQ from the model state
+  function automatic void exact_start(input int q);
+    for (int f = 0; f < 5; f++) timeline[q][f].delete();
+    stamp(q, FieldTail, 0, sq[q].tail);
+    stamp(q, FieldFetch, 0, sq[q].fetch);
+    stamp(q, FieldValid, 0, int'(sq[q].valid));
+    stamp(q, FieldHalted, 0, int'(sq[q].halted));
+    stamp(q, FieldDeleting, 0, int'(sq[q].deleting));
+    exact[q] = 1;
+  endfunction
+
+  always begin
+    @(negedge clk);
+    #4;
+    if (rst_n) begin
+      for (int q = 0; q < NumQueues; q++) begin
+        if (exact[q]) begin
+          if (sq_ready[q] !== ready_at(q, cycle)) begin
+            fail($sformatf(
+                 "sq_ready_o[%0d] is %0d, expected %0d (tail %0d fetch %0d halted %0d)",
+                 q,
+                 sq_ready[q],
+                 ready_at(
+                     q, cycle
+                 ),
+                 value_at(
+                     q, FieldTail, cycle
+                 ),
+                 value_at(
+                     q, FieldFetch, cycle
+                 ),
+                 value_at(
+                     q, FieldHalted, cycle
+                 )
+                 ));
+          end
+          exact_checks++;
+        end
+      end
+    end
+  end
+
+  // Inputs of one cycle, driven at its falling edge
+  task automatic idle_inputs();
+    db_valid = 1'b0;
+    fetch_adv_valid = 1'b0;
+    head_adv_valid = 1'b0;
+    sq_halt_valid = 1'b0;
+    sq_lookup_valid = 1'b0;
+    cq_lookup_valid = 1'b0;
+    sq_head_rd_valid = 1'b0;
+  endtask
+
+  task automatic quiet_cycles(input int count);
+    repeat (count) begin
+      @(negedge clk);
+      idle_inputs();
+    end
+  endtask
+
+  task automatic exact_doorbell(input int q, input int value);
+    ring_doorbell(q, 1'b0, value);
+    stamp(q, FieldTail, cycle + DoorbellVisible, value);
+  endtask
+
+  // Fetch advance as the fetcher sends it at its AR handshake
+  task automatic exact_fetch(input int q, input int count, input bit held_halt);
+    fetch_adv_valid = 1'b1;
+    fetch_adv.qid = QidW'(q);
+    fetch_adv.count = SqeBurstW'(count);
+    if (value_at(q, FieldHalted, cycle + 1) == 0) begin
+      reads[q].push_back('{slot: sq[q].fetch, count: count});
+      sq[q].fetch = ring(sq[q].fetch + count, sq[q].size);
+      stamp(q, FieldFetch, cycle + FetchVisible, sq[q].fetch);
+    end
+    touch(q);
+  endtask
+
+  // Halt at the oldest outstanding read, which starts at the head
+  task automatic exact_halt(input int q, input bit behind_advance);
+    int at;
+    at = cycle + (behind_advance ? HeldHaltVisible : FetchVisible);
+    sq_halt_valid = 1'b1;
+    sq_halt.qid = QidW'(q);
+    sq_halt.slot = QPtrW'(sq[q].head);
+    sq[q].halted = 1;
+    sq[q].fetch = sq[q].head;
+    reads[q].delete();
+    drop_until[q] = cycle + 20;
+    stamp(q, FieldFetch, at, sq[q].head);
+    stamp(q, FieldHalted, at, 1);
+    touch(q);
+  endtask
+
+  // Head advances for every read of an SQ, so its ring has room again
+  task automatic retire_reads(input int q);
+    while (reads[q].size() != 0) begin
+      read_t oldest;
+      @(negedge clk);
+      idle_inputs();
+      oldest = reads[q].pop_front();
+      head_adv_valid = 1'b1;
+      head_adv.qid = QidW'(q);
+      head_adv.count = SqeBurstW'(oldest.count);
+      sq[q].head = ring(sq[q].head + oldest.count, sq[q].size);
+      touch(q);
+    end
+    @(negedge clk);
+    idle_inputs();
+    quiet_cycles(6);
+  endtask
+
+  // Fetch what is posted and retire it, so the ring of the SQ is empty
+  task automatic empty_ring(input int q);
+    int posted;
+    posted = ring(sq[q].tail - sq[q].fetch, sq[q].size);
+    if (posted != 0) begin
+      @(negedge clk);
+      idle_inputs();
+      exact_fetch(q, posted, 0);
+      @(negedge clk);
+      idle_inputs();
+      quiet_cycles(4);
+    end
+    retire_reads(q);
+  endtask
+
+  // Resume a halted SQ and wait for it to take effect
+  task automatic exact_resume(input int q);
+    int waited;
+    exact[q] = 0;
+    quiet_cycles(24);
+    queue_command(simple_command(QopResumeSq, q), 0);
+    waited = 0;
+    while (sq[q].resuming && waited < 400) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (sq[q].resuming) fail($sformatf("SQ %0d resume did not finish", q));
+    quiet_cycles(4);
+    exact_start(q);
+  endtask
+
+  // A tail doorbell of an SQ, with a fetch advance, a halt or both offset
+  // from it by -3 to +3 cycles. The doorbell writes in its cycle + 2, so the
+  // offsets cover advances and halts written before, with and after it.
+  task automatic collide_doorbell(input int q, input int other, input int offset,
+                                  input int more, input int kind);
+    int start;
+    int posted;
+    int count;
+    // Two SQEs posted and not fetched
+    empty_ring(q);
+    @(negedge clk);
+    idle_inputs();
+    exact_doorbell(q, ring(sq[q].tail + 2, sq[q].size));
+    quiet_cycles(6);
+    posted = ring(sq[q].tail - sq[q].fetch, sq[q].size);
+    start = cycle + 4;
+    for (int n = 0; n < 14; n++) begin
+      @(negedge clk);
+      idle_inputs();
+      if (cycle == start) exact_doorbell(q, ring(sq[q].tail + more, sq[q].size));
+      if (cycle == start + offset) begin
+        // An advance after the doorbell's tail is visible may take its SQEs.
+        count = offset >= DoorbellVisible ? posted + more : posted;
+        unique case (kind)
+          0: exact_fetch(q, count, 0);
+          1: exact_halt(q, 0);
+          2: begin
+            exact_fetch(q, count, 0);
+            exact_halt(q, 1);
+          end
+          default: begin
+            exact_fetch(q, count, 0);
+            exact_halt(other, 1);
+          end
+        endcase
+      end
+    end
+    scenarios++;
+    if (kind != 0) exact_resume(q);
+    if (kind == 3) exact_resume(other);
+    retire_reads(q);
+    if (kind == 3) retire_reads(other);
+  endtask
+
+  // A create of one SQ applied in the cycle in which a doorbell and a fetch
+  // advance of another SQ write, then a doorbell to the new SQ at once
+  task automatic collide_create(input int q, input int created);
+    hnv_queue_cmd_t command;
+    empty_ring(q);
+    @(negedge clk);
+    idle_inputs();
+    exact_doorbell(q, ring(sq[q].tail + 3, sq[q].size));
+    quiet_cycles(6);
+    @(negedge clk);
+    idle_inputs();
+    exact_doorbell(q, ring(sq[q].tail + 1, sq[q].size));
+    @(negedge clk);
+    idle_inputs();
+    exact_fetch(q, 3, 0);
+    command = create_sq(created, 7);
+    command.cqid = 1;
+    qcmd_fw = command;
+    qcmd_fw_valid = 1'b1;
+    #4;
+    if (!qcmd_fw_ready) fail("create was not taken at once");
+    apply_command(command);
+    stamp(created, FieldTail, cycle + CommandVisible, 0);
+    stamp(created, FieldFetch, cycle + CommandVisible, 0);
+    stamp(created, FieldValid, cycle + CommandVisible, 1);
+    exact[created] = 1;
+    @(negedge clk);
+    idle_inputs();
+    qcmd_fw_valid = 1'b0;
+    // Checked before the create is visible, so the SQ does not exist yet
+    db = '{qid: QidW'(created), is_cq: 1'b0, value: 16'd1};
+    db_valid = 1'b1;
+    last_doorbell = cycle;
+    expected_events.push_back(make_event(EvtDoorbellReg, 2 * created));
+    @(negedge clk);
+    idle_inputs();
+    @(negedge clk);
+    idle_inputs();
+    exact_doorbell(created, 2);
+    quiet_cycles(8);
+    scenarios++;
+    retire_reads(q);
+  endtask
+
+  // Tail doorbells in every other cycle from a delete until deletion-done
+  // can fire. The SQ stays valid, so each is applied, and it never becomes
+  // ready again.
+  task automatic collide_delete(input int q);
+    int stop_at;
+    empty_ring(q);
+    @(negedge clk);
+    idle_inputs();
+    exact_doorbell(q, ring(sq[q].tail + 1, sq[q].size));
+    @(negedge clk);
+    idle_inputs();
+    qcmd_fw = simple_command(QopDeleteSq, q);
+    qcmd_fw_valid = 1'b1;
+    #4;
+    if (!qcmd_fw_ready) fail("delete was not taken at once");
+    apply_command(qcmd_fw);
+    idle_from[q] = cycle + 60;
+    stamp(q, FieldDeleting, cycle + CommandVisible, 1);
+    stop_at = cycle + 50;
+    while (cycle < stop_at) begin
+      @(negedge clk);
+      idle_inputs();
+      qcmd_fw_valid = 1'b0;
+      if (cycle % 2 == 0 && ring(sq[q].tail - sq[q].head, sq[q].size) < sq[q].size) begin
+        exact_doorbell(q, ring(sq[q].tail + 1, sq[q].size));
+      end
+    end
+    @(negedge clk);
+    idle_inputs();
+    while (sq[q].deleting) @(negedge clk);
+    exact[q] = 0;
+    scenarios++;
+  endtask
+
+  task automatic directed_collisions();
+    int q;
+    int other;
+    q = 5;
+    other = 6;
+    queue_command(create_cq(1, 63), 1);
+    queue_command(create_sq(q, 7), 1);
+    queue_command(create_sq(other, 7), 1);
+    quiet_cycles(8);
+    @(negedge clk);
+    idle_inputs();
+    exact_doorbell(other, 2);
+    quiet_cycles(6);
+    exact_start(q);
+    exact_start(other);
+    for (int kind = 0; kind < 4; kind++) begin
+      for (int offset = -3; offset <= 3; offset++) begin
+        collide_doorbell(q, other, offset, 0, kind);
+        collide_doorbell(q, other, offset, 3, kind);
+      end
+    end
+    collide_create(q, 40);
+    collide_delete(q);
+    drain_events();
+  endtask
+
   // SEQUENCE
 
   initial begin
@@ -1001,6 +1348,9 @@ module tb_queue_state;
     evt_ready = 1'b1;
     cfg_checked = 0;
     head_reads_checked = 0;
+    exact_checks = 0;
+    scenarios = 0;
+    foreach (exact[q]) exact[q] = 0;
     last_handshake = 0;
     last_adv = 0;
     last_halt = 0;
@@ -1020,6 +1370,16 @@ module tb_queue_state;
     end
     repeat (10) @(negedge clk);
     ctrl.enabled = 1'b1;
+
+    if ($test$plusargs("collide")) begin
+      directed_collisions();
+      $display("%0d collision cases, %0d exact flag checks, %0d wraps", scenarios, exact_checks,
+               wraps);
+      if (scenarios < 58 || wraps == 0) fail("collision cases missing");
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED: %0d errors", errors);
+      $finish;
+    end
 
     directed_wrap();
     drain_events();
