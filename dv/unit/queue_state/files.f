@@ -3,4 +3,7 @@ rtl/hnv_pkg.sv
 rtl/hnv_queue_events.sv
 rtl/hnv_queue_ptrs.sv
 rtl/hnv_queue_state.sv
+rtl/hnv_cq_credit.sv
+rtl/hnv_sq_arbiter.sv
 dv/unit/queue_state/tb_queue_state.sv
+dv/unit/queue_state/tb_queue_flags.sv
