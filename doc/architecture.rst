@@ -236,6 +236,85 @@ are listed below.
    Host port            One register slice on each of AR, R, AW, W and B.
    ===================  ==========================================================
 
+Completion engine
+-----------------
+
+The completion engine keeps, for each of the 129 CQs, a pending list of
+completed tags, the tail and phase of the CQEs it has issued, its own copy of
+the CQ head and size, a valid bit, a halted bit and a room flag. Each table is
+below 2,048 bits, so each is a flop array with one read multiplexer per
+reader. The readers are the issue stage (R0), the head doorbell event and
+the issued-tail read of the doorbell check.
+
+A completion is taken in one cycle and added to its CQ's list in the next. A
+two-stage round-robin picker proposes a CQ whose list has a head and whose
+room flag is set. In R0 the engine checks the proposed CQ again and issues
+its CQE when the list head is there, the room flag is set, and the issue FIFO
+and the CQE-B FIFO each have a place for it. R0 removes the tag from the list,
+starts the entry RAM read and writes the new tail and phase. S1 asks the queue
+state for the CQ base, S2 asks for the head of the entry's SQ (SQHD), and S3
+and S4 add the slot offset to the 64-bit base. The CQE then waits in a
+six-entry issue FIFO for the AW and W register, and its acknowledgement waits
+in the 64-entry CQE-B FIFO for the B.
+
+.. table::
+
+   ==================  ===========  ==============================================
+   Table               Bits         Written by
+   ==================  ===========  ==============================================
+   Valid, halted       2 x 129      create and delete, CQE write error, reinit
+   Room flag           129          every write to the CQ tables below
+   Head copy           1,548        CQ head doorbell event, create
+   Size copy           1,548        create
+   Tail and phase      1,677        CQE issue, create
+   List head and tail  2 x 1,290    completion add, removal, link read
+   List filled, busy   2 x 129      completion add, removal, link read
+   ==================  ===========  ==============================================
+
+Room flag
+~~~~~~~~~
+
+The room flag of a CQ is set while the slot after the issued tail is free by
+the head copy, or while the CQ is halted or deleted, because such a list
+drains without a slot. Every writer of the tables writes the flag of its CQ in
+the same cycle:
+
+* a CQE issue, from the slot after the new tail and the head copy, with a head
+  event of the same CQ in that cycle forwarded,
+* a head doorbell event, which sets it when the head moves, because the
+  doorbell check keeps the new head between the old head and the issued
+  tail,
+* a create, which starts the CQ with head and tail at 0,
+* a delete and a halt, which set it.
+
+When two writes meet on one CQ, a create or delete wins over a halt, a halt
+over an issue, and an issue over a head event alone. The flag therefore equals
+a fresh compare of the tables in every cycle, and an assertion per CQ checks
+exactly that. Reset and reinit leave every CQ deleted, with its flag set.
+
+R0 needs no compare of its own, because the flag it reads for its one CQ is
+already exact. The picker's request vector is two cycles old, so a proposal
+can name a CQ that has filled since. R0 refuses it, the tag stays at the head
+of its list and the picker goes on to other CQs. A full CQ therefore holds
+only its own list, which matters for the admin CQ, the only CQ that can hold
+more completions than free slots. The one input R0 does not see is a head
+event in its own cycle, so a CQE can wait one more proposal but never takes a
+slot that the host has not released. A tail write lands at the end of the
+issue cycle, so a second CQE to the same CQ in the next cycle (an add that
+meets the removal of the last entry) reads the new tail from the table.
+
+Pending lists
+~~~~~~~~~~~~~
+
+Each list keeps its head tag, its tail tag, a filled bit and a busy bit,
+and the links sit in a 1,024-entry RAM indexed by tag. Tags are unique, so a
+head that differs from the tail means a second entry, and only then does a
+removal read the link. The new head arrives two cycles later, and the CQ is
+not offered while that read is in flight. With the two picker stages, one
+list gives up at most one entry in five cycles, except that an add that
+meets the removal of the last entry becomes the new head and can be issued
+in the next cycle.
+
 RAMs
 ----
 
@@ -324,9 +403,8 @@ These rules are what keeps data safe behind a root complex that reorders.
 * A CQ slot is written only if it is free by the CQ head the host last wrote.
   One slot always stays empty.
 * The phase tag flips each time the CQ tail wraps. The completion engine alone
-  reads and writes CQ tail and phase, with a bypass for back-to-back
-  completions to one CQ. It exports the tail of CQEs it has issued, and the CQ
-  head doorbell is checked against that tail.
+  reads and writes CQ tail and phase. The doorbell check reads the tail of
+  CQEs it has issued, and the CQ head doorbell is checked against that tail.
 * The pending lists (links and each CQ's head and tail) belong to the
   completion engine. Adds and removals pass one pipeline that is serialized
   per CQ. An add that meets the removal of the last entry makes the added tag

@@ -174,8 +174,8 @@ hold every tag. The harness keeps one reference queue of tags per CQ.
 
 The assumptions are that an added tag is in no list and that a removal
 takes a CQ whose head is offered, as the engine's picker does. Reinit is
-free. The invariants for k-induction tie the count, head, tail and busy flag
-of each CQ, every link word and both stages of the link read to the
+free. The invariants for k-induction tie the filled bit, head, tail and busy
+flag of each CQ, every link word and both stages of the link read to the
 reference. With the head update changed to ignore a removal in the same
 cycle (the add that meets the last removal), a run of the harness at depth
 12 finds a counterexample at step 4. The same rules run in Verilator as
@@ -187,9 +187,9 @@ CQE acknowledgement and credits
 
 ``cpl_credit`` runs the whole completion engine at 2 CQs, 4 tags and 4-entry
 CQs against a host model that takes at most 2 CQE writes at a time and a
-queue state that answers a CQ lookup after 2 cycles. The CQ base sets bit 20
-of the CQE address to the CQ number, so the harness can tell from each AW
-which vector its CQE will credit.
+queue state that answers a CQ lookup after 2 cycles and every SQ head read
+with 0. The CQ base sets bit 20 of the CQE address to the CQ number, so the
+harness can tell from each AW which vector its CQE will credit.
 
 - A credit reaches the coalescer only in the cycle after an OKAY B was
   taken.
@@ -201,7 +201,8 @@ which vector its CQE will credit.
 The assumptions are that a completion is held until taken and names a tag
 not already in the engine, that the host answers only a write whose AW and
 W it has taken and holds a B until it is taken, and that reinit comes with
-a stop and nothing owed. Stop, CQ valid bits and CQ heads are free.
+a stop and nothing owed. Stop, CQ creates and deletes and CQ head doorbell
+events are free, so a CQ can be deleted, created or halted under any CQE.
 
 The proof is bounded at 18 cycles from reset. The first credit can arrive
 at step 15 and the second at step 16, which we found with a cover run of the

@@ -802,6 +802,60 @@ number of reads in the window counted in that class (or block), and W is the
                              same error scaled by 2^burst.
    ========================  ==================================================================
 
+Completion engine
+-----------------
+
+The completion engine takes CQ creates, CQ deletes and CQ head doorbell
+events from the queue state as one-cycle events without a ready, and it
+answers the doorbell check's read of the issued CQ tail. It asks the queue
+state for a CQ's base, vector and IEN and for an SQ head. The rules below hold
+at these internal ports and are what the unit testbench checks. Cycle t is the
+cycle in which an event or a request is valid at the engine, or the cycle in
+which the engine issues a CQE, that is, gives it its slot and moves the tail.
+
+Each CQ has a room flag, set while the slot after the issued tail is free by
+the last head doorbell event, or while the CQ is halted or deleted. A CQE is
+issued in cycle t only while the flag of its CQ is set in cycle t, so the slot
+after its own is free by the head as it stood at the start of cycle t. A head
+event of cycle t counts from cycle t + 1. When the flag is clear the CQE is
+held at the head of its CQ's list and other CQs go on. A halted or deleted CQ
+drains its list without a slot and without a CQE write.
+
+.. table::
+
+   ======================  =====================  ===============================================
+   Rule                    Value                  Derivation
+   ======================  =====================  ===============================================
+   Room flag after a CQE   1 cycle                Each of these writes its table and the flag of
+   issue, head doorbell                           its CQ at the end of cycle t, so the flag shows
+   event, create, delete                          it from cycle t + 1. Writes that meet on one CQ
+   or CQE write error                             are combined in the same cycle.
+   Issued CQ tail read     answer in cycle t + 1  The CQ number is registered in cycle t and the
+                                                  tail table is read in cycle t + 1, so the answer
+                                                  counts every CQE issued up to and including
+                                                  cycle t.
+   SQ head read (SQHD)     asked in cycle t + 2   The SQID comes from the entry RAM read started
+                           for a CQE issued in t  at the issue. The queue state answers in cycle
+                                                  t + 3 with the head after every advance up to
+                                                  and including cycle t + 2.
+   CQ lookup               answer in the second   Asked in cycle t + 1 and used in cycle t + 3.
+                           cycle after the        An assertion checks that the answer is there.
+                           request
+   CQE done and credit     1 cycle after the B    The B handshake is registered once before it
+                           handshake              reaches the context table and the coalescer.
+   Last CQE AW after a     starts no later than   The AW and W register loads only in a cycle
+   stop                    the first cycle with   without stop, so a CQE loaded in the cycle
+                           stop                   before raises the last new AW.
+   Last CQE AW of a        starts no later than   The halted bit is set at the end of the B cycle
+   halted CQ               1 cycle after the B    and drops the CQ's CQEs from the issue FIFO
+                           that halts it          from then on. A CQE loaded in the B cycle raises
+                                                  its AW in the next one.
+   ======================  =====================  ===============================================
+
+Reinit deletes every CQ, sets every room flag and empties every list without
+an event. The controller enable that follows creates the admin CQ with an
+event like any other create.
+
 Requests that meet
 ------------------
 

@@ -11,9 +11,12 @@ module hnv_formal_cpl_credit
     input logic             cpl_valid_i,
     input logic [ TagW-1:0] cpl_tag_i,
     input logic             cpl_sq_i,
-    input logic [      1:0] cq_valid_i,
-    input logic [QPtrW-1:0] cq_head0_i,
-    input logic [QPtrW-1:0] cq_head1_i,
+    input logic             cq_cfg_valid_i,
+    input logic             cq_cfg_qid_i,
+    input logic             cq_cfg_create_i,
+    input logic             cq_head_valid_i,
+    input logic             cq_head_qid_i,
+    input logic [QPtrW-1:0] cq_head_i,
     input logic             aw_ready_i,
     input logic             w_ready_i,
     input logic             b_valid_i,
@@ -39,49 +42,45 @@ module hnv_formal_cpl_credit
   localparam hnv_cfg_t Cfg = small_cfg();
 
   // UNIT
-  hnv_ctrl_t                                   ctrl;
-  hnv_cpl_req_t                                cpl;
-  logic                                        cpl_ready;
-  logic          [NumQueuesMax-1:0][ QidW-1:0] sq_cqid;
-  logic          [NumQueuesMax-1:0][QPtrW-1:0] cq_size;
-  logic          [NumQueuesMax-1:0][QPtrW-1:0] cq_head;
-  logic          [NumQueuesMax-1:0]            cq_valid;
-  logic          [NumQueuesMax-1:0][QPtrW-1:0] cq_tail;
-  logic                                        lookup_valid;
-  logic          [        QidW-1:0]            lookup_qid;
-  logic          [             1:0]            info_valid_q;
-  logic          [             1:0][ QidW-1:0] info_qid_q;
-  hnv_cq_info_t                                cq_info;
-  logic                                        aw_valid;
-  hnv_host_ax_t                                aw;
-  logic                                        w_valid;
-  hnv_host_w_t                                 w;
-  hnv_host_b_t                                 b;
-  logic                                        b_ready;
-  logic                                        done_valid;
-  hnv_cqe_done_t                               done;
-  logic                                        credit_valid;
-  logic          [        VecW-1:0]            credit_vector;
-  logic                                        evt_valid;
-  hnv_event_t                                  evt;
-  logic                                        idle;
+  hnv_ctrl_t                                  ctrl;
+  hnv_cpl_req_t                               cpl;
+  logic                                       cpl_ready;
+  logic          [NumQueuesMax-1:0][QidW-1:0] sq_cqid;
+  hnv_cq_cfg_t                                cq_cfg;
+  hnv_cq_head_t                               cq_head;
+  logic          [       QPtrW-1:0]           cq_tail;
+  logic                                       sq_head_rd_valid;
+  logic          [        QidW-1:0]           sq_head_rd_qid;
+  logic                                       lookup_valid;
+  logic          [        QidW-1:0]           lookup_qid;
+  logic          [             1:0]           info_valid_q;
+  logic          [             1:0][QidW-1:0] info_qid_q;
+  hnv_cq_info_t                               cq_info;
+  logic                                       aw_valid;
+  hnv_host_ax_t                               aw;
+  logic                                       w_valid;
+  hnv_host_w_t                                w;
+  hnv_host_b_t                                b;
+  logic                                       b_ready;
+  logic                                       done_valid;
+  hnv_cqe_done_t                              done;
+  logic                                       credit_valid;
+  logic          [        VecW-1:0]           credit_vector;
+  logic                                       evt_valid;
+  hnv_event_t                                 evt;
+  logic                                       idle;
 
   assign ctrl = '{enabled: 1'b1, stop: stop_i, reinit: reinit_i};
 
+  // Both CQs have 4 entries. Creates, deletes and head events are free.
   always_comb begin
-    cpl           = '0;
-    cpl.tag       = cpl_tag_i;
-    cpl.sqid      = QidW'(cpl_sq_i);
-    sq_cqid       = '0;
-    cq_size       = '0;
-    cq_head       = '0;
-    cq_valid      = '0;
-    sq_cqid[1]    = QidW'(1);
-    cq_size[0]    = QPtrW'(3);
-    cq_size[1]    = QPtrW'(3);
-    cq_head[0]    = cq_head0_i;
-    cq_head[1]    = cq_head1_i;
-    cq_valid[1:0] = cq_valid_i;
+    cpl        = '0;
+    cpl.tag    = cpl_tag_i;
+    cpl.sqid   = QidW'(cpl_sq_i);
+    sq_cqid    = '0;
+    sq_cqid[1] = QidW'(1);
+    cq_cfg     = '{qid: QidW'(cq_cfg_qid_i), create: cq_cfg_create_i, size: QPtrW'(3)};
+    cq_head    = '{qid: QidW'(cq_head_qid_i), head: cq_head_i, freed: '0};
   end
 
   assign b = '{id: HostIdCqe, resp: b_resp_i};
@@ -89,39 +88,44 @@ module hnv_formal_cpl_credit
   hnv_cpl_engine #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .ctrl_i           (ctrl),
-      .cpl_valid_i      (cpl_valid_i),
-      .cpl_i            (cpl),
-      .cpl_ready_o      (cpl_ready),
-      .sq_cqid_i        (sq_cqid),
-      .sq_head_i        ('0),
-      .cq_valid_i       (cq_valid),
-      .cq_size_i        (cq_size),
-      .cq_head_i        (cq_head),
-      .cq_tail_o        (cq_tail),
-      .cq_lookup_valid_o(lookup_valid),
-      .cq_lookup_qid_o  (lookup_qid),
-      .cq_info_valid_i  (info_valid_q[1]),
-      .cq_info_i        (cq_info),
-      .aw_valid_o       (aw_valid),
-      .aw_o             (aw),
-      .aw_ready_i       (aw_ready_i),
-      .w_valid_o        (w_valid),
-      .w_o              (w),
-      .w_ready_i        (w_ready_i),
-      .b_valid_i        (b_valid_i),
-      .b_i              (b),
-      .b_ready_o        (b_ready),
-      .cqe_done_valid_o (done_valid),
-      .cqe_done_o       (done),
-      .credit_valid_o   (credit_valid),
-      .credit_vector_o  (credit_vector),
-      .evt_valid_o      (evt_valid),
-      .evt_o            (evt),
-      .evt_ready_i      (evt_ready_i),
-      .idle_o           (idle)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .ctrl_i            (ctrl),
+      .cpl_valid_i       (cpl_valid_i),
+      .cpl_i             (cpl),
+      .cpl_ready_o       (cpl_ready),
+      .sq_cqid_i         (sq_cqid),
+      .cq_cfg_valid_i    (cq_cfg_valid_i),
+      .cq_cfg_i          (cq_cfg),
+      .cq_head_valid_i   (cq_head_valid_i),
+      .cq_head_i         (cq_head),
+      .cq_tail_rd_valid_i(1'b0),
+      .cq_tail_rd_qid_i  ('0),
+      .cq_tail_rd_o      (cq_tail),
+      .sq_head_rd_valid_o(sq_head_rd_valid),
+      .sq_head_rd_qid_o  (sq_head_rd_qid),
+      .sq_head_rd_i      ('0),
+      .cq_lookup_valid_o (lookup_valid),
+      .cq_lookup_qid_o   (lookup_qid),
+      .cq_info_valid_i   (info_valid_q[1]),
+      .cq_info_i         (cq_info),
+      .aw_valid_o        (aw_valid),
+      .aw_o              (aw),
+      .aw_ready_i        (aw_ready_i),
+      .w_valid_o         (w_valid),
+      .w_o               (w),
+      .w_ready_i         (w_ready_i),
+      .b_valid_i         (b_valid_i),
+      .b_i               (b),
+      .b_ready_o         (b_ready),
+      .cqe_done_valid_o  (done_valid),
+      .cqe_done_o        (done),
+      .credit_valid_o    (credit_valid),
+      .credit_vector_o   (credit_vector),
+      .evt_valid_o       (evt_valid),
+      .evt_o             (evt),
+      .evt_ready_i       (evt_ready_i),
+      .idle_o            (idle)
   );
 
   // QUEUE STATE

@@ -178,9 +178,9 @@ module hnv_formal_cpl_list
     assign in_read0 = u_dut.link_valid_q[0] && 32'(u_dut.link_cq_q[0]) == q;
     assign in_read1 = u_dut.link_valid_q[1] && 32'(u_dut.link_cq_q[1]) == q;
 
-    a_count_matches :
+    a_filled_matches :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        u_dut.count_q[q] == ref_count[q] && 32'(ref_count[q]) <= NumTags);
+        u_dut.filled_q[q] == (ref_count[q] != '0) && 32'(ref_count[q]) <= NumTags);
 
     a_tail_matches :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

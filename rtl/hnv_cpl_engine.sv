@@ -4,44 +4,49 @@ module hnv_cpl_engine
 #(
     parameter hnv_cfg_t Cfg = HnvDefaultCfg
 ) (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  hnv_ctrl_t                                   ctrl_i,
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  hnv_ctrl_t                                  ctrl_i,
     // completion requests
-    input  logic                                        cpl_valid_i,
-    input  hnv_cpl_req_t                                cpl_i,
-    output logic                                        cpl_ready_o,
+    input  logic                                       cpl_valid_i,
+    input  hnv_cpl_req_t                               cpl_i,
+    output logic                                       cpl_ready_o,
     // queue state
-    input  logic          [NumQueuesMax-1:0][ QidW-1:0] sq_cqid_i,
-    input  logic          [NumQueuesMax-1:0][QPtrW-1:0] sq_head_i,
-    input  logic          [NumQueuesMax-1:0]            cq_valid_i,
-    input  logic          [NumQueuesMax-1:0][QPtrW-1:0] cq_size_i,
-    input  logic          [NumQueuesMax-1:0][QPtrW-1:0] cq_head_i,
-    output logic          [NumQueuesMax-1:0][QPtrW-1:0] cq_tail_o,
-    output logic                                        cq_lookup_valid_o,
-    output logic          [        QidW-1:0]            cq_lookup_qid_o,
-    input  logic                                        cq_info_valid_i,
-    input  hnv_cq_info_t                                cq_info_i,
+    input  logic          [NumQueuesMax-1:0][QidW-1:0] sq_cqid_i,
+    input  logic                                       cq_cfg_valid_i,
+    input  hnv_cq_cfg_t                                cq_cfg_i,
+    input  logic                                       cq_head_valid_i,
+    input  hnv_cq_head_t                               cq_head_i,
+    input  logic                                       cq_tail_rd_valid_i,
+    input  logic          [        QidW-1:0]           cq_tail_rd_qid_i,
+    output logic          [       QPtrW-1:0]           cq_tail_rd_o,
+    output logic                                       sq_head_rd_valid_o,
+    output logic          [        QidW-1:0]           sq_head_rd_qid_o,
+    input  logic          [       QPtrW-1:0]           sq_head_rd_i,
+    output logic                                       cq_lookup_valid_o,
+    output logic          [        QidW-1:0]           cq_lookup_qid_o,
+    input  logic                                       cq_info_valid_i,
+    input  hnv_cq_info_t                               cq_info_i,
     // host writes on the CQE ID
-    output logic                                        aw_valid_o,
-    output hnv_host_ax_t                                aw_o,
-    input  logic                                        aw_ready_i,
-    output logic                                        w_valid_o,
-    output hnv_host_w_t                                 w_o,
-    input  logic                                        w_ready_i,
-    input  logic                                        b_valid_i,
-    input  hnv_host_b_t                                 b_i,
-    output logic                                        b_ready_o,
+    output logic                                       aw_valid_o,
+    output hnv_host_ax_t                               aw_o,
+    input  logic                                       aw_ready_i,
+    output logic                                       w_valid_o,
+    output hnv_host_w_t                                w_o,
+    input  logic                                       w_ready_i,
+    input  logic                                       b_valid_i,
+    input  hnv_host_b_t                                b_i,
+    output logic                                       b_ready_o,
     // acknowledged CQEs
-    output logic                                        cqe_done_valid_o,
-    output hnv_cqe_done_t                               cqe_done_o,
-    output logic                                        credit_valid_o,
-    output logic          [        VecW-1:0]            credit_vector_o,
+    output logic                                       cqe_done_valid_o,
+    output hnv_cqe_done_t                              cqe_done_o,
+    output logic                                       credit_valid_o,
+    output logic          [        VecW-1:0]           credit_vector_o,
     // firmware event
-    output logic                                        evt_valid_o,
-    output hnv_event_t                                  evt_o,
-    input  logic                                        evt_ready_i,
-    output logic                                        idle_o
+    output logic                                       evt_valid_o,
+    output hnv_event_t                                 evt_o,
+    input  logic                                       evt_ready_i,
+    output logic                                       idle_o
 );
 
   localparam int unsigned NumQ = Cfg.num_queues;
@@ -94,15 +99,56 @@ module hnv_cpl_engine
     return CqIdxW'(qid);
   endfunction
 
-  // PER-CQ STATE
-  logic [NumQ-1:0] list_ready;
-  logic [QPtrW-1:0] cq_tail_q[NumQ];
-  logic [NumQ-1:0] cq_phase_q;
+  function automatic logic [QPtrW-1:0] ring_next(input logic [QPtrW-1:0] slot,
+                                                 input logic [QPtrW-1:0] last);
+    return slot == last ? '0 : slot + 1'b1;
+  endfunction
+
+  // CQ TABLES
+  // Sizes, heads, tails and phases are written by the create before the CQ
+  // is valid, so they carry no reset.
+  logic [NumQ-1:0] cq_valid_q;
   logic [NumQ-1:0] cq_halted_q;
-  logic [NumQ-1:0] cq_drop;
+  logic [NumQ-1:0] cq_room_q;  // next slot free, or nothing to write
+  logic [NumQ-1:0] cq_phase_q;
+  logic [QPtrW-1:0] cq_size_q[NumQ];
+  logic [QPtrW-1:0] cq_head_q[NumQ];
+  logic [QPtrW-1:0] cq_tail_q[NumQ];
+  logic [NumQ-1:0] list_ready;
   logic [NumQ-1:0] cq_ready;
-  logic [QPtrW-1:0] next_slot[NumQ];
-  logic [NumQ-1:0] cq_remove;
+
+  // TABLE WRITES
+  logic cfg_write;
+  logic cfg_create;
+  logic [CqIdxW-1:0] cfg_cq;
+  logic head_write;
+  logic [CqIdxW-1:0] head_cq;
+  logic halt_write;
+  logic [CqIdxW-1:0] halt_cq;
+  logic tail_write;
+  logic [NumQ-1:0] cfg_hit;
+  logic [NumQ-1:0] head_hit;
+  logic [NumQ-1:0] halt_hit;
+  logic [NumQ-1:0] tail_hit;
+  logic [NumQ-1:0] room_next;
+
+  // ISSUED CQ
+  logic r0_valid;
+  logic r0_halted;
+  logic r0_drop;
+  logic r0_phase;
+  logic [QPtrW-1:0] r0_size;
+  logic [QPtrW-1:0] r0_tail;
+  logic [QPtrW-1:0] r0_head;
+  logic r0_at_end;
+  logic r0_before_end;
+  logic [QPtrW-1:0] r0_next_slot;
+  logic [QPtrW-1:0] r0_slot_after;
+  logic r0_room_after;
+
+  // HEAD EVENT AND TAIL READ
+  logic doorbell_room;
+  logic [CqIdxW-1:0] tail_rd_cq_q;
 
   // ADD PATH
   logic running_q;
@@ -131,7 +177,6 @@ module hnv_cpl_engine
   logic s3_valid_q;
   stage_t s3_q;
   entry_t s3_entry_q;
-  logic [QPtrW-1:0] s3_sqhd_q;
   logic s4_valid_q;
   stage_t s4_q;
   entry_t s4_entry_q;
@@ -182,15 +227,10 @@ module hnv_cpl_engine
   assign unused_enabled = ctrl_i.enabled;
   assign unused_slot = ^s4_q.slot;
 
-  // READY VECTOR
-  // A halted or deleted CQ drains its list without a slot.
-  always_comb begin
-    for (int unsigned q = 0; q < NumQ; q++) begin
-      next_slot[q] = cq_tail_q[q] == cq_size_i[q] ? '0 : cq_tail_q[q] + 1'b1;
-      cq_drop[q]   = cq_halted_q[q] || !cq_valid_i[q];
-      cq_ready[q]  = list_ready[q] && (cq_drop[q] || next_slot[q] != cq_head_i[q]);
-    end
-  end
+  // PICK
+  // The room flag steers the pick only. R0 reads it again for the CQ it
+  // holds, and the flag is current in every cycle.
+  assign cq_ready = list_ready & cq_room_q;
 
   hnv_rr_pick #(
       .N(NumQ)
@@ -215,8 +255,8 @@ module hnv_cpl_engine
   assign room = issue_used < InFlightW'(IssueDepth) && ack_used < InFlightW'(CqeWritesOut);
 
   assign r0_cq = pick_cq;
-  assign r0_fire = pick_valid && cq_ready[r0_cq] && room && running_q && !ctrl_i.stop &&
-      !ctrl_i.reinit;
+  assign r0_fire = pick_valid && list_ready[r0_cq] && cq_room_q[r0_cq] && room && running_q &&
+      !ctrl_i.stop && !ctrl_i.reinit;
 
   // ADD
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -277,58 +317,135 @@ module hnv_cpl_engine
       .rdata_o(entry_rdata)
   );
 
-  // CQ TAIL AND PHASE
+  // EVENTS
+  assign cfg_write  = cq_cfg_valid_i && 32'(cq_cfg_i.qid) < NumQ && !ctrl_i.reinit;
+  assign cfg_create = cq_cfg_i.create;
+  assign cfg_cq     = cq_index(cq_cfg_i.qid);
+  assign head_write = cq_head_valid_i && 32'(cq_head_i.qid) < NumQ && !ctrl_i.reinit;
+  assign head_cq    = cq_index(cq_head_i.qid);
+  assign halt_write = b_pair && b_error;
+  assign halt_cq    = ack_head.cq;
+  assign tail_write = r0_fire && !r0_drop;
+
+  // R0 TABLE READ
+  // The tables hold every write up to the last cycle, so a CQE issued to the
+  // same CQ in the next cycle reads the new tail directly. Only a head event
+  // of this cycle is forwarded.
   always_comb begin
-    for (int unsigned q = 0; q < NumQ; q++) begin
-      cq_remove[q] = r0_fire && 32'(r0_cq) == q;
+    r0_valid  = cq_valid_q[r0_cq];
+    r0_halted = cq_halted_q[r0_cq];
+    r0_phase  = cq_phase_q[r0_cq];
+    r0_size   = cq_size_q[r0_cq];
+    r0_tail   = cq_tail_q[r0_cq];
+    r0_head   = head_write && head_cq == r0_cq ? cq_head_i.head : cq_head_q[r0_cq];
+  end
+
+  assign r0_drop       = !r0_valid || r0_halted;
+  assign r0_at_end     = r0_tail == r0_size;
+  assign r0_before_end = r0_tail + 1'b1 == r0_size;
+  assign r0_next_slot  = r0_at_end ? '0 : r0_tail + 1'b1;
+
+  // The slot after next comes from the tail in parallel, off the carry chain
+  // of the next slot.
+  always_comb begin
+    if (r0_at_end) begin
+      r0_slot_after = QPtrW'(r0_size != '0);
+    end else if (r0_before_end) begin
+      r0_slot_after = '0;
+    end else begin
+      r0_slot_after = r0_tail + QPtrW'(2);
     end
   end
 
+  assign r0_room_after = r0_slot_after != r0_head;
+
+  // HEAD EVENT ROOM
+  // The doorbell check keeps the new head between the old head and the issued
+  // tail, so a head that moves always frees the slot after the tail and one
+  // that stays changes nothing. The flag needs neither the tail nor the size.
+  assign doorbell_room = cq_room_q[head_cq] || cq_head_i.freed != '0;
+
+  // ROOM FLAG
+  // Every writer of the tables recomputes the flag of its CQ in the same
+  // cycle. A create or delete wins, then a halt, then an issue (which sees a
+  // head event of its CQ through r0_head), then a head event alone.
+  always_comb begin
+    for (int unsigned q = 0; q < NumQ; q++) begin
+      cfg_hit[q]  = cfg_write && 32'(cfg_cq) == q;
+      head_hit[q] = head_write && 32'(head_cq) == q;
+      halt_hit[q] = halt_write && 32'(halt_cq) == q;
+      tail_hit[q] = tail_write && 32'(r0_cq) == q;
+      if (cfg_hit[q]) begin
+        room_next[q] = !cfg_create || cq_cfg_i.size != '0;
+      end else if (halt_hit[q]) begin
+        room_next[q] = 1'b1;
+      end else if (tail_hit[q]) begin
+        room_next[q] = r0_room_after;
+      end else if (head_hit[q]) begin
+        room_next[q] = doorbell_room;
+      end else begin
+        room_next[q] = cq_room_q[q];
+      end
+    end
+  end
+
+  // Reset and reinit leave every CQ deleted, whose list drains without a slot.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned q = 0; q < NumQ; q++) begin
-        cq_tail_q[q] <= '0;
-      end
-      cq_phase_q  <= '1;
+      cq_valid_q  <= '0;
       cq_halted_q <= '0;
+      cq_room_q   <= '1;
     end else if (ctrl_i.reinit) begin
-      for (int unsigned q = 0; q < NumQ; q++) begin
-        cq_tail_q[q] <= '0;
-      end
-      cq_phase_q  <= '1;
+      cq_valid_q  <= '0;
       cq_halted_q <= '0;
+      cq_room_q   <= '1;
     end else begin
+      cq_room_q <= room_next;
       for (int unsigned q = 0; q < NumQ; q++) begin
-        // A CQ that is not valid holds the pointers a create starts from.
-        if (!cq_valid_i[q]) begin
-          cq_tail_q[q]   <= '0;
-          cq_phase_q[q]  <= 1'b1;
+        if (cfg_hit[q]) begin
+          cq_valid_q[q]  <= cfg_create;
           cq_halted_q[q] <= 1'b0;
-        end else begin
-          if (cq_remove[q] && !cq_drop[q]) begin
-            cq_tail_q[q] <= next_slot[q];
-            if (next_slot[q] == '0) begin
-              cq_phase_q[q] <= !cq_phase_q[q];
-            end
-          end
-          if (b_pair && b_error && 32'(ack_head.cq) == q) begin
-            cq_halted_q[q] <= 1'b1;
-          end
+        end else if (halt_hit[q]) begin
+          cq_halted_q[q] <= 1'b1;
         end
       end
     end
   end
 
-  always_comb begin
-    cq_tail_o = '0;
+  always_ff @(posedge clk_i) begin
     for (int unsigned q = 0; q < NumQ; q++) begin
-      cq_tail_o[q] = cq_tail_q[q];
+      if (cfg_hit[q] && cfg_create) begin
+        cq_size_q[q]  <= cq_cfg_i.size;
+        cq_head_q[q]  <= '0;
+        cq_tail_q[q]  <= '0;
+        cq_phase_q[q] <= 1'b1;
+      end else begin
+        if (head_hit[q]) begin
+          cq_head_q[q] <= cq_head_i.head;
+        end
+        if (tail_hit[q]) begin
+          cq_tail_q[q]  <= r0_next_slot;
+          cq_phase_q[q] <= cq_phase_q[q] ^ r0_at_end;
+        end
+      end
     end
   end
 
+  // ISSUED TAIL READ
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_rd_cq_q <= '0;
+    end else if (cq_tail_rd_valid_i) begin
+      tail_rd_cq_q <= cq_index(cq_tail_rd_qid_i);
+    end
+  end
+
+  assign cq_tail_rd_o = cq_tail_q[tail_rd_cq_q];
+
   // S1 TO S4
   // S1 asks the queue state for the CQ base, which arrives in S3 with the
-  // entry RAM data one stage earlier. The 64-bit slot address takes S3 and S4.
+  // entry RAM data one stage earlier. S2 asks for the head of the entry's SQ,
+  // which arrives in S3. The 64-bit slot address takes S3 and S4.
   assign addr_low_sum = {1'b0, cq_info_i.base[31:0]} + 33'({s3_q.slot, 4'h0});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -351,20 +468,13 @@ module hnv_cpl_engine
   end
 
   always_ff @(posedge clk_i) begin
-    s1_q <= '{
-        drop: cq_drop[r0_cq],
-        tag: r0_tag,
-        cq: r0_cq,
-        slot: cq_tail_q[r0_cq],
-        phase: cq_phase_q[r0_cq]
-    };
+    s1_q <= '{drop: r0_drop, tag: r0_tag, cq: r0_cq, slot: r0_tail, phase: r0_phase};
     s2_q <= s1_q;
     s3_q <= s2_q;
     s3_entry_q <= entry_rdata;
-    s3_sqhd_q <= 32'(entry_rdata.sqid) < NumQ ? sq_head_i[entry_rdata.sqid] : '0;
     s4_q <= s3_q;
     s4_entry_q <= s3_entry_q;
-    s4_sqhd_q <= s3_sqhd_q;
+    s4_sqhd_q <= sq_head_rd_i;
     s4_addr_low_q <= addr_low_sum[31:0];
     s4_carry_q <= addr_low_sum[32];
     s4_base_high_q <= cq_info_i.base[63:32];
@@ -372,8 +482,10 @@ module hnv_cpl_engine
     s4_ien_q <= cq_info_i.ien;
   end
 
-  assign cq_lookup_valid_o = s1_valid_q && !s1_q.drop;
-  assign cq_lookup_qid_o   = QidW'(s1_q.cq);
+  assign cq_lookup_valid_o  = s1_valid_q && !s1_q.drop;
+  assign cq_lookup_qid_o    = QidW'(s1_q.cq);
+  assign sq_head_rd_valid_o = s2_valid_q && !s2_q.drop;
+  assign sq_head_rd_qid_o   = entry_rdata.sqid;
 
   always_comb begin
     issue_in.ack = '{
@@ -628,10 +740,48 @@ module hnv_cpl_engine
       evt_o
   ));
 
+  function automatic logic [QPtrW:0] ring_distance(
+      input logic [QPtrW-1:0] to, input logic [QPtrW-1:0] from, input logic [QPtrW-1:0] last);
+    return to >= from ? (QPtrW + 1)'(to - from) : (QPtrW + 1)'(to) + last + 1'b1 - from;
+  endfunction
+
+  a_event_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!cq_cfg_valid_i || 32'(cq_cfg_i.qid) < NumQ) &&
+      (!cq_head_valid_i || 32'(cq_head_i.qid) < NumQ) &&
+      (!cq_tail_rd_valid_i || 32'(cq_tail_rd_qid_i) < NumQ));
+
+  a_create_deleted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_write && cfg_create |->
+      !cq_valid_q[cfg_cq]);
+
+  // A head event of a live CQ moves its head no further than the issued
+  // tail, and frees slots exactly when the head moves.
+  a_head_event_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_write && cq_valid_q[head_cq] |->
+      cq_head_i.head <= cq_size_q[head_cq] &&
+      ring_distance(
+      cq_head_i.head, cq_head_q[head_cq], cq_size_q[head_cq]
+  ) <= ring_distance(
+      cq_tail_q[head_cq], cq_head_q[head_cq], cq_size_q[head_cq]
+  ) && (cq_head_i.freed != '0) == (cq_head_i.head != cq_head_q[head_cq]));
+
+  // No CQE takes the slot in front of the head, checked on the tables
+  // themselves rather than on the R0 read.
+  a_cqe_slot_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tail_write |-> ring_next(
+      cq_tail_q[r0_cq], cq_size_q[r0_cq]
+  ) != cq_head_q[r0_cq]);
+
   for (genvar q = 0; q < NumQ; q++) begin : g_cq_checks
-    a_one_slot_empty :
+    // The flag is written in the cycle of each table write, so it matches a
+    // fresh compare of the tables in every cycle.
+    a_room_flag :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        r0_fire && 32'(r0_cq) == q && !cq_drop[q] |-> next_slot[q] != cq_head_i[q]);
+        cq_room_q[q] == (!cq_valid_q[q] || cq_halted_q[q] ||
+                         ring_next(
+        cq_tail_q[q], cq_size_q[q]
+    ) != cq_head_q[q]));
   end
 `endif
 

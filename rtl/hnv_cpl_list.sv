@@ -21,16 +21,16 @@ module hnv_cpl_list
 );
 
   localparam int unsigned TagAddrW = $clog2(NumTags);
-  localparam int unsigned CountW = $clog2(NumTags + 1);
 
-  logic [CountW-1:0] count_q[NumQ];
+  logic [NumQ-1:0] filled_q;  // at least one tag listed
   logic [TagW-1:0] head_q[NumQ];
   logic [TagW-1:0] tail_q[NumQ];
   logic [NumQ-1:0] busy_q;  // next head still in the link RAM read
 
   logic remove_more;
   logic add_meets_remove;
-  logic [CountW-1:0] add_count;
+  logic add_after;
+  logic add_first;
   logic add_link;
   logic [1:0] link_valid_q;
   logic [CqIdxW-1:0] link_cq_q[2];
@@ -38,23 +38,22 @@ module hnv_cpl_list
   logic [NumQ-1:0] cq_remove;
   logic [NumQ-1:0] cq_add;
   logic [NumQ-1:0] cq_load;
-  logic [CountW-1:0] count_left[NumQ];
+  logic [NumQ-1:0] filled_left;
 
-  always_comb begin
-    for (int unsigned q = 0; q < NumQ; q++) begin
-      ready_o[q] = count_q[q] != '0 && !busy_q[q];
-    end
-  end
+  assign ready_o = filled_q & ~busy_q;
 
+  // A removal takes a ready CQ, whose head register holds the true head.
+  // Tags are unique, so a head that differs from the tail means a second tag.
   assign head_tag_o = head_q[remove_cq_i];
-  assign remove_more = count_q[remove_cq_i] > CountW'(1);
+  assign remove_more = head_tag_o != tail_q[remove_cq_i];
 
   // ADD
-  // The add sees the count after this cycle's removal, so an add that meets
+  // The add sees the list after this cycle's removal, so an add that meets
   // the removal of the last entry becomes the new head.
   assign add_meets_remove = remove_i && remove_cq_i == add_cq_i;
-  assign add_count = count_q[add_cq_i] - CountW'(add_meets_remove);
-  assign add_link = add_valid_i && add_count != '0;
+  assign add_after = filled_q[add_cq_i] && !(add_meets_remove && !remove_more);
+  assign add_link = add_valid_i && add_after;
+  assign add_first = add_valid_i && !add_after;
 
   // LINK RAM
   hnv_ram_1r1w #(
@@ -83,35 +82,31 @@ module hnv_cpl_list
     end
   end
 
-  // HEAD, TAIL AND COUNT
+  // HEAD, TAIL AND FILL
   always_comb begin
     for (int unsigned q = 0; q < NumQ; q++) begin
-      cq_remove[q]  = remove_i && 32'(remove_cq_i) == q;
-      cq_add[q]     = add_valid_i && 32'(add_cq_i) == q;
-      cq_load[q]    = link_valid_q[1] && 32'(link_cq_q[1]) == q;
-      count_left[q] = count_q[q] - CountW'(cq_remove[q]);
+      cq_remove[q]   = remove_i && 32'(remove_cq_i) == q;
+      cq_add[q]      = add_valid_i && 32'(add_cq_i) == q;
+      cq_load[q]     = link_valid_q[1] && 32'(link_cq_q[1]) == q;
+      filled_left[q] = filled_q[q] && !(cq_remove[q] && !remove_more);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned q = 0; q < NumQ; q++) begin
-        count_q[q] <= '0;
-        head_q[q]  <= '0;
-        tail_q[q]  <= '0;
+        head_q[q] <= '0;
+        tail_q[q] <= '0;
       end
-      busy_q <= '0;
+      filled_q <= '0;
+      busy_q   <= '0;
     end else if (reinit_i) begin
-      for (int unsigned q = 0; q < NumQ; q++) begin
-        count_q[q] <= '0;
-        head_q[q]  <= '0;
-        tail_q[q]  <= '0;
-      end
-      busy_q <= '0;
+      filled_q <= '0;
+      busy_q   <= '0;
     end else begin
       for (int unsigned q = 0; q < NumQ; q++) begin
-        count_q[q] <= count_left[q] + CountW'(cq_add[q]);
-        if (cq_add[q] && count_left[q] == '0) begin
+        filled_q[q] <= filled_left[q] || cq_add[q];
+        if (cq_add[q] && !filled_left[q]) begin
           head_q[q] <= add_tag_i;
         end else if (cq_load[q]) begin
           head_q[q] <= link_rdata;
@@ -119,7 +114,7 @@ module hnv_cpl_list
         if (cq_add[q]) begin
           tail_q[q] <= add_tag_i;
         end
-        if (cq_remove[q] && count_q[q] > CountW'(1)) begin
+        if (cq_remove[q] && remove_more) begin
           busy_q[q] <= 1'b1;
         end else if (cq_load[q]) begin
           busy_q[q] <= 1'b0;
@@ -194,15 +189,15 @@ module hnv_cpl_list
 
   a_head_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(add_valid_i && add_count == '0 && link_valid_q[1] && link_cq_q[1] == add_cq_i));
+      !(add_first && link_valid_q[1] && link_cq_q[1] == add_cq_i));
 
   for (genvar q = 0; q < NumQ; q++) begin : g_list_checks
-    a_count_matches :
+    a_filled_matches :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        32'(count_q[q]) == add_seq_q[q] - remove_seq_q[q]);
+        filled_q[q] == (add_seq_q[q] != remove_seq_q[q]));
 
-    a_busy_nonempty :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q[q] |-> count_q[q] != '0);
+    a_busy_filled :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q[q] |-> filled_q[q]);
 
     a_busy_ends :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

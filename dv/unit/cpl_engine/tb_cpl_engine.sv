@@ -78,76 +78,86 @@ module tb_cpl_engine
 
   // DUT SIGNALS
 
-  logic                                        clk;
-  logic                                        rst_n;
-  hnv_ctrl_t                                   ctrl;
-  logic                                        cpl_valid;
-  hnv_cpl_req_t                                cpl;
-  logic                                        cpl_ready;
-  logic          [NumQueuesMax-1:0][ QidW-1:0] sq_cqid;
-  logic          [NumQueuesMax-1:0][QPtrW-1:0] sq_head;
-  logic          [NumQueuesMax-1:0]            cq_valid;
-  logic          [NumQueuesMax-1:0][QPtrW-1:0] cq_size;
-  logic          [NumQueuesMax-1:0][QPtrW-1:0] cq_head;
-  logic          [NumQueuesMax-1:0][QPtrW-1:0] cq_tail;
-  logic                                        cq_lookup_valid;
-  logic          [        QidW-1:0]            cq_lookup_qid;
-  logic                                        cq_info_valid;
-  hnv_cq_info_t                                cq_info;
-  logic                                        aw_valid;
-  hnv_host_ax_t                                aw;
-  logic                                        aw_ready;
-  logic                                        w_valid;
-  hnv_host_w_t                                 w;
-  logic                                        w_ready;
-  logic                                        b_valid;
-  hnv_host_b_t                                 b;
-  logic                                        b_ready;
-  logic                                        cqe_done_valid;
-  hnv_cqe_done_t                               cqe_done;
-  logic                                        credit_valid;
-  logic          [        VecW-1:0]            credit_vector;
-  logic                                        evt_valid;
-  hnv_event_t                                  evt;
-  logic                                        evt_ready;
-  logic                                        idle;
+  logic                                       clk;
+  logic                                       rst_n;
+  hnv_ctrl_t                                  ctrl;
+  logic                                       cpl_valid;
+  hnv_cpl_req_t                               cpl;
+  logic                                       cpl_ready;
+  logic          [NumQueuesMax-1:0][QidW-1:0] sq_cqid;
+  logic                                       cq_cfg_valid;
+  hnv_cq_cfg_t                                cq_cfg;
+  logic                                       cq_head_valid;
+  hnv_cq_head_t                               cq_head_event;
+  logic                                       cq_tail_rd_valid;
+  logic          [        QidW-1:0]           cq_tail_rd_qid;
+  logic          [       QPtrW-1:0]           cq_tail_rd;
+  logic                                       sq_head_rd_valid;
+  logic          [        QidW-1:0]           sq_head_rd_qid;
+  logic          [       QPtrW-1:0]           sq_head_rd;
+  logic                                       cq_lookup_valid;
+  logic          [        QidW-1:0]           cq_lookup_qid;
+  logic                                       cq_info_valid;
+  hnv_cq_info_t                               cq_info;
+  logic                                       aw_valid;
+  hnv_host_ax_t                               aw;
+  logic                                       aw_ready;
+  logic                                       w_valid;
+  hnv_host_w_t                                w;
+  logic                                       w_ready;
+  logic                                       b_valid;
+  hnv_host_b_t                                b;
+  logic                                       b_ready;
+  logic                                       cqe_done_valid;
+  hnv_cqe_done_t                              cqe_done;
+  logic                                       credit_valid;
+  logic          [        VecW-1:0]           credit_vector;
+  logic                                       evt_valid;
+  hnv_event_t                                 evt;
+  logic                                       evt_ready;
+  logic                                       idle;
 
   hnv_cpl_engine #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .ctrl_i           (ctrl),
-      .cpl_valid_i      (cpl_valid),
-      .cpl_i            (cpl),
-      .cpl_ready_o      (cpl_ready),
-      .sq_cqid_i        (sq_cqid),
-      .sq_head_i        (sq_head),
-      .cq_valid_i       (cq_valid),
-      .cq_size_i        (cq_size),
-      .cq_head_i        (cq_head),
-      .cq_tail_o        (cq_tail),
-      .cq_lookup_valid_o(cq_lookup_valid),
-      .cq_lookup_qid_o  (cq_lookup_qid),
-      .cq_info_valid_i  (cq_info_valid),
-      .cq_info_i        (cq_info),
-      .aw_valid_o       (aw_valid),
-      .aw_o             (aw),
-      .aw_ready_i       (aw_ready),
-      .w_valid_o        (w_valid),
-      .w_o              (w),
-      .w_ready_i        (w_ready),
-      .b_valid_i        (b_valid),
-      .b_i              (b),
-      .b_ready_o        (b_ready),
-      .cqe_done_valid_o (cqe_done_valid),
-      .cqe_done_o       (cqe_done),
-      .credit_valid_o   (credit_valid),
-      .credit_vector_o  (credit_vector),
-      .evt_valid_o      (evt_valid),
-      .evt_o            (evt),
-      .evt_ready_i      (evt_ready),
-      .idle_o           (idle)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .ctrl_i            (ctrl),
+      .cpl_valid_i       (cpl_valid),
+      .cpl_i             (cpl),
+      .cpl_ready_o       (cpl_ready),
+      .sq_cqid_i         (sq_cqid),
+      .cq_cfg_valid_i    (cq_cfg_valid),
+      .cq_cfg_i          (cq_cfg),
+      .cq_head_valid_i   (cq_head_valid),
+      .cq_head_i         (cq_head_event),
+      .cq_tail_rd_valid_i(cq_tail_rd_valid),
+      .cq_tail_rd_qid_i  (cq_tail_rd_qid),
+      .cq_tail_rd_o      (cq_tail_rd),
+      .sq_head_rd_valid_o(sq_head_rd_valid),
+      .sq_head_rd_qid_o  (sq_head_rd_qid),
+      .sq_head_rd_i      (sq_head_rd),
+      .cq_lookup_valid_o (cq_lookup_valid),
+      .cq_lookup_qid_o   (cq_lookup_qid),
+      .cq_info_valid_i   (cq_info_valid),
+      .cq_info_i         (cq_info),
+      .aw_valid_o        (aw_valid),
+      .aw_o              (aw),
+      .aw_ready_i        (aw_ready),
+      .w_valid_o         (w_valid),
+      .w_o               (w),
+      .w_ready_i         (w_ready),
+      .b_valid_i         (b_valid),
+      .b_i               (b),
+      .b_ready_o         (b_ready),
+      .cqe_done_valid_o  (cqe_done_valid),
+      .cqe_done_o        (cqe_done),
+      .credit_valid_o    (credit_valid),
+      .credit_vector_o   (credit_vector),
+      .evt_valid_o       (evt_valid),
+      .evt_o             (evt),
+      .evt_ready_i       (evt_ready),
+      .idle_o            (idle)
   );
 
   // TEST KNOBS
@@ -162,17 +172,25 @@ module tb_cpl_engine
   int unsigned b_delay_min;
   int unsigned b_delay_max;
   int unsigned b_error_rate;  // per thousand
+  int b_error_cq;  // CQ whose CQE writes may fail, or -1 for every CQ
   int unsigned evt_ready_rate;
   int unsigned head_change_rate;
   int unsigned size_min;
   int unsigned size_max;
   bit consume_stall[NumQ];
   int unsigned tags_max;
+  int unsigned full_cq;  // CQ whose full cycles are counted
+  int admin_size;  // size of CQ 0 at the next create, or -1 for a random one
   int unsigned cq_pending_max;
 
   // MODEL STATE
 
   tag_model_t tags[NumTags];
+  bit cq_valid[NumQ];
+  logic [QPtrW-1:0] cq_size[NumQ];
+  int unsigned planned_size[NumQ];
+  logic [QPtrW-1:0] sq_head[NumQ];
+  hnv_cq_cfg_t cfg_queue[$];
   slot_state_e slots[NumQ][$];
   hnv_cqe_t memory[NumQ][$];
   int unsigned host_head[NumQ];
@@ -217,13 +235,35 @@ module tb_cpl_engine
   int unsigned count_stale_pick;
   int unsigned count_early_doorbell;
   int unsigned count_land_b_outstanding;
+  int unsigned count_head_before_remove;
+  int unsigned count_remove_before_head;
+  int unsigned count_cfg_meets_remove;
+  int unsigned count_cfg_meets_head;
+  int unsigned count_cfg_meets_halt;
+  int unsigned count_halt_meets_remove;
+  int unsigned count_halt_meets_head;
+  int unsigned count_fill_back_to_back;
+  int unsigned count_fill_consecutive;
+  longint last_issue[NumQ];
+  int unsigned count_refused_full;
+  int unsigned count_first_full;
+  int unsigned count_full_cq_pending_max;
   bit last_remove_q;
   int unsigned last_remove_cq_q;
   bit aw_valid_last;
   bit cpl_taken;
   bit b_taken;
   bit aw_taken_last;
-  logic [NumQueuesMax-1:0][QPtrW-1:0] cq_head_last;
+  bit head_valid_last;
+  int unsigned head_qid_last;
+  bit tail_write_last;
+  int unsigned tail_write_cq_last;
+  bit tail_asked;
+  int unsigned tail_asked_cq;
+  logic [QPtrW-1:0] sq_head_answer;
+  int unsigned ring_start;
+  int unsigned tail_rd_next;
+  bit first_access;
 
   function automatic void fail(input string why);
     $display("ERROR cycle %0d: %s", cycle, why);
@@ -267,37 +307,20 @@ module tb_cpl_engine
 
   // QUEUE SETUP
 
-  function automatic void create_queues();
-    for (int unsigned q = 0; q < NumQueuesMax; q++) begin
-      cq_valid[q] = 0;
-      cq_size[q]  = '0;
-      cq_head[q]  = '0;
-      sq_cqid[q]  = '0;
-      sq_head[q]  = '0;
-    end
+  // The bench plays the queue state: it plans every CQ, sends one create or
+  // delete event per cycle, and applies the event to its model in the cycle
+  // the engine takes it.
+  function automatic void plan_queues();
+    for (int unsigned q = 0; q < NumQueuesMax; q++) sq_cqid[q] = '0;
     for (int unsigned q = 0; q < NumQ; q++) begin
-      int unsigned size = $urandom_range(size_max, size_min);
-      cq_valid[q] = 1;
-      cq_size[q]  = QPtrW'(size);
+      planned_size[q] = q == 0 && admin_size >= 0 ? admin_size : $urandom_range(size_max, size_min);
       // some queues straddle a 4 GiB boundary to carry into the upper address half
       if ($urandom_range(1) == 1) base[q] = {32'($urandom), 32'hffff_f000} - 64'(4096 * q * 16);
       else base[q] = {32'($urandom), 20'($urandom), 12'h000};
       vector[q] = VecW'(q == 0 ? 0 : $urandom_range(NumQ - 1));
       ien[q] = q == 0 ? 1'b1 : 1'($urandom_range(3) != 0);
       sq_cqid[q] = QidW'(q == 0 ? 0 : $urandom_range(NumQ - 1));
-      slots[q].delete();
-      memory[q].delete();
-      for (int unsigned s = 0; s < size + 1; s++) begin
-        hnv_cqe_t blank = '0;
-        slots[q].push_back(SlotFree);
-        memory[q].push_back(blank);
-      end
-      host_head[q] = 0;
-      host_phase[q] = 1;
-      doorbell[q] = 0;
-      exp_tail[q] = 0;
-      exp_phase[q] = 1;
-      halted[q] = 0;
+      sq_head[q] = '0;
       head_history[q].delete();
       head_history[q].push_back('{cycle: cycle, value: 0});
     end
@@ -305,6 +328,52 @@ module tb_cpl_engine
     for (int unsigned q = 1; q < NumQ; q++) begin
       if (cq_weight[q] != 0 && $urandom_range(1) == 1) sq_cqid[q] = QidW'(q);
     end
+  endfunction
+
+  function automatic void apply_create(input int unsigned q);
+    cq_valid[q] = 1;
+    cq_size[q]  = QPtrW'(planned_size[q]);
+    slots[q].delete();
+    memory[q].delete();
+    for (int unsigned s = 0; s < planned_size[q] + 1; s++) begin
+      hnv_cqe_t blank = '0;
+      slots[q].push_back(SlotFree);
+      memory[q].push_back(blank);
+    end
+    host_head[q] = 0;
+    host_phase[q] = 1;
+    doorbell[q] = 0;
+    exp_tail[q] = 0;
+    exp_phase[q] = 1;
+    halted[q] = 0;
+  endfunction
+
+  function automatic void send_create(input int unsigned q);
+    cfg_queue.push_back('{qid: QidW'(q), create: 1'b1, size: QPtrW'(planned_size[q])});
+  endfunction
+
+  function automatic void send_delete(input int unsigned q);
+    cfg_queue.push_back('{qid: QidW'(q), create: 1'b0, size: '0});
+  endfunction
+
+  function automatic bit cfg_waiting(input int unsigned q);
+    foreach (cfg_queue[k]) if (int'(cfg_queue[k].qid) == q) return 1;
+    return 0;
+  endfunction
+
+  task automatic wait_cfg_sent();
+    while (cfg_queue.size() != 0) @(posedge clk);
+  endtask
+
+  task automatic create_queues();
+    plan_queues();
+    for (int unsigned q = 0; q < NumQ; q++) send_create(q);
+    wait_cfg_sent();
+  endtask
+
+  function automatic int unsigned ring_distance(input int unsigned to, input int unsigned from,
+                                                input int unsigned q);
+    return (to + entries(q) - from) % entries(q);
   endfunction
 
   function automatic void clear_model();
@@ -420,29 +489,71 @@ module tb_cpl_engine
       $display("TEST FAILED: watchdog");
       $finish;
     end
-    if (rst_n && !ctrl.reinit) begin
-      // The exported tail covers every CQE that has landed and runs ahead of
-      // them by no more than the completions still waiting on that CQ.
-      for (int unsigned q = 0; q < NumQ; q++) begin
-        if (cq_valid[q] && !halted[q] && !stopping &&
-            (int'(cq_tail[q]) + entries(q) - exp_tail[q]) % entries(q) > pending_count[q])
-          fail($sformatf("CQ %0d exports tail %0d, CQEs landed up to %0d with %0d waiting", q,
-                         cq_tail[q], exp_tail[q], pending_count[q]));
+    if (!rst_n || ctrl.reinit) begin
+      tail_asked = 0;
+      head_valid_last = 0;
+      tail_write_last = 0;
+    end else begin
+      // The issued tail answered one cycle after its read covers every CQE
+      // that has landed, and runs ahead of them by no more than the
+      // completions still waiting on that CQ. A create in the answer cycle is
+      // already in the model but not yet in the answer.
+      if (tail_asked && cq_valid[tail_asked_cq] && !halted[tail_asked_cq] && !stopping &&
+          !(cq_cfg_valid && int'(cq_cfg.qid) == tail_asked_cq) &&
+          ring_distance(
+              int'(cq_tail_rd), exp_tail[tail_asked_cq], tail_asked_cq
+          ) > pending_count[tail_asked_cq])
+        fail($sformatf(
+             "CQ %0d issued tail %0d, CQEs landed up to %0d with %0d waiting",
+             tail_asked_cq,
+             cq_tail_rd,
+             exp_tail[tail_asked_cq],
+             pending_count[tail_asked_cq]
+             ));
+      tail_asked = cq_tail_rd_valid;
+      tail_asked_cq = int'(cq_tail_rd_qid);
+
+      // the SQ head of the request cycle, answered in the next one
+      if (sq_head_rd_valid) begin
+        if (int'(sq_head_rd_qid) >= NumQ) fail("SQ head read of an SQ that does not exist");
+        else sq_head_answer = sq_head[int'(sq_head_rd_qid)];
       end
 
       // coincidences the directed tests must reach
-      if (dut.r0_fire && dut.add_valid_q && dut.add_cq_q == dut.r0_cq &&
-          dut.u_list.count_q[dut.r0_cq] == 1)
+      if (dut.r0_fire && dut.add_valid_q && dut.add_cq_q == dut.r0_cq && !dut.u_list.remove_more)
         count_add_meets_last++;
-      if (dut.r0_fire && cq_head[dut.r0_cq] != cq_head_last[dut.r0_cq]) count_head_meets_remove++;
+      if (dut.r0_fire && cq_head_valid && int'(cq_head_event.qid) == int'(dut.r0_cq))
+        count_head_meets_remove++;
+      if (dut.r0_fire && head_valid_last && head_qid_last == int'(dut.r0_cq))
+        count_head_before_remove++;
+      if (cq_head_valid && tail_write_last && tail_write_cq_last == int'(cq_head_event.qid))
+        count_remove_before_head++;
+      if (cq_cfg_valid && dut.r0_fire) count_cfg_meets_remove++;
+      if (cq_cfg_valid && cq_head_valid) count_cfg_meets_head++;
+      if (cq_cfg_valid && dut.halt_write) count_cfg_meets_halt++;
+      if (dut.halt_write && dut.r0_fire && dut.halt_cq == dut.r0_cq) count_halt_meets_remove++;
+      if (dut.halt_write && cq_head_valid && int'(cq_head_event.qid) == int'(dut.halt_cq))
+        count_halt_meets_head++;
+      // an issue that fills its CQ within five cycles of the one before, the
+      // fastest one list is served unless an add meets its last removal
+      if (dut.tail_write && !dut.r0_room_after && cycle - last_issue[dut.r0_cq] <= 5) begin
+        count_fill_back_to_back++;
+        if (cycle - last_issue[dut.r0_cq] == 1) count_fill_consecutive++;
+      end
+      if (dut.tail_write) last_issue[dut.r0_cq] = cycle;
+      if (dut.pick_valid && dut.list_ready[dut.r0_cq] && !dut.cq_room_q[dut.r0_cq])
+        count_refused_full++;
       if (last_remove_q && dut.add_valid_q && int'(dut.add_cq_q) == last_remove_cq_q)
         count_add_after_last++;
-      last_remove_q = dut.r0_fire && dut.u_list.count_q[dut.r0_cq] == 1;
+      last_remove_q = dut.r0_fire && !dut.u_list.remove_more;
       last_remove_cq_q = int'(dut.r0_cq);
       if (dut.pick_valid && !dut.r0_fire && !ctrl.stop) count_dropped_pick++;
       if (dut.pick_valid && !dut.cq_ready[dut.r0_cq]) count_stale_pick++;
       if (write_order.size() != 0 && idle) fail("idle with a CQE B outstanding");
-      cq_head_last = cq_head;
+      head_valid_last = cq_head_valid;
+      head_qid_last = int'(cq_head_event.qid);
+      tail_write_last = dut.tail_write;
+      tail_write_cq_last = int'(dut.r0_cq);
 
       cpl_taken = cpl_valid && cpl_ready;
       b_taken = b_valid && b_ready;
@@ -460,10 +571,12 @@ module tb_cpl_engine
       if (aw_valid && aw_ready) aw_queue.push_back(aw);
       if (w_valid && w_ready) w_queue.push_back(w);
       while (aw_queue.size() != 0 && w_queue.size() != 0) begin
-        on_land(aw_queue.pop_front(), w_queue.pop_front());
-        b_queue.push_back('{due: cycle + longint'($urandom_range(b_delay_max, b_delay_min)),
-                          tag: 0,
-                          resp: $urandom_range(999) < b_error_rate ? AxiRespSlverr : AxiRespOkay});
+        automatic hnv_host_ax_t landed = aw_queue.pop_front();
+        automatic bit may_fail = b_error_cq < 0 || cq_of_address(landed.addr) == b_error_cq;
+        on_land(landed, w_queue.pop_front());
+        b_queue.push_back(
+            '{due: cycle + longint'($urandom_range(b_delay_max, b_delay_min)), tag: 0,
+            resp: may_fail && $urandom_range(999) < b_error_rate ? AxiRespSlverr : AxiRespOkay});
         if (b_queue.size() > 1 && b_queue[$].due <= b_queue[$-1].due)
           b_queue[$].due = b_queue[$-1].due + 1;
       end
@@ -521,12 +634,13 @@ module tb_cpl_engine
         fail("lookup of a CQ that does not exist");
 
       // full CQ with other CQs still completing
-      if (consume_stall[1]) begin
-        automatic bit full = (exp_tail[1] + 1) % entries(1) == int'(cq_head[1]);
-        full = full && pending_on(1) != 0;
-        if (full) begin
+      if (consume_stall[full_cq] && cq_valid[full_cq]) begin
+        automatic bit full = (exp_tail[full_cq] + 1) % entries(full_cq) == doorbell[full_cq];
+        automatic int unsigned waiting = pending_on(full_cq);
+        if (full && waiting != 0) begin
           count_full_cycles++;
-          if (aw_valid && aw_ready && cq_of_address(aw.addr) != 1) count_others_while_full++;
+          if (waiting > count_full_cq_pending_max) count_full_cq_pending_max = waiting;
+          if (aw_valid && aw_ready && cq_of_address(aw.addr) != full_cq) count_others_while_full++;
         end
       end
     end
@@ -535,6 +649,9 @@ module tb_cpl_engine
   // DRIVERS
 
   always @(negedge clk) begin
+    cq_cfg_valid = 0;
+    cq_head_valid = 0;
+    cq_tail_rd_valid = 0;
     if (!rst_n || ctrl.reinit) begin
       cpl_valid = 0;
       aw_ready = 0;
@@ -543,10 +660,25 @@ module tb_cpl_engine
       evt_ready = 0;
       cq_info_valid = 0;
     end else begin
+      // queue commands
+      if (cfg_queue.size() != 0) begin
+        cq_cfg_valid = 1;
+        cq_cfg = cfg_queue.pop_front();
+        if (cq_cfg.create) apply_create(int'(cq_cfg.qid));
+        else cq_valid[int'(cq_cfg.qid)] = 0;
+      end
+
       // completion requests
       if (!cpl_valid || cpl_taken) begin
         cpl_valid = 0;
-        if (traffic && $urandom_range(99) < cpl_rate) begin
+        if (first_access) begin
+          automatic int unsigned t = $urandom_range(NumTags - 1);
+          first_access = 0;
+          cpl = '0;
+          cpl.tag = TagW'(t);
+          cpl.cid = 16'(t);
+          cpl_valid = 1;
+        end else if (traffic && $urandom_range(99) < cpl_rate) begin
           automatic int unsigned free[$];
           automatic int unsigned busy = 0;
           for (int t = 0; t < NumTags; t++) begin
@@ -584,8 +716,11 @@ module tb_cpl_engine
         end
       end
 
-      // host reads CQEs by phase and writes the head doorbell later
-      for (int unsigned q = 0; q < NumQ; q++) begin
+      // host reads CQEs by phase and writes the head doorbell later, one
+      // doorbell event per cycle
+      for (int unsigned k = 0; k < NumQ; k++) begin
+        automatic int unsigned q = (ring_start + k) % NumQ;
+        if (!cq_valid[q]) continue;
         if (!consume_stall[q] && $urandom_range(99) < consume_rate) begin
           automatic int unsigned h = host_head[q];
           if (memory[q][h].phase == host_phase[q] && slots[q][h] == SlotWritten) begin
@@ -596,22 +731,32 @@ module tb_cpl_engine
             fail($sformatf("host sees a stale entry in CQ %0d slot %0d", q, h));
           end
         end
-        if (doorbell[q] != host_head[q] && $urandom_range(99) < doorbell_rate) begin
+        if (!cq_head_valid && doorbell[q] != host_head[q] && $urandom_range(
+                99
+            ) < doorbell_rate) begin
           automatic int unsigned s = doorbell[q];
-          automatic int unsigned n = entries(q);
-          if ((host_head[q] + n - doorbell[q]) % n > (int'(cq_tail[q]) + n - doorbell[q]) % n)
-            fail($sformatf("CQ %0d head %0d passes the issued tail %0d", q, host_head[q], cq_tail[q]
-                 ));
-          for (int k = 0; k < write_order.size(); k++)
-          if (tags[write_order[k]].cq == q) count_early_doorbell++;
+          for (int j = 0; j < write_order.size(); j++)
+          if (tags[write_order[j]].cq == q) count_early_doorbell++;
           while (s != host_head[q]) begin
             slots[q][s] = SlotFree;
             s = s == entries(q) - 1 ? 0 : s + 1;
           end
+          cq_head_valid = 1;
+          cq_head_event = '{
+              qid: QidW'(q),
+              head: QPtrW'(host_head[q]),
+              freed: QPtrW'(ring_distance(host_head[q], doorbell[q], q))
+          };
           doorbell[q] = host_head[q];
-          cq_head[q]  = QPtrW'(host_head[q]);
         end
       end
+      ring_start = (ring_start + 1) % NumQ;
+
+      // issued tail reads in turn over the CQs, and SQ head answers
+      cq_tail_rd_valid = 1;
+      cq_tail_rd_qid = QidW'(tail_rd_next);
+      tail_rd_next = (tail_rd_next + 1) % NumQ;
+      sq_head_rd = sq_head_answer;
 
       // queue state lookup
       cq_info_valid = lookup_pipe_valid[LookupLatency-1];
@@ -655,6 +800,9 @@ module tb_cpl_engine
     b_delay_min = 1;
     b_delay_max = 40;
     b_error_rate = 0;
+    b_error_cq = -1;
+    full_cq = 1;
+    admin_size = -1;
     evt_ready_rate = 50;
     head_change_rate = 50;
     size_min = 1;
@@ -665,19 +813,26 @@ module tb_cpl_engine
 
   // A queue is deleted for a few cycles before it is created again, as the queue state does.
   task automatic recreate_queues();
-    @(negedge clk);
-    for (int q = 0; q < NumQueuesMax; q++) cq_valid[q] = 0;
-    repeat (2) @(negedge clk);
+    for (int unsigned q = 0; q < NumQ; q++) if (cq_valid[q]) send_delete(q);
+    wait_cfg_sent();
+    repeat (2) @(posedge clk);
     create_queues();
   endtask
+
+  // Reset and reinit delete every CQ without an event.
+  function automatic void forget_queues();
+    for (int unsigned q = 0; q < NumQ; q++) cq_valid[q] = 0;
+    cfg_queue.delete();
+  endfunction
 
   task automatic reset_block();
     rst_n = 0;
     ctrl  = '0;
     clear_model();
-    create_queues();
+    forget_queues();
     repeat (3) @(posedge clk);
     #1 rst_n = 1;
+    create_queues();
   endtask
 
   // Runs last_cycle the given number of completions was taken, then waits for every one of them.
@@ -699,9 +854,9 @@ module tb_cpl_engine
       busy = !idle || cpl_valid || ack_queue.size() != 0 || evt_queue.size() != 0;
       for (int t = 0; t < NumTags; t++) if (tags[t].state != TagFree) busy = 1;
     end
-    for (int q = 0; q < NumQ; q++)
-      if (!busy && !halted[q] && int'(cq_tail[q]) != exp_tail[q])
-        fail($sformatf("CQ %0d tail %0d, expected %0d", q, cq_tail[q], exp_tail[q]));
+    // With nothing waiting, the issued tail reads of one round must each
+    // equal the landed tail.
+    if (!busy) repeat (NumQ + 2) @(posedge clk);
     if (busy) begin
       for (int t = 0; t < NumTags; t++)
       if (tags[t].state != TagFree)
@@ -726,7 +881,7 @@ module tb_cpl_engine
     @(negedge clk);
     ctrl = '0;
     clear_model();
-    for (int q = 0; q < NumQ; q++) if (cq_tail[q] != 0) fail("CQ tail kept across the reinit");
+    forget_queues();
     create_queues();
   endtask
 
@@ -781,6 +936,51 @@ module tb_cpl_engine
     run(completions);
   endtask
 
+  // One 64-entry CQ with the completion rate swept, so that adds meet the
+  // removal of the last entry and follow it by one cycle.
+  task automatic last_removal_sweep(input bit port_stalls);
+    one_cq();
+    queue_sizes(63, 63);
+    if (port_stalls) host_rates(cpl_rate, 100, 100);
+    else no_stalls();
+    sweep_cpl_rate();
+  endtask
+
+  function automatic bit cq_quiet(input int unsigned q);
+    if (cpl_valid && int'(sq_cqid[cpl.sqid]) == q) return 0;
+    for (int t = 0; t < NumTags; t++) if (tags[t].state != TagFree && tags[t].cq == q) return 0;
+    return 1;
+  endfunction
+
+  // One CQ at a time stops taking completions, waits until none of its own
+  // is left, and is deleted and created again while the others run, so that
+  // queue commands meet CQE issues, head events and halts.
+  task automatic recycle_cqs(input int unsigned rounds);
+    traffic = 1;
+    for (int unsigned round = 0; round < rounds; round++) begin
+      automatic int unsigned q = $urandom_range(NumQ - 1);
+      automatic int unsigned weight = cq_weight[q];
+      automatic int unsigned waited = 0;
+      cq_weight[q] = 0;
+      while (!cq_quiet(
+          q
+      ) && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!cq_quiet(q)) fail($sformatf("CQ %0d did not go quiet", q));
+      send_delete(q);
+      repeat ($urandom_range(4, 1)) @(posedge clk);
+      planned_size[q] = $urandom_range(size_max, size_min);
+      send_create(q);
+      wait_cfg_sent();
+      cq_weight[q] = weight;
+      repeat ($urandom_range(30, 2)) @(posedge clk);
+    end
+    traffic = 0;
+    quiesce();
+  endtask
+
   // Completion rate from 5 to 100 percent, so that adds meet removals at every spacing.
   task automatic sweep_cpl_rate();
     for (int unsigned pct = 5; pct <= 100; pct += 5) begin
@@ -810,8 +1010,18 @@ module tb_cpl_engine
     evt_ready = 0;
     cq_info_valid = 0;
     cq_info = '0;
-    sq_head = '0;
-    cq_head_last = '0;
+    cq_cfg_valid = 0;
+    cq_cfg = '0;
+    cq_head_valid = 0;
+    cq_head_event = '0;
+    cq_tail_rd_valid = 0;
+    cq_tail_rd_qid = '0;
+    sq_head_rd = '0;
+    sq_head_answer = '0;
+    ring_start = 0;
+    tail_rd_next = 0;
+    first_access = 0;
+    for (int q = 0; q < NumQ; q++) last_issue[q] = -100;
     defaults();
     if (!$value$plusargs("test=%s", test_name)) test_name = "cpl_random";
     reset_block();
@@ -828,10 +1038,7 @@ module tb_cpl_engine
 
       // An add lands in the cycle that removes the last entry of its CQ.
       "cpl_add_meets_last_remove": begin
-        one_cq();
-        queue_sizes(63, 63);
-        no_stalls();
-        sweep_cpl_rate();
+        last_removal_sweep(0);
         at_least("adds meeting the last removal", count_add_meets_last, 20);
       end
 
@@ -873,11 +1080,7 @@ module tb_cpl_engine
 
       // An add arrives in the cycle after the removal of the last entry.
       "cpl_add_after_last_remove": begin
-        one_cq();
-        queue_sizes(63, 63);
-        consume_rate  = 100;
-        doorbell_rate = 100;
-        sweep_cpl_rate();
+        last_removal_sweep(1);
         at_least("adds after the last removal", count_add_after_last, 20);
       end
 
@@ -916,6 +1119,85 @@ module tb_cpl_engine
         no_stalls();
         run_shaped(1, 3, 1, 3, 8000);
         at_least("head doorbells meeting a removal", count_head_meets_remove, 100);
+        at_least("head doorbells one cycle before a removal", count_head_before_remove, 100);
+        at_least("head doorbells one cycle after a removal", count_remove_before_head, 100);
+      end
+
+      // Queue commands meet CQE issues, head events and halts of other CQs,
+      // and halts meet issues and head events of their own CQ.
+      "cpl_queue_commands_meet": begin
+        queue_sizes(1, 7);
+        host_rates(80, 80, 80);
+        b_delay(1, 20);
+        b_error_rate = 30;
+        recycle_cqs(400);
+        at_least("queue commands meeting an issue", count_cfg_meets_remove, 20);
+        at_least("queue commands meeting a head event", count_cfg_meets_head, 20);
+        at_least("queue commands meeting a halt", count_cfg_meets_halt, 1);
+        at_least("halts meeting an issue of their CQ", count_halt_meets_remove, 5);
+        at_least("halts meeting a head event of their CQ", count_halt_meets_head, 5);
+      end
+
+      // CQEs reach one CQ as fast as its list gives them up while the host
+      // releases slots in batches, so issues meet a CQ with one free slot.
+      "cpl_nearly_full_back_to_back": begin
+        one_cq();
+        host_rates(100, 100, 5);
+        aw_ready_rate = 100;
+        w_ready_rate  = 100;
+        queue_sizes(2, 5);
+        b_delay(1, 4);
+        sweep_cpl_rate();
+        at_least("issues filling the CQ within five cycles", count_fill_back_to_back, 50);
+        at_least("issues filling the CQ in consecutive cycles", count_fill_consecutive, 1);
+        at_least("proposals refused on a full CQ", count_refused_full, 10);
+      end
+
+      // A two-entry admin CQ holds more completions than slots while I/O CQEs
+      // keep issuing. A CQE write error then halts it with completions waiting,
+      // which drain without a slot.
+      "cpl_admin_cq_full": begin
+        admin_size = 1;
+        queue_sizes(3, 7);
+        for (int s = 0; s < NumQ; s++) sq_cqid[s] = QidW'(s);
+        full_cq = 0;
+        cq_weight[0] = 4;
+        cq_pending_max = 8;
+        consume_stall[0] = 1;
+        traffic = 1;
+        repeat (3000) @(posedge clk);
+        at_least("cycles with CQ 0 full", count_full_cycles, 1000);
+        at_least("CQEs to other CQs while CQ 0 was full", count_others_while_full, 100);
+        b_error_cq = 0;
+        b_error_rate = 1000;
+        consume_stall[0] = 0;
+        while (!halted[0] && count_cqe < 100000) @(posedge clk);
+        begin
+          automatic int unsigned drained = count_drained;
+          automatic int unsigned written = count_cqe;
+          b_error_rate = 0;
+          run(1000);
+          at_least("completions drained from the halted CQ 0", count_drained - drained, 1);
+          at_least("CQEs after the halt", count_cqe - written, 500);
+        end
+      end
+
+      // Every context completes into one CQ that the host does not read, so
+      // the full CQ holds all the others, then drains in slot and phase order.
+      "cpl_full_cq_all_tags": begin
+        one_cq();
+        admin_size = 15;
+        queue_sizes(15, 15);
+        full_cq = 0;
+        consume_stall[0] = 1;
+        cpl_rate = 100;
+        traffic = 1;
+        while (count_cpl < NumTags) @(posedge clk);
+        traffic = 0;
+        repeat (200) @(posedge clk);
+        at_least("completions waiting on the full CQ", count_full_cq_pending_max, NumTags - 15);
+        quiesce();
+        at_least("CQEs", count_cqe, NumTags);
       end
 
       // B responses arrive late, so the CQE-B FIFO fills.
@@ -956,10 +1238,12 @@ module tb_cpl_engine
           repeat ($urandom_range(2000, 100)) @(posedge clk);
           #3 rst_n = 0;
           clear_model();
+          forget_queues();
           traffic = 0;
           repeat (2) @(posedge clk);
-          recreate_queues();
           #1 rst_n = 1;
+          first_access = 1;
+          create_queues();
           traffic  = 1;
           cpl_rate = 100;
           run(500);
@@ -994,7 +1278,16 @@ module tb_cpl_engine
              count_cpl, count_cqe, count_done, count_drained, count_credit, count_b_error);
     $display("add met last removal %0d, add after last removal %0d, head met removal %0d",
              count_add_meets_last, count_add_after_last, count_head_meets_remove);
-    $display("stale proposals %0d", count_stale_pick);
+    $display("stale proposals %0d, proposals refused on a full CQ %0d", count_stale_pick,
+             count_refused_full);
+    $display("head event before an issue %0d, after an issue %0d", count_head_before_remove,
+             count_remove_before_head);
+    $display("queue command meeting an issue %0d, a head event %0d, a halt %0d",
+             count_cfg_meets_remove, count_cfg_meets_head, count_cfg_meets_halt);
+    $display("halt meeting an issue %0d, a head event %0d", count_halt_meets_remove,
+             count_halt_meets_head);
+    $display("issues filling the CQ within five cycles %0d, consecutive %0d",
+             count_fill_back_to_back, count_fill_consecutive);
     $display("proposals dropped %0d, doorbells ahead of a B %0d, landed with a B outstanding %0d",
              count_dropped_pick, count_early_doorbell, count_land_b_outstanding);
     if (errors == 0) $display("TEST PASSED");
