@@ -236,6 +236,120 @@ are listed below.
    Host port            One register slice on each of AR, R, AW, W and B.
    ===================  ==========================================================
 
+Queue state
+-----------
+
+The queue state keeps the configuration of every SQ and CQ, the SQ ring
+pointers with the doorbell checks (``hnv_queue_ptrs``) and the SQ non-empty
+flags. Each pointer table has one writer besides the create of its queue, and
+every reader reads it at one index. No port carries a pointer of every queue.
+
+.. table::
+
+   ===============  ======  ==============================  ==================================
+   Table            Bits    Written by                      Read by
+   ===============  ======  ==============================  ==================================
+   SQ tail          1,548   doorbell write stage, create    doorbell check, fetch stage,
+                                                            lookup
+   SQ fetch         1,548   fetch stage, create             fetch stage, doorbell check,
+   pointer                                                  lookup
+   SQ head          1,548   head stage, create              doorbell check, head stage,
+                                                            SQ head read (SQHD)
+   SQ size          1,548   create                          doorbell check, fetch stage, head
+                                                            stage, lookup
+   CQ head          1,548   doorbell write stage, create    doorbell check
+   CQ size          1,548   create                          doorbell check
+   Non-empty flag   129     doorbell write stage, fetch     arbiter, through the ready vector
+                            stage, create, reinit
+   ===============  ======  ==============================  ==================================
+
+The doorbell check reads the tables in its first stage, takes the ring
+distances in the second and writes the tail or CQ head in the third. For a CQ
+it reads the tail of issued CQEs from the completion engine in its first
+stage, and an accepted CQ head doorbell leaves as a head event (queue, new
+head, slots freed) to the completion engine and the CQ credit. The fetch
+stage is the only writer of the fetch pointer. It takes a fetch advance or a
+halt, one per cycle, reads the pointer, size and tail of its SQ a cycle ahead
+and writes in the next. A halt that meets an advance waits one cycle in a
+holding register, which is enough because the fetcher sends advances and
+halts at most every other cycle. A resume writes no pointer, because the halt
+left the fetch pointer at the head and no later read of the SQ moved it.
+
+The non-empty flag of an SQ is written by the stage that writes its tail or
+fetch pointer, in the same cycle. The doorbell compares the new tail with the
+fetch pointer it read one cycle earlier, and the fetch stage compares the new
+fetch pointer with the tail it read at its request. Each takes the other's
+write of the same cycle in place of what it read, so a doorbell and a fetch
+advance that write one SQ in one cycle write the same flag, and back-to-back
+writes each start from the other's result. An assertion per SQ checks that
+the flag equals a compare of the two tables in every cycle.
+
+The ready vector to the arbiter is the AND of flops: valid, not halted, not
+being deleted, controller enabled and not stopping, and non-empty. It is not
+registered again, so a tail doorbell makes its SQ ready three cycles after it
+enters the queue state. Because the halted and deleting bits stay out of the
+non-empty flag, a doorbell during a halt or a deletion updates the flag but
+the SQ stays out of the ready vector.
+
+The queue state sends one-cycle events without a ready: a CQ create or
+delete with its size, an SQ create, and a CQ head event. Reinit clears every
+copy in every unit instead of sending events, and an event registered in the
+cycle before the reinit pulse is dropped with it.
+
+SQ arbiter
+----------
+
+The arbiter picks from the ready vector in five stages and checks the
+candidate again in the grant register (see Pipelines). Its per-queue inputs
+are the ready vector, the per-SQ CQ credit flags, priority, burst and CQID,
+all flops. A granted SQ is masked until its fetch advance has reached the
+ready vector. The fetcher sends the advance in the cycle in which it takes
+grants again, the fetch stage writes the pointer and the flag one cycle
+later, and the ready vector shows it in the cycle after that, so the mask
+holds one cycle after the fetcher is free.
+
+The CQ credit (``hnv_cq_credit``) keeps for each I/O CQ a credit (entries
+minus one, less the slots reserved by grants and the CQEs the host has not
+released) and a credit flag, and for each SQ a copy of its CQ's flag.
+
+.. table::
+
+   =============================  =======================================================
+   Event                          Credit
+   =============================  =======================================================
+   CQ create, CQ delete           loaded with the size, cleared
+   Grant                          less the SQEs granted
+   CQ head event                  plus the slots freed
+   Read sized below its grant     plus the unused part, at the sizing
+   Grant cancelled by a deletion  plus the whole grant, at the sizing, which finds no SQE
+   or a halt
+   Dropped read                   plus its SQEs, as its last beat drains
+   =============================  =======================================================
+
+The grant, the head events and the returns have one port each, and the
+returns by SQ find their CQ in one cycle. Each port reads the credit of its
+own CQ and adds the deltas of every port naming the same CQ, so ports that
+meet write one sum. The credit flag is written with the credit. A size return
+and a drop return can arrive in one cycle, and the drop waits one cycle in a
+holding register. Neither comes twice in two cycles, so nothing else waits.
+An assertion per CQ checks that the credit plus what the unit has charged and
+not seen returned or released equals the CQ size.
+
+A CQ whose flag changed is queued, and one queued CQ per cycle is broadcast in
+round-robin order to every SQ, which compares it with its own CQID. A
+candidate refused for credit in the grant register broadcasts its CQ on a
+second port, so refusals never delay the queue, and an SQ create loads the
+SQ's flag from its CQ. The per-SQ flag therefore lags its CQ's flag by at
+most 130 cycles when every CQ changes at once. It only steers the pick. The
+grant register caps the grant at the credit it read for the candidate one
+cycle earlier, which only returns and head events can have raised since.
+
+The admin SQ is not gated by CQ credit. Its eight contexts bound what it
+holds, and an Asynchronous Event Request held by firmware must not keep the
+next admin command from being fetched on a two-entry admin CQ. The admin CQ
+therefore keeps no credit, and the credit unit ignores its creates and head
+events and the returns of the admin SQ.
+
 Completion engine
 -----------------
 
@@ -349,30 +463,14 @@ has not written since reset.
    Host read request table       64 x 51        ``hnv_ram_1r1w``  flops
    ============================  =============  ================  ========================
 
-The per-queue tables of the queue state stay in flops. Each is below the
-2,048 bits above which we put a table behind a wrapper, and each has a reader
-that a two-cycle RAM read cannot serve.
+The per-queue tables of the queue state, the CQ credit and the completion
+engine stay in flops with one read multiplexer per reader. Each is below the
+2,048 bits above which we put a table read at one index behind a wrapper. The
+SQ CQID, priority and burst (1,032 + 645 bits) are read per SQ in parallel by
+the arbiter and the credit broadcast, so they are flops too.
 
-.. table::
-
-   ========================  ===========  ==================================================
-   Table                     Bits         Kept in flops because
-   ========================  ===========  ==================================================
-   SQ tail, fetch pointer    2 x 1,548    compared per SQ in every cycle for the ready
-                                          vector, and read by the doorbell check and the
-                                          fetch advance one cycle after their request
-   SQ head                   1,548        read by the doorbell check and the head advance
-                                          one cycle after their request
-   SQ size                   1,548        read by the doorbell check and both advance
-                                          pipelines one cycle after their request
-   CQ head, CQ size          2 x 1,548    read per CQ in parallel by the completion
-                                          engine's full check and by the CQ credit
-   SQ CQID, priority, burst  1,032 + 645  read per SQ in parallel by the arbiter and the
-                                          CQ credit broadcast
-   ========================  ===========  ==================================================
-
-The four SQ fields reach a macro only as one word. That word would need one
-write port for the doorbell, the fetch advance, the head advance and the halt,
+The four SQ pointer fields reach a macro only as one word. That word would
+need one write port for the doorbell, the fetch stage and the head stage,
 which update different queues in the same cycle and cannot be held back,
 because none of their inputs has a ready. Kept apart, each field stays below
 the 4,096 bits at which the wrapper places a macro, so a wrapper would still
@@ -427,19 +525,9 @@ by a command that has not started.
 * Contexts and staging slots are taken at the grant, before the SQE read
   issues. Eight of each are kept for the admin queue and 16 for the urgent
   class.
-* Each grant reserves one slot of the SQ's CQ per SQE, so a CQ that the host
-  does not service holds at most its own size in contexts. The arbiter keeps
-  a credit per CQ (entries minus one, less the reserved slots and the CQEs
-  the host has not released). A CQ head doorbell adds to it through one
-  port, the unused part of a grant and the SQEs of a dropped read through a
-  second, and the grant subtracts through a third. Ports that meet on one CQ
-  are summed, so the credit stays exact.
-* SQ eligibility does not look up each SQ's CQ. Each SQ keeps a credit flag,
-  and a CQ whose credit turns zero or nonzero is broadcast, one per cycle, to
-  every SQ, which compares it with its own CQID. The flag is only a hint. The
-  grant register checks the candidate's credit itself, and a candidate
-  refused for credit broadcasts its CQ at once. An SQ that is not ready keeps
-  its flag set, so an SQ created on another CQ starts eligible.
+* Each grant of an I/O SQ reserves one slot of the SQ's CQ per SQE, so a CQ
+  that the host does not service holds at most its own size in contexts (see
+  SQ arbiter for the credit and its flags). The admin SQ takes no slot.
 * SQE reads are reserved as well. At most eight are outstanding, the normal
   classes use at most six and normal plus urgent at most seven. An admin or
   urgent fetch does not wait behind a host round trip of normal reads.

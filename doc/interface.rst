@@ -802,6 +802,71 @@ number of reads in the window counted in that class (or block), and W is the
                              same error scaled by 2^burst.
    ========================  ==================================================================
 
+Queue status flags
+------------------
+
+The SQ non-empty flags and the CQ credit flags are written by the events that
+change the pointers and credits they stand for. The rules below hold at the
+internal ports of the queue state and the arbiter and are what the unit
+testbenches check. Cycle n is the cycle in which an input is valid at the
+unit. A change is visible from the first cycle in which the output shows it.
+
+The queue state takes a doorbell, a fetch advance and a halt at most every
+other cycle each, as the register target and the fetcher send them.
+
+.. table::
+
+   =========================  ====================  ==============================================
+   Rule                       Value                 Derivation
+   =========================  ====================  ==============================================
+   Pointer write to its       0 cycles              The stage that writes a tail or fetch pointer
+   non-empty flag                                   writes the flag at the same clock edge, with
+                                                    the other pointer's write of that cycle
+                                                    forwarded.
+   Non-empty flag to the      0 cycles              The ready vector is an AND of flops (valid,
+   ready vector                                     not halted, not being deleted, enabled, not
+                                                    stopping, non-empty).
+   Tail doorbell to ready     visible in n + 3      Queue select in n, ring distances in n + 1,
+                                                    compare and write in n + 2.
+   Fetch advance to ready     visible in n + 2      The fetch stage reads in n and writes in
+                                                    n + 1.
+   Halt to ready              visible in n + 2,     A halt that meets a fetch advance waits one
+                              or n + 3              cycle behind it.
+   SQ create, delete,         visible 1 cycle       A command is applied in the cycle after its
+   resume                     after it takes        handshake unless a lookup or the event queue
+                              effect                holds it. A resume takes effect when every
+                                                    read issued before the halt has returned.
+   Arbiter settle after a     1 cycle               The fetcher sends the fetch advance in the
+   grant                                            cycle in which it takes grants again. The
+                                                    arbiter masks the SQ from the next cycle, for
+                                                    the fetch stage (1) plus the flag (0) and the
+                                                    ready vector (0).
+   CQ head event              valid in n + 3 for a  Written by the doorbell's compare-and-write
+                              doorbell in n         stage and registered once.
+   CQ create and delete, SQ   valid 1 cycle after   Registered once.
+   create events              the command is
+                              applied
+   CQ credit and credit flag  written in the cycle  A size or drop return finds its CQ in one
+                              of a grant or a head  cycle, so it is written in n + 1, or n + 2
+                              event, n + 1 for a    when a size return arrives in the same cycle.
+                              return
+   SQ credit flag             at most 130 cycles    One changed CQ is broadcast per cycle in
+                              after its CQ flag     round-robin order, so at most 128 others go
+                                                    first, and the broadcast is registered once.
+                                                    A CQ head doorbell therefore reaches the SQ
+                                                    flags at most 134 cycles after it enters the
+                                                    queue state. An SQ create loads its flag at
+                                                    once.
+   SQ head read (SQHD)        answer in n + 1       Registered, counting every head advance
+                                                    written up to and including cycle n.
+   Issued CQ tail read        asked in n, used in   The doorbell check asks in its queue select
+                              n + 1                 cycle.
+   =========================  ====================  ==============================================
+
+The admin SQ takes no CQ credit and the admin CQ keeps none. Reinit clears
+every flag, credit and copy in the cycle of the pulse, and an event
+registered in the cycle before the pulse is not sent.
+
 Completion engine
 -----------------
 
@@ -868,11 +933,19 @@ Requests that meet
                                checked against the pointers left by the previous one.
    SQ tail doorbell and an     The fetcher sizes its read from the tail it reads two cycles
    SQE fetch of that SQ        after its lookup. A later doorbell leaves the SQ ready and a
-                               later grant fetches it. The overrun check uses the head, which
-                               passes a slot only when its SQE data has arrived.
-   CQ head doorbell and a CQE  The head is checked against the tail of CQEs issued when the
-   write to that CQ            doorbell is checked. A CQE is written only into a slot that is
-                               free by the head after all earlier doorbells.
+                               later grant fetches it. When the doorbell's write and the fetch
+                               advance's write meet on the SQ, in one cycle or in consecutive
+                               cycles, the non-empty flag ends as a compare of the two new
+                               pointers. The overrun check uses the head, which passes a slot
+                               only when its SQE data has arrived.
+   CQ head doorbell and a CQE  The head is checked against the tail of CQEs issued up to and
+   write to that CQ            including the cycle in which the doorbell enters the queue
+                               state. A CQE is written only into a slot that is free by the
+                               head after all earlier doorbells.
+   SQE read error and a grant  The fetch advance of the grant and the halt are written in
+   of the same SQ              order, so the fetch pointer ends at the failed read's first
+                               slot. The read of the grant is dropped like every later read of
+                               the SQ.
    Two completions to one CQ   The completion pipeline serializes them. Their order in the CQ
                                is free, each takes a slot of its own, and the phase tag flips at
                                each wrap.

@@ -4,33 +4,33 @@ module hnv_cq_credit
 #(
     parameter hnv_cfg_t Cfg = HnvDefaultCfg
 ) (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  logic                                     reinit_i,
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      reinit_i,
     // queue state
-    input  logic        [NumQueuesMax-1:0][QidW-1:0] sq_cqid_i,
-    input  logic                                     sq_create_valid_i,
-    input  logic        [        QidW-1:0]           sq_create_qid_i,
-    input  logic                                     cq_cfg_valid_i,
-    input  hnv_cq_cfg_t                              cq_cfg_i,
-    input  logic                                     cq_head_valid_i,
-    input  hnv_cq_head_t                             cq_head_i,
+    input  logic         [NumQueuesMax-1:0][QidW-1:0] sq_cqid_i,
+    input  logic                                      sq_create_valid_i,
+    input  logic         [        QidW-1:0]           sq_create_qid_i,
+    input  logic                                      cq_cfg_valid_i,
+    input  hnv_cq_cfg_t                               cq_cfg_i,
+    input  logic                                      cq_head_valid_i,
+    input  hnv_cq_head_t                              cq_head_i,
     // slots returned by the fetcher, named by SQ
-    input  logic                                     size_ret_valid_i,
-    input  hnv_sq_adv_t                              size_ret_i,
-    input  logic                                     drop_ret_valid_i,
-    input  hnv_sq_adv_t                              drop_ret_i,
+    input  logic                                      size_ret_valid_i,
+    input  hnv_sq_adv_t                               size_ret_i,
+    input  logic                                      drop_ret_valid_i,
+    input  hnv_sq_adv_t                               drop_ret_i,
     // candidate lookup, one cycle ahead of the grant check
-    input  logic        [        QidW-1:0]           lookup_cqid_i,
-    output logic        [   SqeBurstW-1:0]           lookup_cap_o,
+    input  logic         [        QidW-1:0]           lookup_cqid_i,
+    output logic         [   SqeBurstW-1:0]           lookup_cap_o,
     // grant check and charge
-    input  logic        [        QidW-1:0]           charge_cqid_i,
-    output logic                                     charge_live_o,
-    input  logic                                     charge_valid_i,
-    input  logic        [   SqeBurstW-1:0]           charge_count_i,
-    input  logic                                     miss_valid_i,      // check failed for credit
+    input  logic         [        QidW-1:0]           charge_cqid_i,
+    output logic                                      charge_live_o,
+    input  logic                                      charge_valid_i,
+    input  logic         [   SqeBurstW-1:0]           charge_count_i,
+    input  logic                                      miss_valid_i,       // check failed for credit
     // eligibility
-    output logic        [NumQueuesMax-1:0]           sq_credit_ok_o
+    output logic         [NumQueuesMax-1:0]           sq_credit_ok_o
 );
 
   localparam int unsigned NumQ = Cfg.num_queues;
@@ -91,6 +91,7 @@ module hnv_cq_credit
   logic [QidW-1:0] recast_cqid_q;
   logic recast_avail_q;
   logic [NumQ-1:0] sq_ok_q;
+  logic create_avail;  // flag of the created SQ's CQ
 
   function automatic logic [QPtrW-1:0] credit_at(input logic [QidW-1:0] cqid);
     logic [ NumQ-1:0] select;
@@ -286,6 +287,8 @@ module hnv_cq_credit
     end
   end
 
+  assign create_avail = avail_at(hnv_qid_lookup(sq_cqid_i, sq_create_qid_i));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sq_ok_q <= '0;
@@ -294,7 +297,7 @@ module hnv_cq_credit
     end else begin
       for (int q = 0; q < NumQ; q++) begin
         if (sq_create_valid_i && sq_create_qid_i == QidW'(q)) begin
-          sq_ok_q[q] <= avail_at(sq_cqid_i[q]);
+          sq_ok_q[q] <= create_avail;
         end else if (recast_valid_q && sq_cqid_i[q] == recast_cqid_q) begin
           sq_ok_q[q] <= recast_avail_q;
         end else if (cast_valid_q && sq_cqid_i[q] == cast_cqid_q) begin
@@ -355,7 +358,7 @@ module hnv_cq_credit
   // Age of each SQ's view: cycles since its CQID or its CQ's flag changed
   always_comb begin
     for (int q = 0; q < NumQ; q++) begin
-      sq_avail[q]   = avail_at(sq_cqid_i[q]);
+      sq_avail[q]   = 32'(sq_cqid_i[q]) < NumQ && avail_q[sq_cqid_i[q]];
       sq_changed[q] = sq_cqid_i[q] != sq_cqid_q[q] || sq_avail[q] != sq_avail_q[q];
     end
   end

@@ -4,52 +4,52 @@ module hnv_queue_ptrs
 #(
     parameter hnv_cfg_t Cfg = HnvDefaultCfg
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  hnv_ctrl_t                            ctrl_i,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  hnv_ctrl_t                        ctrl_i,
     // queue flags
-    input  logic          [NumQueuesMax-1:0]     sq_valid_i,
-    input  logic          [NumQueuesMax-1:0]     sq_halted_i,
-    input  logic          [NumQueuesMax-1:0]     sq_deleting_i,
-    input  logic          [NumQueuesMax-1:0]     cq_valid_i,
+    input  logic          [NumQueuesMax-1:0] sq_valid_i,
+    input  logic          [NumQueuesMax-1:0] sq_halted_i,
+    input  logic          [NumQueuesMax-1:0] sq_deleting_i,
+    input  logic          [NumQueuesMax-1:0] cq_valid_i,
     // queue creation and resume
-    input  logic                                 create_sq_i,
-    input  logic                                 create_cq_i,
-    input  logic          [        QidW-1:0]     create_qid_i,
-    input  logic          [       QPtrW-1:0]     create_size_i,
-    input  logic                                 resume_i,
-    input  logic          [        QidW-1:0]     resume_qid_i,
+    input  logic                             create_sq_i,
+    input  logic                             create_cq_i,
+    input  logic          [        QidW-1:0] create_qid_i,
+    input  logic          [       QPtrW-1:0] create_size_i,
+    input  logic                             resume_i,
+    input  logic          [        QidW-1:0] resume_qid_i,
     // doorbells
-    input  logic                                 db_valid_i,
-    input  hnv_doorbell_t                        db_i,
-    output logic                                 db_bad_queue_o,
-    output logic                                 db_bad_value_o,
-    output logic          [        QidW-1:0]     db_qid_o,
-    output logic                                 db_is_cq_o,
+    input  logic                             db_valid_i,
+    input  hnv_doorbell_t                    db_i,
+    output logic                             db_bad_queue_o,
+    output logic                             db_bad_value_o,
+    output logic          [        QidW-1:0] db_qid_o,
+    output logic                             db_is_cq_o,
     // completion engine
-    output logic                                 cq_tail_rd_valid_o,
-    output logic          [        QidW-1:0]     cq_tail_rd_qid_o,
-    input  logic          [       QPtrW-1:0]     cq_tail_rd_i,
-    output logic                                 cq_head_valid_o,
-    output hnv_cq_head_t                         cq_head_o,
-    input  logic                                 sq_head_rd_valid_i,
-    input  logic          [        QidW-1:0]     sq_head_rd_qid_i,
-    output logic          [       QPtrW-1:0]     sq_head_rd_o,
+    output logic                             cq_tail_rd_valid_o,
+    output logic          [        QidW-1:0] cq_tail_rd_qid_o,
+    input  logic          [       QPtrW-1:0] cq_tail_rd_i,
+    output logic                             cq_head_valid_o,
+    output hnv_cq_head_t                     cq_head_o,
+    input  logic                             sq_head_rd_valid_i,
+    input  logic          [        QidW-1:0] sq_head_rd_qid_i,
+    output logic          [       QPtrW-1:0] sq_head_rd_o,
     // fetcher
-    input  logic          [        QidW-1:0]     sq_lookup_qid_i,
-    output logic          [       QPtrW-1:0]     sq_info_size_o,
-    output logic          [       QPtrW-1:0]     sq_info_tail_o,
-    output logic          [       QPtrW-1:0]     sq_info_fetch_o,
-    input  logic                                 fetch_adv_valid_i,
-    input  hnv_sq_adv_t                          fetch_adv_i,
-    input  logic                                 head_adv_valid_i,
-    input  hnv_sq_adv_t                          head_adv_i,
-    input  logic                                 sq_halt_valid_i,
-    input  hnv_sq_halt_t                         sq_halt_i,
-    output logic                                 halt_valid_o,
-    output logic          [        QidW-1:0]     halt_qid_o,
+    input  logic          [        QidW-1:0] sq_lookup_qid_i,
+    output logic          [       QPtrW-1:0] sq_info_size_o,
+    output logic          [       QPtrW-1:0] sq_info_tail_o,
+    output logic          [       QPtrW-1:0] sq_info_fetch_o,
+    input  logic                             fetch_adv_valid_i,
+    input  hnv_sq_adv_t                      fetch_adv_i,
+    input  logic                             head_adv_valid_i,
+    input  hnv_sq_adv_t                      head_adv_i,
+    input  logic                             sq_halt_valid_i,
+    input  hnv_sq_halt_t                     sq_halt_i,
+    output logic                             halt_valid_o,
+    output logic          [        QidW-1:0] halt_qid_o,
     // non-empty flags
-    output logic          [NumQueuesMax-1:0]     sq_posted_o
+    output logic          [NumQueuesMax-1:0] sq_posted_o
 );
 
   localparam int unsigned NumQueues = Cfg.num_queues;
@@ -91,12 +91,12 @@ module hnv_queue_ptrs
   // Flops without a reset. The create of a queue writes every field, and
   // until then the queue's valid bit keeps them from deciding anything.
 
-  logic [QPtrW-1:0] sq_size_q [NumQueues];
-  logic [QPtrW-1:0] sq_tail_q [NumQueues];
+  logic [QPtrW-1:0] sq_size_q[NumQueues];
+  logic [QPtrW-1:0] sq_tail_q[NumQueues];
   logic [QPtrW-1:0] sq_fetch_q[NumQueues];
-  logic [QPtrW-1:0] sq_head_q [NumQueues];
-  logic [QPtrW-1:0] cq_size_q [NumQueues];
-  logic [QPtrW-1:0] cq_head_q [NumQueues];
+  logic [QPtrW-1:0] sq_head_q[NumQueues];
+  logic [QPtrW-1:0] cq_size_q[NumQueues];
+  logic [QPtrW-1:0] cq_head_q[NumQueues];
   logic [NumQueues-1:0] posted_q;  // tail differs from fetch pointer
 
   // WRITE PORTS
@@ -182,18 +182,22 @@ module hnv_queue_ptrs
   // while the controller is not enabled. The issued CQ tail is read from the
   // completion engine in stage 1 and arrives in stage 2.
 
-  assign db_tail_now = tail_write && db2_qid_q == db_i.qid ? db2_value_q :
-      sq_tail_q[index(db_i.qid)];
-  assign db_cq_head_now = cq_head_write && db2_qid_q == db_i.qid ? db2_value_q :
-      cq_head_q[index(db_i.qid)];
+  assign db_tail_now = tail_write && db2_qid_q == db_i.qid ? db2_value_q : sq_tail_q[index(
+      db_i.qid
+  )];
+  assign db_cq_head_now = cq_head_write && db2_qid_q == db_i.qid ? db2_value_q : cq_head_q[index(
+      db_i.qid
+  )];
 
-  assign cq_tail_rd_valid_o = db_valid_i && db_i.is_cq && ctrl_i.enabled &&
-      hnv_queue_in_range(db_i.qid, NumQueues);
+  assign cq_tail_rd_valid_o = db_valid_i && db_i.is_cq && ctrl_i.enabled && hnv_queue_in_range(
+      db_i.qid, NumQueues
+  );
   assign cq_tail_rd_qid_o = hnv_queue_index(db_i.qid, NumQueues);
 
   assign db1_limit = db1_is_cq_q ? cq_tail_rd_i : db1_sq_head_q;
-  assign db1_fetch_now = fetch_write && fetch_qid_q == db1_qid_q ? fetch_value :
-      sq_fetch_q[index(db1_qid_q)];
+  assign db1_fetch_now = fetch_write && fetch_qid_q == db1_qid_q ? fetch_value : sq_fetch_q[index(
+      db1_qid_q
+  )];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -250,7 +254,9 @@ module hnv_queue_ptrs
   // The queue must still exist in the write cycle, so a doorbell checked
   // before a CQ delete sends no head event after it.
   assign db_write = db2_valid_q && !db_bad_queue_o && !db_bad_value_o && !ctrl_i.reinit &&
-      hnv_queue_exists(db2_is_cq_q ? cq_valid_i : sq_valid_i, db2_qid_q, NumQueues);
+      hnv_queue_exists(
+      db2_is_cq_q ? cq_valid_i : sq_valid_i, db2_qid_q, NumQueues
+  );
   assign db_qid_o = db2_qid_q;
   assign db_is_cq_o = db2_is_cq_q;
 
@@ -283,10 +289,12 @@ module hnv_queue_ptrs
   // held halt always goes in the next cycle. A halt wins over a later advance
   // of its SQ, whose read is discarded.
 
-  assign adv_in = fetch_adv_valid_i && hnv_queue_in_range(fetch_adv_i.qid, NumQueues) &&
-      !ctrl_i.reinit;
-  assign halt_in = sq_halt_valid_i && hnv_queue_in_range(sq_halt_i.qid, NumQueues) &&
-      !ctrl_i.reinit;
+  assign adv_in = fetch_adv_valid_i && hnv_queue_in_range(
+      fetch_adv_i.qid, NumQueues
+  ) && !ctrl_i.reinit;
+  assign halt_in = sq_halt_valid_i && hnv_queue_in_range(
+      sq_halt_i.qid, NumQueues
+  ) && !ctrl_i.reinit;
 
   always_comb begin
     fetch_next_valid = adv_in || halt_held_q || halt_in;
@@ -305,9 +313,13 @@ module hnv_queue_ptrs
   end
 
   assign fetch_next_now = fetch_write && fetch_qid_q == fetch_next_qid ? fetch_value :
-      sq_fetch_q[index(fetch_next_qid)];
+      sq_fetch_q[index(
+      fetch_next_qid
+  )];
   assign fetch_next_tail = tail_write && db2_qid_q == fetch_next_qid ? db2_value_q :
-      sq_tail_q[index(fetch_next_qid)];
+      sq_tail_q[index(
+      fetch_next_qid
+  )];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -336,10 +348,13 @@ module hnv_queue_ptrs
     end
   end
 
-  assign fetch_value = fetch_op_q == FetchHalt ? fetch_slot_q :
-      ring_add(fetch_pointer_q, fetch_count_q, fetch_size_q);
+  assign fetch_value = fetch_op_q == FetchHalt ? fetch_slot_q : ring_add(
+      fetch_pointer_q, fetch_count_q, fetch_size_q
+  );
   assign fetch_write = fetch_valid_q && !ctrl_i.reinit &&
-      !(fetch_op_q == FetchAdvance && sq_halted_i[index(fetch_qid_q)]);
+      !(fetch_op_q == FetchAdvance && sq_halted_i[index(
+      fetch_qid_q
+  )]);
 
   // A tail written in this cycle replaces the one read with the request.
   assign fetch_tail_now = tail_write && db2_qid_q == fetch_qid_q ? db2_value_q : fetch_tail_q;
@@ -358,12 +373,14 @@ module hnv_queue_ptrs
       head_pointer_q <= '0;
       head_size_q    <= '0;
     end else begin
-      head_valid_q <= head_adv_valid_i && hnv_queue_in_range(head_adv_i.qid, NumQueues) &&
-          !ctrl_i.reinit;
+      head_valid_q <= head_adv_valid_i && hnv_queue_in_range(
+          head_adv_i.qid, NumQueues
+      ) && !ctrl_i.reinit;
       head_qid_q <= head_adv_i.qid;
       head_count_q <= head_adv_i.count;
-      head_pointer_q <= head_write && head_qid_q == head_adv_i.qid ? head_value :
-          sq_head_q[index(head_adv_i.qid)];
+      head_pointer_q <= head_write && head_qid_q == head_adv_i.qid ? head_value : sq_head_q[index(
+          head_adv_i.qid
+      )];
       head_size_q <= sq_size_q[index(head_adv_i.qid)];
     end
   end
@@ -439,13 +456,19 @@ module hnv_queue_ptrs
   // appears. An SQ that cannot be fetched from answers with tail equal to its
   // fetch pointer, so a stale grant sizes its read to zero.
 
-  assign look1_empty = !hnv_queue_exists(sq_valid_i, look1_qid_q, NumQueues) ||
-      sq_halted_i[index(look1_qid_q)] || sq_deleting_i[index(look1_qid_q)] ||
-      !ctrl_i.enabled || ctrl_i.stop;
-  assign look1_tail = tail_write && db2_qid_q == look1_qid_q ? db2_value_q :
-      sq_tail_q[index(look1_qid_q)];
-  assign look1_fetch = fetch_write && fetch_qid_q == look1_qid_q ? fetch_value :
-      sq_fetch_q[index(look1_qid_q)];
+  assign look1_empty = !hnv_queue_exists(
+      sq_valid_i, look1_qid_q, NumQueues
+  ) || sq_halted_i[index(
+      look1_qid_q
+  )] || sq_deleting_i[index(
+      look1_qid_q
+  )] || !ctrl_i.enabled || ctrl_i.stop;
+  assign look1_tail = tail_write && db2_qid_q == look1_qid_q ? db2_value_q : sq_tail_q[index(
+      look1_qid_q
+  )];
+  assign look1_fetch = fetch_write && fetch_qid_q == look1_qid_q ? fetch_value : sq_fetch_q[index(
+      look1_qid_q
+  )];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -480,8 +503,7 @@ module hnv_queue_ptrs
 
   // The holding register has room for one halt only.
   a_halt_held_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    halt_held_q |-> !halt_in && !adv_in);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) halt_held_q |-> !halt_in && !adv_in);
 
   a_flags_agree :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -490,7 +512,11 @@ module hnv_queue_ptrs
   // A resumed SQ refetches from its head, where the halt left its fetch pointer.
   a_resume_at_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni || ctrl_i.reinit)
-    resume_i |-> sq_fetch_q[index(resume_qid_i)] == sq_head_q[index(resume_qid_i)]);
+    resume_i |-> sq_fetch_q[index(
+      resume_qid_i
+  )] == sq_head_q[index(
+      resume_qid_i
+  )]);
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_queue_checks
     a_tail_in_ring :

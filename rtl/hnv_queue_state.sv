@@ -4,61 +4,61 @@ module hnv_queue_state
 #(
     parameter hnv_cfg_t Cfg = HnvDefaultCfg
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  hnv_ctrl_t                                    ctrl_i,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  hnv_ctrl_t                                   ctrl_i,
     // doorbells
-    input  logic                                         db_valid_i,
-    input  hnv_doorbell_t                                db_i,
+    input  logic                                        db_valid_i,
+    input  hnv_doorbell_t                               db_i,
     // queue commands from firmware and from the enable sequence
-    input  logic                                         qcmd_fw_valid_i,
-    input  hnv_queue_cmd_t                               qcmd_fw_i,
-    output logic                                         qcmd_fw_ready_o,
-    input  logic                                         qcmd_admin_valid_i,
-    input  hnv_queue_cmd_t                               qcmd_admin_i,
-    output logic                                         qcmd_admin_ready_o,
+    input  logic                                        qcmd_fw_valid_i,
+    input  hnv_queue_cmd_t                              qcmd_fw_i,
+    output logic                                        qcmd_fw_ready_o,
+    input  logic                                        qcmd_admin_valid_i,
+    input  hnv_queue_cmd_t                              qcmd_admin_i,
+    output logic                                        qcmd_admin_ready_o,
     // arbiter
-    output logic           [NumQueuesMax-1:0]            sq_ready_o,
-    output hnv_qprio_e     [NumQueuesMax-1:0]            sq_prio_o,
-    output logic           [NumQueuesMax-1:0][      2:0] sq_burst_o,
+    output logic           [NumQueuesMax-1:0]           sq_ready_o,
+    output hnv_qprio_e     [NumQueuesMax-1:0]           sq_prio_o,
+    output logic           [NumQueuesMax-1:0][     2:0] sq_burst_o,
     // fetcher
-    input  logic                                         sq_lookup_valid_i,
-    input  logic           [        QidW-1:0]            sq_lookup_qid_i,
-    output logic                                         sq_info_valid_o,
-    output hnv_sq_info_t                                 sq_info_o,
-    input  logic                                         fetch_adv_valid_i,
-    input  hnv_sq_adv_t                                  fetch_adv_i,
-    input  logic                                         head_adv_valid_i,
-    input  hnv_sq_adv_t                                  head_adv_i,
-    input  logic                                         sq_halt_valid_i,
-    input  hnv_sq_halt_t                                 sq_halt_i,
-    input  logic           [NumQueuesMax-1:0]            sq_drop_busy_i,
+    input  logic                                        sq_lookup_valid_i,
+    input  logic           [        QidW-1:0]           sq_lookup_qid_i,
+    output logic                                        sq_info_valid_o,
+    output hnv_sq_info_t                                sq_info_o,
+    input  logic                                        fetch_adv_valid_i,
+    input  hnv_sq_adv_t                                 fetch_adv_i,
+    input  logic                                        head_adv_valid_i,
+    input  hnv_sq_adv_t                                 head_adv_i,
+    input  logic                                        sq_halt_valid_i,
+    input  hnv_sq_halt_t                                sq_halt_i,
+    input  logic           [NumQueuesMax-1:0]           sq_drop_busy_i,
     // parser and context table
-    output logic           [NumQueuesMax-1:0]            sq_deleting_o,
-    input  logic           [NumQueuesMax-1:0]            sq_idle_i,
-    output logic                                         sq_create_valid_o,
-    output logic           [        QidW-1:0]            sq_create_qid_o,
+    output logic           [NumQueuesMax-1:0]           sq_deleting_o,
+    input  logic           [NumQueuesMax-1:0]           sq_idle_i,
+    output logic                                        sq_create_valid_o,
+    output logic           [        QidW-1:0]           sq_create_qid_o,
     // completion engine and CQ credit
-    output logic           [NumQueuesMax-1:0][ QidW-1:0] sq_cqid_o,
-    output logic                                         cq_cfg_valid_o,
-    output hnv_cq_cfg_t                                  cq_cfg_o,
-    output logic                                         cq_head_valid_o,
-    output hnv_cq_head_t                                 cq_head_o,
-    output logic                                         cq_tail_rd_valid_o,
-    output logic           [        QidW-1:0]            cq_tail_rd_qid_o,
-    input  logic           [       QPtrW-1:0]            cq_tail_rd_i,
-    input  logic                                         sq_head_rd_valid_i,
-    input  logic           [        QidW-1:0]            sq_head_rd_qid_i,
-    output logic           [       QPtrW-1:0]            sq_head_rd_o,
-    input  logic                                         cq_lookup_valid_i,
-    input  logic           [        QidW-1:0]            cq_lookup_qid_i,
-    output logic                                         cq_info_valid_o,
-    output hnv_cq_info_t                                 cq_info_o,
+    output logic           [NumQueuesMax-1:0][QidW-1:0] sq_cqid_o,
+    output logic                                        cq_cfg_valid_o,
+    output hnv_cq_cfg_t                                 cq_cfg_o,
+    output logic                                        cq_head_valid_o,
+    output hnv_cq_head_t                                cq_head_o,
+    output logic                                        cq_tail_rd_valid_o,
+    output logic           [        QidW-1:0]           cq_tail_rd_qid_o,
+    input  logic           [       QPtrW-1:0]           cq_tail_rd_i,
+    input  logic                                        sq_head_rd_valid_i,
+    input  logic           [        QidW-1:0]           sq_head_rd_qid_i,
+    output logic           [       QPtrW-1:0]           sq_head_rd_o,
+    input  logic                                        cq_lookup_valid_i,
+    input  logic           [        QidW-1:0]           cq_lookup_qid_i,
+    output logic                                        cq_info_valid_o,
+    output hnv_cq_info_t                                cq_info_o,
     // firmware event
-    output logic                                         evt_valid_o,
-    output hnv_event_t                                   evt_o,
-    input  logic                                         evt_ready_i,
-    output logic                                         evt_lost_o
+    output logic                                        evt_valid_o,
+    output hnv_event_t                                  evt_o,
+    input  logic                                        evt_ready_i,
+    output logic                                        evt_lost_o
 );
 
   localparam int unsigned NumQueues = Cfg.num_queues;
@@ -233,8 +233,12 @@ module hnv_queue_state
 
   // CONFIGURATION RAMS
 
-  assign sq_ram_we = cmd_apply && cmd_q.op == QopCreateSq && hnv_queue_in_range(cmd_q.qid, NumQueues);
-  assign sq_lookup_live = sq_lookup_valid_i && hnv_queue_exists(sq_valid, sq_lookup_qid_i, NumQueues);
+  assign sq_ram_we = cmd_apply && cmd_q.op == QopCreateSq && hnv_queue_in_range(
+      cmd_q.qid, NumQueues
+  );
+  assign sq_lookup_live = sq_lookup_valid_i && hnv_queue_exists(
+      sq_valid, sq_lookup_qid_i, NumQueues
+  );
   assign sq_ram_req = sq_ram_we || sq_lookup_live;
   assign sq_ram_addr = sq_ram_we ? index(cmd_q.qid) : index(sq_lookup_qid_i);
 
@@ -251,8 +255,12 @@ module hnv_queue_state
       .rdata_o(sq_ram_rdata)
   );
 
-  assign cq_ram_we = cmd_apply && cmd_q.op == QopCreateCq && hnv_queue_in_range(cmd_q.qid, NumQueues);
-  assign cq_lookup_live = cq_lookup_valid_i && hnv_queue_exists(cq_valid, cq_lookup_qid_i, NumQueues);
+  assign cq_ram_we = cmd_apply && cmd_q.op == QopCreateCq && hnv_queue_in_range(
+      cmd_q.qid, NumQueues
+  );
+  assign cq_lookup_live = cq_lookup_valid_i && hnv_queue_exists(
+      cq_valid, cq_lookup_qid_i, NumQueues
+  );
   assign cq_ram_req = cq_ram_we || cq_lookup_live;
   assign cq_ram_addr = cq_ram_we ? index(cmd_q.qid) : index(cq_lookup_qid_i);
   assign cq_ram_wdata = '{
@@ -283,46 +291,46 @@ module hnv_queue_state
   hnv_queue_ptrs #(
       .Cfg(Cfg)
   ) u_ptrs (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .ctrl_i           (ctrl_i),
-      .sq_valid_i       (sq_valid),
-      .sq_halted_i      (sq_halted),
-      .sq_deleting_i    (sq_deleting_o),
-      .cq_valid_i       (cq_valid),
-      .create_sq_i      (create_sq),
-      .create_cq_i      (create_cq),
-      .create_qid_i     (cmd_q.qid),
-      .create_size_i    (cmd_q.size),
-      .resume_i         (resume),
-      .resume_qid_i     (pick_qid_q),
-      .db_valid_i       (db_valid_i),
-      .db_i             (db_i),
-      .db_bad_queue_o   (db_bad_queue),
-      .db_bad_value_o   (db_bad_value),
-      .db_qid_o         (db_qid),
-      .db_is_cq_o       (db_is_cq),
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .ctrl_i            (ctrl_i),
+      .sq_valid_i        (sq_valid),
+      .sq_halted_i       (sq_halted),
+      .sq_deleting_i     (sq_deleting_o),
+      .cq_valid_i        (cq_valid),
+      .create_sq_i       (create_sq),
+      .create_cq_i       (create_cq),
+      .create_qid_i      (cmd_q.qid),
+      .create_size_i     (cmd_q.size),
+      .resume_i          (resume),
+      .resume_qid_i      (pick_qid_q),
+      .db_valid_i        (db_valid_i),
+      .db_i              (db_i),
+      .db_bad_queue_o    (db_bad_queue),
+      .db_bad_value_o    (db_bad_value),
+      .db_qid_o          (db_qid),
+      .db_is_cq_o        (db_is_cq),
       .cq_tail_rd_valid_o(cq_tail_rd_valid_o),
-      .cq_tail_rd_qid_o (cq_tail_rd_qid_o),
-      .cq_tail_rd_i     (cq_tail_rd_i),
-      .cq_head_valid_o  (cq_head_valid_o),
-      .cq_head_o        (cq_head_o),
+      .cq_tail_rd_qid_o  (cq_tail_rd_qid_o),
+      .cq_tail_rd_i      (cq_tail_rd_i),
+      .cq_head_valid_o   (cq_head_valid_o),
+      .cq_head_o         (cq_head_o),
       .sq_head_rd_valid_i(sq_head_rd_valid_i),
-      .sq_head_rd_qid_i (sq_head_rd_qid_i),
-      .sq_head_rd_o     (sq_head_rd_o),
-      .sq_lookup_qid_i  (sq_lookup_qid_i),
-      .sq_info_size_o   (sq_info_size),
-      .sq_info_tail_o   (sq_info_tail),
-      .sq_info_fetch_o  (sq_info_fetch),
-      .fetch_adv_valid_i(fetch_adv_valid_i),
-      .fetch_adv_i      (fetch_adv_i),
-      .head_adv_valid_i (head_adv_valid_i),
-      .head_adv_i       (head_adv_i),
-      .sq_halt_valid_i  (sq_halt_valid_i),
-      .sq_halt_i        (sq_halt_i),
-      .halt_valid_o     (halt_valid),
-      .halt_qid_o       (halt_qid),
-      .sq_posted_o      (sq_posted)
+      .sq_head_rd_qid_i  (sq_head_rd_qid_i),
+      .sq_head_rd_o      (sq_head_rd_o),
+      .sq_lookup_qid_i   (sq_lookup_qid_i),
+      .sq_info_size_o    (sq_info_size),
+      .sq_info_tail_o    (sq_info_tail),
+      .sq_info_fetch_o   (sq_info_fetch),
+      .fetch_adv_valid_i (fetch_adv_valid_i),
+      .fetch_adv_i       (fetch_adv_i),
+      .head_adv_valid_i  (head_adv_valid_i),
+      .head_adv_i        (head_adv_i),
+      .sq_halt_valid_i   (sq_halt_valid_i),
+      .sq_halt_i         (sq_halt_i),
+      .halt_valid_o      (halt_valid),
+      .halt_qid_o        (halt_qid),
+      .sq_posted_o       (sq_posted)
   );
 
   // PER-QUEUE UPDATE
@@ -508,8 +516,9 @@ module hnv_queue_state
       sq_create_valid_q <= 1'b0;
       sq_create_qid_o   <= '0;
     end else begin
-      cq_cfg_valid_q <= cmd_apply && hnv_queue_in_range(cmd_q.qid, NumQueues) &&
-          cmd_q.op inside {QopCreateCq, QopDeleteCq};
+      cq_cfg_valid_q <= cmd_apply && hnv_queue_in_range(
+          cmd_q.qid, NumQueues
+      ) && cmd_q.op inside {QopCreateCq, QopDeleteCq};
       cq_cfg_o <= '{qid: cmd_q.qid, create: cmd_q.op == QopCreateCq, size: cmd_q.size};
       sq_create_valid_q <= create_sq && hnv_queue_in_range(cmd_q.qid, NumQueues);
       sq_create_qid_o <= cmd_q.qid;
@@ -534,13 +543,13 @@ module hnv_queue_state
     for (int unsigned q = 0; q < NumQueues; q++) begin
       sq_ready_o[q]    = sq_q[q].valid && !sq_q[q].halted && !sq_q[q].deleting &&
           ctrl_i.enabled && !ctrl_i.stop && sq_posted[q];
-      sq_prio_o[q]     = sq_q[q].prio;
-      sq_burst_o[q]    = sq_q[q].burst;
+      sq_prio_o[q] = sq_q[q].prio;
+      sq_burst_o[q] = sq_q[q].burst;
       sq_deleting_o[q] = sq_q[q].deleting;
-      sq_cqid_o[q]     = sq_q[q].cqid;
-      sq_valid[q]      = sq_q[q].valid;
-      sq_halted[q]     = sq_q[q].halted;
-      cq_valid[q]      = cq_valid_q[q];
+      sq_cqid_o[q] = sq_q[q].cqid;
+      sq_valid[q] = sq_q[q].valid;
+      sq_halted[q] = sq_q[q].halted;
+      cq_valid[q] = cq_valid_q[q];
     end
   end
 

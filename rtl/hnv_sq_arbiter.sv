@@ -572,8 +572,8 @@ module hnv_sq_arbiter
   hnv_cq_credit #(
       .Cfg(Cfg)
   ) u_cq_credit (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
       .reinit_i         (ctrl_i.reinit),
       .sq_cqid_i        (sq_cqid_i),
       .sq_create_valid_i(sq_create_valid_i),
@@ -582,18 +582,18 @@ module hnv_sq_arbiter
       .cq_cfg_i         (cq_cfg_i),
       .cq_head_valid_i  (cq_head_valid_i),
       .cq_head_i        (cq_head_i),
-      .size_ret_valid_i(size_ret_valid_i),
-      .size_ret_i      (size_ret_i),
-      .drop_ret_valid_i(drop_ret_valid_i),
-      .drop_ret_i      (drop_ret_i),
-      .lookup_cqid_i   (d_cqid_q),
-      .lookup_cap_o    (e_cap),
-      .charge_cqid_i   (e_cqid_q),
-      .charge_live_o   (e_live),
-      .charge_valid_i  (charge),
-      .charge_count_i  (cand_count),
-      .miss_valid_i    (miss),
-      .sq_credit_ok_o  (sq_credit_ok)
+      .size_ret_valid_i (size_ret_valid_i),
+      .size_ret_i       (size_ret_i),
+      .drop_ret_valid_i (drop_ret_valid_i),
+      .drop_ret_i       (drop_ret_i),
+      .lookup_cqid_i    (d_cqid_q),
+      .lookup_cap_o     (e_cap),
+      .charge_cqid_i    (e_cqid_q),
+      .charge_live_o    (e_live),
+      .charge_valid_i   (charge),
+      .charge_count_i   (cand_count),
+      .miss_valid_i     (miss),
+      .sq_credit_ok_o   (sq_credit_ok)
   );
 
   // ASSERTIONS

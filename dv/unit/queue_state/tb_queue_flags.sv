@@ -216,8 +216,8 @@ module tb_queue_flags;
       ret = '0;
       sq_lookup_valid <= 1'b0;
       fetch_adv_valid <= 1'b0;
-      size_ret_valid <= 1'b0;
-      head_adv_valid <= 1'b0;
+      size_ret_valid  <= 1'b0;
+      head_adv_valid  <= 1'b0;
       unique case (state)
         FetchIdle: begin
           if (grant_valid && grant_ready) begin
@@ -237,15 +237,19 @@ module tb_queue_flags;
             int to_end;
             q = int'(taken.qid);
             if (int'(sq_info.fetch_ptr) != fetched[q]) begin
-              fail($sformatf("SQ %0d lookup fetch pointer %0d, fetcher has %0d", q,
-                             sq_info.fetch_ptr, fetched[q]));
+              fail($sformatf(
+                   "SQ %0d lookup fetch pointer %0d, fetcher has %0d",
+                   q,
+                   sq_info.fetch_ptr,
+                   fetched[q]
+                   ));
             end
             avail  = ring(int'(sq_info.tail) - int'(sq_info.fetch_ptr));
             to_end = SqEntries - int'(sq_info.fetch_ptr);
             count  = int'(taken.count);
             if (avail < count) count = avail;
             if (to_end < count) count = to_end;
-            slot  = int'(sq_info.fetch_ptr);
+            slot = int'(sq_info.fetch_ptr);
             state <= FetchSize;
           end
         end
@@ -270,8 +274,8 @@ module tb_queue_flags;
           int q;
           q = int'(taken.qid);
           if (count > ring(tail[q] - fetched[q])) begin
-            fail($sformatf("SQ %0d read of %0d with %0d posted", q, count, ring(
-                           tail[q] - fetched[q])));
+            fail($sformatf(
+                 "SQ %0d read of %0d with %0d posted", q, count, ring(tail[q] - fetched[q])));
           end
           fetched[q] = ring(fetched[q] + count);
           fetched_total += count;
@@ -279,7 +283,7 @@ module tb_queue_flags;
           fetch_adv_valid <= 1'b1;
           fetch_adv <= '{qid: taken.qid, count: SqeBurstW'(count)};
           reads.push_back('{qid: q, count: count, pool: int'(taken.pool),
-                            due: cycle + $urandom_range(4, 40)});
+                          due: cycle + $urandom_range(4, 40)});
           state <= FetchIdle;
           grant_ready <= 1'b1;
         end
@@ -403,11 +407,16 @@ module tb_queue_flags;
     repeat (50) @(negedge clk);
 
     for (int q = 0; q < NumQueues; q++) begin
-      if (fetched[q] != tail[q]) fail($sformatf("SQ %0d fetched to %0d of tail %0d", q, fetched[q],
-                                                tail[q]));
+      if (fetched[q] != tail[q])
+        fail($sformatf("SQ %0d fetched to %0d of tail %0d", q, fetched[q], tail[q]));
       if (sq_ready[q]) begin
-        fail($sformatf("SQ %0d still ready, prio %0d, credit flag %0d, CQ %0d", q, sq_prio[q],
-                       u_arb.sq_credit_ok[q], sq_cqid[q]));
+        fail($sformatf(
+             "SQ %0d still ready, prio %0d, credit flag %0d, CQ %0d",
+             q,
+             sq_prio[q],
+             u_arb.sq_credit_ok[q],
+             sq_cqid[q]
+             ));
       end
     end
     $display("%s: %0d SQEs posted, %0d fetched in %0d grants, %0d grants sized to zero",

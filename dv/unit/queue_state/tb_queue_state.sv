@@ -659,7 +659,7 @@ module tb_queue_state;
       end else begin
         if (value < cq[q].head) wraps++;
         free_expected.push_back('{due: cycle + 3, qid: q, head: value,
-                                  freed: ring(value - cq[q].head, size)});
+                                freed: ring(value - cq[q].head, size)});
         cq[q].head = value;
       end
     end
@@ -742,7 +742,7 @@ module tb_queue_state;
             0, 7
         ) == 0) begin
       fetch_adv_valid = 1'b1;
-      fetch_adv.qid   = QidW'(q);
+      fetch_adv.qid = QidW'(q);
       fetch_adv.count = SqeBurstW'($urandom_range(1, 8));
       last_adv = cycle;
       touch(q);
@@ -754,8 +754,8 @@ module tb_queue_state;
       if ($urandom_range(0, 15) == 0 && cycle > last_halt + 1) begin
         last_halt = cycle;
         sq_halt_valid = 1'b1;
-        sq_halt.qid   = QidW'(q);
-        sq_halt.slot  = QPtrW'(oldest.slot);
+        sq_halt.qid = QidW'(q);
+        sq_halt.slot = QPtrW'(oldest.slot);
         if (oldest.slot != sq[q].head) fail("testbench read order");
         sq[q].halted = 1;
         sq[q].fetch  = oldest.slot;
@@ -807,7 +807,7 @@ module tb_queue_state;
     q = pick_queue();
     if ($urandom_range(0, 2) == 0 && quiet(q) && sq[q].valid) begin
       sq_head_rd_valid = 1'b1;
-      sq_head_rd_qid = QidW'(q);
+      sq_head_rd_qid   = QidW'(q);
       head_reads.push_back('{due: cycle + 1, qid: q, head: sq[q].head});
     end
 
@@ -1087,7 +1087,7 @@ module tb_queue_state;
   // Fetch advance as the fetcher sends it at its AR handshake
   task automatic exact_fetch(input int q, input int count, input bit held_halt);
     fetch_adv_valid = 1'b1;
-    fetch_adv.qid = QidW'(q);
+    fetch_adv.qid   = QidW'(q);
     fetch_adv.count = SqeBurstW'(count);
     if (value_at(q, FieldHalted, cycle + 1) == 0) begin
       reads[q].push_back('{slot: sq[q].fetch, count: count});
@@ -1165,8 +1165,8 @@ module tb_queue_state;
   // A tail doorbell of an SQ, with a fetch advance, a halt or both offset
   // from it by -3 to +3 cycles. The doorbell writes in its cycle + 2, so the
   // offsets cover advances and halts written before, with and after it.
-  task automatic collide_doorbell(input int q, input int other, input int offset,
-                                  input int more, input int kind);
+  task automatic collide_doorbell(input int q, input int other, input int offset, input int more,
+                                  input int kind);
     int start;
     int posted;
     int count;
@@ -1177,7 +1177,7 @@ module tb_queue_state;
     exact_doorbell(q, ring(sq[q].tail + 2, sq[q].size));
     quiet_cycles(6);
     posted = ring(sq[q].tail - sq[q].fetch, sq[q].size);
-    start = cycle + 4;
+    start  = cycle + 4;
     for (int n = 0; n < 14; n++) begin
       @(negedge clk);
       idle_inputs();

@@ -143,33 +143,33 @@ module tb_sq_arbiter;
   hnv_sq_arbiter #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .ctrl_i          (ctrl),
-      .wrr_i           (wrr),
-      .arb_cfg_i       (arb_cfg),
-      .sq_ready_i      (sq_ready),
-      .sq_prio_i       (sq_prio),
-      .sq_burst_i      (sq_burst),
-      .grant_valid_o   (grant_valid),
-      .grant_o         (grant),
-      .grant_ready_i   (grant_ready),
-      .read_slot_ok_i  ('1),
-      .ctx_ret_i       (ctx_ret),
-      .stage_ret_i     (stage_ret),
-      .ctx_free_valid_i(ctx_free_valid),
-      .ctx_free_pool_i (ctx_free_pool),
-      .sq_cqid_i       (sq_cqid),
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .ctrl_i           (ctrl),
+      .wrr_i            (wrr),
+      .arb_cfg_i        (arb_cfg),
+      .sq_ready_i       (sq_ready),
+      .sq_prio_i        (sq_prio),
+      .sq_burst_i       (sq_burst),
+      .grant_valid_o    (grant_valid),
+      .grant_o          (grant),
+      .grant_ready_i    (grant_ready),
+      .read_slot_ok_i   ('1),
+      .ctx_ret_i        (ctx_ret),
+      .stage_ret_i      (stage_ret),
+      .ctx_free_valid_i (ctx_free_valid),
+      .ctx_free_pool_i  (ctx_free_pool),
+      .sq_cqid_i        (sq_cqid),
       .sq_create_valid_i(sq_create_valid),
-      .sq_create_qid_i (sq_create_qid),
-      .cq_cfg_valid_i  (cq_cfg_valid),
-      .cq_cfg_i        (cq_cfg),
-      .cq_head_valid_i (cq_head_valid),
-      .cq_head_i       (cq_head),
-      .size_ret_valid_i(size_ret_valid),
-      .size_ret_i      (size_ret),
-      .drop_ret_valid_i(drop_ret_valid),
-      .drop_ret_i      (drop_ret)
+      .sq_create_qid_i  (sq_create_qid),
+      .cq_cfg_valid_i   (cq_cfg_valid),
+      .cq_cfg_i         (cq_cfg),
+      .cq_head_valid_i  (cq_head_valid),
+      .cq_head_i        (cq_head),
+      .size_ret_valid_i (size_ret_valid),
+      .size_ret_i       (size_ret),
+      .drop_ret_valid_i (drop_ret_valid),
+      .drop_ret_i       (drop_ret)
   );
 
   // HELPERS
@@ -361,7 +361,8 @@ module tb_sq_arbiter;
             PoolSizeStage[p] - stage_out[p] > last_ret_stage[p] &&
             (q == 0 || credit_of(
                 cq_of[q]
-            ) + int'(grant.count) >= exp_count && cycle > cq_gain_cycle[cq_of[q]] + CreditLag)) begin
+            ) + int'(grant.count) >= exp_count &&
+                cycle > cq_gain_cycle[cq_of[q]] + CreditLag)) begin
           fail($sformatf(
                "grant of %0d below burst %0d with the pool not short", grant.count, exp_count));
         end
@@ -580,8 +581,7 @@ module tb_sq_arbiter;
 
   task automatic map_all(input bit random_map);
     @(negedge clk);
-    for (int q = 0; q < NumQ; q++)
-      map_sq(q, io_cq(q, random_map));
+    for (int q = 0; q < NumQ; q++) map_sq(q, io_cq(q, random_map));
   endtask
 
   // Round robin over every queue, pools never short
@@ -952,7 +952,9 @@ module tb_sq_arbiter;
   task automatic wait_grants(input int q, input int count, input int limit, input string what);
     int waited;
     waited = 0;
-    while (grants_of(q) < count && waited < limit) begin
+    while (grants_of(
+        q
+    ) < count && waited < limit) begin
       @(posedge clk);
       waited++;
     end
@@ -1004,8 +1006,8 @@ module tb_sq_arbiter;
     cq_config(Cq, 1'b0, 0);
     cq_config(Cq, 1'b1, 1);
     grants.delete();
-    fetch_min = 20;
-    fetch_max = 20;
+    fetch_min   = 20;
+    fetch_max   = 20;
     pending[Sq] = 1;
     wait_grants(Sq, 1, 1000, "cancel");
     sq_gone[Sq] = 1;
