@@ -37,7 +37,6 @@ module hnv_queue_ptrs
     output logic          [       QPtrW-1:0] sq_head_rd_o,
     // fetcher
     input  logic          [        QidW-1:0] sq_lookup_qid_i,
-    output logic          [       QPtrW-1:0] sq_info_size_o,
     output logic          [       QPtrW-1:0] sq_info_tail_o,
     output logic          [       QPtrW-1:0] sq_info_fetch_o,
     input  logic                             fetch_adv_valid_i,
@@ -122,7 +121,6 @@ module hnv_queue_ptrs
   logic [QPtrW-1:0] db1_pointer_q;  // SQ tail or CQ head
   logic [QPtrW-1:0] db1_sq_head_q;
   logic [QPtrW-1:0] db1_limit;  // SQ head or issued CQ tail
-  logic [QPtrW-1:0] db1_fetch_now;
 
   logic db2_valid_q;
   logic [QidW-1:0] db2_qid_q;
@@ -132,7 +130,6 @@ module hnv_queue_ptrs
   logic db2_in_size_q;
   logic [QPtrW-1:0] db2_step_q;
   logic [QPtrW-1:0] db2_room_q;
-  logic db2_posted_q;  // new tail against the fetch pointer of the previous cycle
   logic db_write;
   logic db_posted;
   logic cq_head_valid_q;
@@ -195,9 +192,6 @@ module hnv_queue_ptrs
   assign cq_tail_rd_qid_o = hnv_queue_index(db_i.qid, NumQueues);
 
   assign db1_limit = db1_is_cq_q ? cq_tail_rd_i : db1_sq_head_q;
-  assign db1_fetch_now = fetch_write && fetch_qid_q == db1_qid_q ? fetch_value : sq_fetch_q[index(
-      db1_qid_q
-  )];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -218,7 +212,6 @@ module hnv_queue_ptrs
       db2_in_size_q    <= 1'b0;
       db2_step_q       <= '0;
       db2_room_q       <= '0;
-      db2_posted_q     <= 1'b0;
     end else begin
       db1_valid_q      <= db_valid_i && ctrl_i.enabled && !ctrl_i.reinit;
       db1_qid_q        <= db_i.qid;
@@ -245,7 +238,6 @@ module hnv_queue_ptrs
       db2_step_q <= ring_diff(db1_value_q, db1_pointer_q, 1'b0, db1_size_q);
       // An SQ keeps one slot empty, so its room ends one before the head.
       db2_room_q <= ring_diff(db1_limit, db1_pointer_q, !db1_is_cq_q, db1_size_q);
-      db2_posted_q <= db1_value_q != db1_fetch_now;
     end
   end
 
@@ -263,9 +255,15 @@ module hnv_queue_ptrs
   assign tail_write = db_write && !db2_is_cq_q;
   assign cq_head_write = db_write && db2_is_cq_q;
 
-  // A fetch pointer written in this cycle replaces the one read in stage 2.
-  assign db_posted = fetch_write && fetch_qid_q == db2_qid_q ? db2_value_q != fetch_value :
-      db2_posted_q;
+  // The fetch pointer lies between the head and the tail, and an accepted tail
+  // stays short of the head, so the new tail equals the fetch pointer only if
+  // it did so before and the tail did not move. The flag therefore needs no
+  // read of the fetch pointer. A fetch stage write of the same SQ in this
+  // cycle compares against the new tail and gives the flag instead.
+  assign db_posted = fetch_write && fetch_qid_q == db2_qid_q ? fetch_posted :
+      db2_step_q != '0 || posted_q[index(
+      db2_qid_q
+  )];
 
   // CQ HEAD EVENT
 
@@ -473,12 +471,10 @@ module hnv_queue_ptrs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       look1_qid_q     <= '0;
-      sq_info_size_o  <= '0;
       sq_info_tail_o  <= '0;
       sq_info_fetch_o <= '0;
     end else begin
       look1_qid_q     <= sq_lookup_qid_i;
-      sq_info_size_o  <= sq_size_q[index(look1_qid_q)];
       sq_info_fetch_o <= look1_fetch;
       sq_info_tail_o  <= look1_empty ? look1_fetch : look1_tail;
     end
@@ -504,10 +500,6 @@ module hnv_queue_ptrs
   // The holding register has room for one halt only.
   a_halt_held_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) halt_held_q |-> !halt_in && !adv_in);
-
-  a_flags_agree :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tail_write && fetch_write && db2_qid_q == fetch_qid_q |-> db_posted == fetch_posted);
 
   // A resumed SQ refetches from its head, where the halt left its fetch pointer.
   a_resume_at_head :

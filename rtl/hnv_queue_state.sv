@@ -78,6 +78,13 @@ module hnv_queue_state
     logic             ien;
   } cq_ram_t;
 
+  typedef struct packed {
+    logic [BaseW-1:0] base;
+    logic [QPtrW-1:0] size;
+  } sq_ram_t;
+
+  localparam int unsigned SqRamW = $bits(sq_ram_t);
+
   function automatic logic [RamAddrW-1:0] index(input logic [QidW-1:0] qid);
     return RamAddrW'(hnv_queue_index(qid, NumQueues));
   endfunction
@@ -120,8 +127,7 @@ module hnv_queue_state
   logic sq_look2_valid_q;
   logic [QidW-1:0] sq_look1_qid_q;
   logic [QidW-1:0] sq_look2_qid_q;
-  logic [BaseW-1:0] sq_ram_rdata;
-  logic [QPtrW-1:0] sq_info_size;
+  sq_ram_t sq_ram_rdata;
   logic [QPtrW-1:0] sq_info_tail;
   logic [QPtrW-1:0] sq_info_fetch;
 
@@ -149,6 +155,7 @@ module hnv_queue_state
   logic sq_ram_req;
   logic sq_ram_we;
   logic [RamAddrW-1:0] sq_ram_addr;
+  sq_ram_t sq_ram_wdata;
   logic cq_ram_req;
   logic cq_ram_we;
   logic [RamAddrW-1:0] cq_ram_addr;
@@ -240,18 +247,19 @@ module hnv_queue_state
       sq_valid, sq_lookup_qid_i, NumQueues
   );
   assign sq_ram_req = sq_ram_we || sq_lookup_live;
+  assign sq_ram_wdata = '{base: cmd_q.base[HostAddrW-1:PageOffW], size: cmd_q.size};
   assign sq_ram_addr = sq_ram_we ? index(cmd_q.qid) : index(sq_lookup_qid_i);
 
   hnv_ram_sp #(
       .Depth(NumQueues),
-      .Width(BaseW)
+      .Width(SqRamW)
   ) u_sq_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .req_i  (sq_ram_req),
       .we_i   (sq_ram_we),
       .addr_i (sq_ram_addr),
-      .wdata_i(cmd_q.base[HostAddrW-1:PageOffW]),
+      .wdata_i(sq_ram_wdata),
       .rdata_o(sq_ram_rdata)
   );
 
@@ -319,7 +327,6 @@ module hnv_queue_state
       .sq_head_rd_qid_i  (sq_head_rd_qid_i),
       .sq_head_rd_o      (sq_head_rd_o),
       .sq_lookup_qid_i   (sq_lookup_qid_i),
-      .sq_info_size_o    (sq_info_size),
       .sq_info_tail_o    (sq_info_tail),
       .sq_info_fetch_o   (sq_info_fetch),
       .fetch_adv_valid_i (fetch_adv_valid_i),
@@ -427,8 +434,8 @@ module hnv_queue_state
 
   assign sq_info_valid_o     = sq_look2_valid_q;
   assign sq_info_o.qid       = sq_look2_qid_q;
-  assign sq_info_o.base      = {sq_ram_rdata, PageOffW'(0)};
-  assign sq_info_o.size      = sq_info_size;
+  assign sq_info_o.base      = {sq_ram_rdata.base, PageOffW'(0)};
+  assign sq_info_o.size      = sq_ram_rdata.size;
   assign sq_info_o.tail      = sq_info_tail;
   assign sq_info_o.fetch_ptr = sq_info_fetch;
 
