@@ -251,12 +251,12 @@ every reader reads it at one index. No port carries a pointer of every queue.
    ===============  ======  ==============================  ==================================
    SQ tail          1,548   doorbell write stage, create    doorbell check, fetch stage,
                                                             lookup
-   SQ fetch         1,548   fetch stage, create             fetch stage, doorbell check,
-   pointer                                                  lookup
+   SQ fetch         1,548   fetch stage, create             fetch stage, lookup
+   pointer
    SQ head          1,548   head stage, create              doorbell check, head stage,
                                                             SQ head read (SQHD)
    SQ size          1,548   create                          doorbell check, fetch stage, head
-                                                            stage, lookup
+                                                            stage
    CQ head          1,548   doorbell write stage, create    doorbell check
    CQ size          1,548   create                          doorbell check
    Non-empty flag   129     doorbell write stage, fetch     arbiter, through the ready vector
@@ -276,12 +276,16 @@ halts at most every other cycle. A resume writes no pointer, because the halt
 left the fetch pointer at the head and no later read of the SQ moved it.
 
 The non-empty flag of an SQ is written by the stage that writes its tail or
-fetch pointer, in the same cycle. The doorbell compares the new tail with the
-fetch pointer it read one cycle earlier, and the fetch stage compares the new
-fetch pointer with the tail it read at its request. Each takes the other's
-write of the same cycle in place of what it read, so a doorbell and a fetch
-advance that write one SQ in one cycle write the same flag, and back-to-back
-writes each start from the other's result. An assertion per SQ checks that
+fetch pointer, in the same cycle. The fetch stage compares the new fetch
+pointer with the tail it read at its request, or with the doorbell's new tail
+when the doorbell writes the same SQ in that cycle. The doorbell needs no read
+of the fetch pointer. The fetch pointer always lies between the head and the
+tail, and an accepted tail stays short of the head, so the new tail differs
+from the fetch pointer exactly when the tail moved or the flag was already
+set. The doorbell therefore writes the old flag or a nonzero step, and gives
+way to the fetch stage's flag when both write one SQ in one cycle.
+Back-to-back writes each start from the other's result, since each reads the
+table or the flag after the other's write. An assertion per SQ checks that
 the flag equals a compare of the two tables in every cycle.
 
 The ready vector to the arbiter is the AND of flops: valid, not halted, not
@@ -458,7 +462,7 @@ has not written since reset.
    Routed-command FIFO           32 x 530       ``hnv_fifo_ram``  12 fakeregfile_32x46
    Completion entries            1,024 x 73     ``hnv_ram_1r1w``  8 x 2 fakeregfile_128x64
    Pending-list links            1,024 x 10     ``hnv_ram_1r1w``  8 fakeregfile_128x64
-   SQ base address               129 x 52       ``hnv_ram_sp``    3 x 2 fakeram7_64x28
+   SQ base address and size      129 x 64       ``hnv_ram_sp``    2 fakeram7_256x32
    CQ base, vector and IEN       129 x 61       ``hnv_ram_sp``    2 fakeram7_256x32
    Host read request table       64 x 51        ``hnv_ram_1r1w``  flops
    ============================  =============  ================  ========================
