@@ -942,6 +942,10 @@ Requests that meet
    write to that CQ            including the cycle in which the doorbell enters the queue
                                state. A CQE is written only into a slot that is free by the
                                head after all earlier doorbells.
+   CQ head doorbell and a      A doorbell checked before the delete is applied is taken, and
+   delete of that CQ           its head event reaches the completion engine and the CQ credit
+                               after the delete event, so both ignore it. A create of the same
+                               CQ comes at least one cycle after that head event.
    SQE read error and a grant  The fetch advance of the grant and the halt are written in
    of the same SQ              order, so the fetch pointer ends at the failed read's first
                                slot. The read of the grant is dropped like every later read of

@@ -160,6 +160,13 @@ module hnv_queue_ptrs
 
   // HEAD STAGE
 
+  logic head_in;
+  logic head_held_q;
+  hnv_sq_adv_t head_held_data_q;
+  hnv_sq_adv_t head_next;
+  logic head_go;
+  logic [QidW-1:0] size_qid;
+  logic [QPtrW-1:0] size_now;
   logic head_valid_q;
   logic [QidW-1:0] head_qid_q;
   logic [SqeBurstW-1:0] head_count_q;
@@ -243,12 +250,7 @@ module hnv_queue_ptrs
 
   assign db_bad_queue_o = db2_valid_q && !db2_exists_q;
   assign db_bad_value_o = db2_valid_q && db2_exists_q && !(db2_in_size_q && db2_step_q <= db2_room_q);
-  // The queue must still exist in the write cycle, so a doorbell checked
-  // before a CQ delete sends no head event after it.
-  assign db_write = db2_valid_q && !db_bad_queue_o && !db_bad_value_o && !ctrl_i.reinit &&
-      hnv_queue_exists(
-      db2_is_cq_q ? cq_valid_i : sq_valid_i, db2_qid_q, NumQueues
-  );
+  assign db_write = db2_valid_q && !db_bad_queue_o && !db_bad_value_o && !ctrl_i.reinit;
   assign db_qid_o = db2_qid_q;
   assign db_is_cq_o = db2_is_cq_q;
 
@@ -341,7 +343,7 @@ module hnv_queue_ptrs
       fetch_count_q   <= fetch_adv_i.count;
       fetch_slot_q    <= fetch_next_slot;
       fetch_pointer_q <= fetch_next_now;
-      fetch_size_q    <= sq_size_q[index(fetch_next_qid)];
+      fetch_size_q    <= size_now;
       fetch_tail_q    <= fetch_next_tail;
     end
   end
@@ -362,24 +364,40 @@ module hnv_queue_ptrs
   assign halt_qid_o = fetch_qid_q;
 
   // HEAD STAGE
+  // The fetch stage and the head stage share one read port of the SQ size.
+  // A fetch advance takes it, and a head advance that meets one waits a cycle
+  // in a holding register, which only delays the overrun check and SQHD.
+  // Advances come at least six cycles apart and head advances two, so the
+  // held one always goes in the next cycle.
+
+  assign head_in = head_adv_valid_i && hnv_queue_in_range(
+      head_adv_i.qid, NumQueues
+  ) && !ctrl_i.reinit;
+  assign head_next = head_held_q ? head_held_data_q : head_adv_i;
+  assign head_go = (head_held_q || head_in) && !adv_in;
+  assign size_qid = adv_in ? fetch_adv_i.qid : head_next.qid;
+  assign size_now = sq_size_q[index(size_qid)];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_valid_q   <= 1'b0;
-      head_qid_q     <= '0;
-      head_count_q   <= '0;
-      head_pointer_q <= '0;
-      head_size_q    <= '0;
+      head_held_q      <= 1'b0;
+      head_held_data_q <= '0;
+      head_valid_q     <= 1'b0;
+      head_qid_q       <= '0;
+      head_count_q     <= '0;
+      head_pointer_q   <= '0;
+      head_size_q      <= '0;
     end else begin
-      head_valid_q <= head_adv_valid_i && hnv_queue_in_range(
-          head_adv_i.qid, NumQueues
-      ) && !ctrl_i.reinit;
-      head_qid_q <= head_adv_i.qid;
-      head_count_q <= head_adv_i.count;
-      head_pointer_q <= head_write && head_qid_q == head_adv_i.qid ? head_value : sq_head_q[index(
-          head_adv_i.qid
+      head_held_q <= head_in && adv_in;
+      if (head_in && adv_in) head_held_data_q <= head_adv_i;
+
+      head_valid_q <= head_go && !ctrl_i.reinit;
+      head_qid_q <= head_next.qid;
+      head_count_q <= head_next.count;
+      head_pointer_q <= head_write && head_qid_q == head_next.qid ? head_value : sq_head_q[index(
+          head_next.qid
       )];
-      head_size_q <= sq_size_q[index(head_adv_i.qid)];
+      head_size_q <= size_now;
     end
   end
 
@@ -497,7 +515,10 @@ module hnv_queue_ptrs
       sq_valid_i, fetch_adv_i.qid, NumQueues
   ));
 
-  // The holding register has room for one halt only.
+  // The holding registers have room for one halt and one head advance only.
+  a_head_held_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_held_q |-> !head_in && !adv_in);
+
   a_halt_held_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) halt_held_q |-> !halt_in && !adv_in);
 

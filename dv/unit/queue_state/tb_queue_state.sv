@@ -64,6 +64,7 @@ module tb_queue_state;
   int last_handshake;
   int last_adv;
   int last_halt;
+  int last_head;
   hnv_ctrl_t ctrl_before;
 
   // DUT PORTS
@@ -748,8 +749,10 @@ module tb_queue_state;
       touch(q);
     end
     q = pick_queue();
-    if (cycle >= busy_until[q] && reads[q].size() != 0 && !sq[q].halted) begin
+    if (cycle >= busy_until[q] && reads[q].size() != 0 && !sq[q].halted && cycle > last_head + 1)
+    begin
       read_t oldest;
+      last_head = cycle;
       oldest = reads[q].pop_front();
       if ($urandom_range(0, 15) == 0 && cycle > last_halt + 1) begin
         last_halt = cycle;
@@ -1125,6 +1128,8 @@ module tb_queue_state;
       head_adv.count = SqeBurstW'(oldest.count);
       sq[q].head = ring(sq[q].head + oldest.count, sq[q].size);
       touch(q);
+      @(negedge clk);
+      idle_inputs();
     end
     @(negedge clk);
     idle_inputs();
@@ -1354,6 +1359,7 @@ module tb_queue_state;
     last_handshake = 0;
     last_adv = 0;
     last_halt = 0;
+    last_head = 0;
     model_reset();
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
