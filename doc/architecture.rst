@@ -255,8 +255,8 @@ every reader reads it at one index. No port carries a pointer of every queue.
    pointer
    SQ head          1,548   head stage, create              doorbell check, head stage,
                                                             SQ head read (SQHD)
-   SQ size          1,548   create                          doorbell check, fetch stage, head
-                                                            stage
+   SQ size          1,548   create                          doorbell check, fetch and head
+                                                            stage (shared)
    CQ head          1,548   doorbell write stage, create    doorbell check
    CQ size          1,548   create                          doorbell check
    Non-empty flag   129     doorbell write stage, fetch     arbiter, through the ready vector
@@ -273,7 +273,9 @@ halt, one per cycle, reads the pointer, size and tail of its SQ a cycle ahead
 and writes in the next. A halt that meets an advance waits one cycle in a
 holding register, which is enough because the fetcher sends advances and
 halts at most every other cycle. A resume writes no pointer, because the halt
-left the fetch pointer at the head and no later read of the SQ moved it.
+left the fetch pointer at the head and no later read of the SQ moved it. The
+head stage shares the SQ size read with the fetch stage, and a head advance
+that meets a fetch advance waits one cycle in a holding register.
 
 The non-empty flag of an SQ is written by the stage that writes its tail or
 fetch pointer, in the same cycle. The fetch stage compares the new fetch

@@ -811,8 +811,9 @@ internal ports of the queue state and the arbiter and are what the unit
 testbenches check. Cycle n is the cycle in which an input is valid at the
 unit. A change is visible from the first cycle in which the output shows it.
 
-The queue state takes a doorbell, a fetch advance and a halt at most every
-other cycle each, as the register target and the fetcher send them.
+The queue state takes a doorbell, a fetch advance, a head advance and a halt
+at most every other cycle each, as the register target and the fetcher send
+them.
 
 .. table::
 
@@ -858,7 +859,11 @@ other cycle each, as the register target and the fetcher send them.
                                                     queue state. An SQ create loads its flag at
                                                     once.
    SQ head read (SQHD)        answer in n + 1       Registered, counting every head advance
-                                                    written up to and including cycle n.
+                                                    written up to and including cycle n. A head
+                                                    advance is written in the cycle after it
+                                                    arrives, or a cycle later when it meets a
+                                                    fetch advance, whose stage shares the SQ
+                                                    size read.
    Issued CQ tail read        asked in n, used in   The doorbell check asks in its queue select
                               n + 1                 cycle.
    =========================  ====================  ==============================================
