@@ -248,12 +248,13 @@ the issued-tail read of the doorbell check.
 
 A completion is taken in one cycle and added to its CQ's list in the next. A
 two-stage round-robin picker proposes a CQ whose list has a head and whose
-room flag is set. In R0 the engine checks the proposed CQ again and issues
-its CQE when the list head is there, the room flag is set, and the issue FIFO
-and the CQE-B FIFO each have a place for it. R0 removes the tag from the list,
-starts the entry RAM read and writes the new tail and phase. S1 asks the queue
-state for the CQ base, S2 asks for the head of the entry's SQ (SQHD), and S3
-and S4 add the slot offset to the 64-bit base. The CQE then waits in a
+room flag is set. R0 takes the proposal when the list head is there, the
+room flag is still set, and the issue FIFO and the CQE-B FIFO each have a
+place for it. It removes the tag from the list and starts the entry RAM read.
+S1 reads the CQ's tables, gives the CQE its slot and phase, writes the new
+tail and the room flag and asks the queue state for the CQ base. S2 asks for
+the head of the entry's SQ (SQHD), and S3 and S4 add the slot offset to the
+64-bit base. The CQE then waits in a
 six-entry issue FIFO for the AW and W register, and its acknowledgement waits
 in the 64-entry CQE-B FIFO for the B.
 
@@ -268,7 +269,7 @@ in the 64-entry CQE-B FIFO for the B.
    Size copy           1,548        create
    Tail and phase      1,677        CQE issue, create
    List head and tail  2 x 1,290    completion add, removal, link read
-   List filled, busy   2 x 129      completion add, removal, link read
+   List flags          3 x 129      completion add, removal, link read
    ==================  ===========  ==============================================
 
 Room flag
@@ -292,28 +293,33 @@ over an issue, and an issue over a head event alone. The flag therefore equals
 a fresh compare of the tables in every cycle, and an assertion per CQ checks
 exactly that. Reset and reinit leave every CQ deleted, with its flag set.
 
-R0 needs no compare of its own, because the flag it reads for its one CQ is
-already exact. The picker's request vector is two cycles old, so a proposal
-can name a CQ that has filled since. R0 refuses it, the tag stays at the head
-of its list and the picker goes on to other CQs. A full CQ therefore holds
-only its own list, which matters for the admin CQ, the only CQ that can hold
-more completions than free slots. The one input R0 does not see is a head
-event in its own cycle, so a CQE can wait one more proposal but never takes a
-slot that the host has not released. A tail write lands at the end of the
-issue cycle, so a second CQE to the same CQ in the next cycle (an add that
-meets the removal of the last entry) reads the new tail from the table.
+R0 reads only the list's ready bit and the room flag of its CQ, which keeps
+the wide table read and the ring arithmetic off the path from the picker. R0
+does not take the CQ whose issue is in S1 in the same cycle, so a CQ is
+issued at most every second cycle, each issue reads the tail that the one
+before wrote, and the flag that R0 reads is current for its CQ. The picker's
+request vector is two cycles old, so a proposal can name a CQ that has filled
+since. R0 refuses it, the tag stays at the head of its list and the picker
+goes on to other CQs. A full CQ therefore holds only its own list, which
+matters for the admin CQ, the only CQ that can hold more completions than
+free slots. The one input R0 does not see is a head event in its own cycle,
+so a CQE can wait one more proposal but never takes a slot that the host has
+not released. A CQ halted or deleted between R0 and S1 is seen in S1, and its
+CQE is dropped there.
 
 Pending lists
 ~~~~~~~~~~~~~
 
-Each list keeps its head tag, its tail tag, a filled bit and a busy bit,
-and the links sit in a 1,024-entry RAM indexed by tag. Tags are unique, so a
-head that differs from the tail means a second entry, and only then does a
-removal read the link. The new head arrives two cycles later, and the CQ is
-not offered while that read is in flight. With the two picker stages, one
-list gives up at most one entry in five cycles, except that an add that
-meets the removal of the last entry becomes the new head and can be issued
-in the next cycle.
+Each list keeps its head tag, its tail tag and a filled, a busy and a multi
+bit, and the links sit in a 1,024-entry RAM indexed by tag. The multi bit
+marks two entries or more. An add sets it on a list that keeps an entry, and
+it is recomputed when a new head arrives from the link RAM, as the new head
+differing from the tail, because tags are unique. Only a removal from a list
+with the multi bit reads the link. The new head arrives two cycles later,
+and the CQ is not offered while that read is in flight. With the two picker
+stages, one list gives up at most one entry in five cycles, except that an
+add that meets the removal of the last entry becomes the new head and can be
+issued two cycles later.
 
 RAMs
 ----

@@ -818,7 +818,8 @@ the last head doorbell event, or while the CQ is halted or deleted. A CQE is
 issued in cycle t only while the flag of its CQ is set in cycle t, so the slot
 after its own is free by the head as it stood at the start of cycle t. A head
 event of cycle t counts from cycle t + 1. When the flag is clear the CQE is
-held at the head of its CQ's list and other CQs go on. A halted or deleted CQ
+held at the head of its CQ's list and other CQs go on. Two CQEs of one CQ are
+issued at least two cycles apart. A halted or deleted CQ
 drains its list without a slot and without a CQE write.
 
 .. table::
@@ -834,12 +835,12 @@ drains its list without a slot and without a CQE write.
                                                   tail table is read in cycle t + 1, so the answer
                                                   counts every CQE issued up to and including
                                                   cycle t.
-   SQ head read (SQHD)     asked in cycle t + 2   The SQID comes from the entry RAM read started
-                           for a CQE issued in t  at the issue. The queue state answers in cycle
-                                                  t + 3 with the head after every advance up to
-                                                  and including cycle t + 2.
-   CQ lookup               answer in the second   Asked in cycle t + 1 and used in cycle t + 3.
-                           cycle after the        An assertion checks that the answer is there.
+   SQ head read (SQHD)     asked in cycle t + 1   The SQID comes from the entry RAM read started
+                           for a CQE issued in t  one cycle before the issue. The queue state
+                                                  answers in cycle t + 2 with the head after every
+                                                  advance up to and including cycle t + 1.
+   CQ lookup               answer in the second   Asked in cycle t and used in cycle t + 2. An
+                           cycle after the        assertion checks that the answer is there.
                            request
    CQE done and credit     1 cycle after the B    The B handshake is registered once before it
                            handshake              reaches the context table and the coalescer.

@@ -182,6 +182,10 @@ module hnv_formal_cpl_list
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         u_dut.filled_q[q] == (ref_count[q] != '0) && 32'(ref_count[q]) <= NumTags);
 
+    a_multi_matches :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        u_dut.busy_q[q] || u_dut.multi_q[q] == (ref_count[q] > CountW'(1)));
+
     a_tail_matches :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         ref_count[q] == '0 || u_dut.tail_q[q] == TagW'(ref_tags[q][ref_count[q]-1'b1]));

@@ -89,9 +89,14 @@ module hnv_cpl_engine
     logic [QidW-1:0]   sqid;
   } ack_t;
 
+  // The CQE waits without its constant and repeated fields.
   typedef struct packed {
     ack_t                 ack;
-    hnv_cqe_t             cqe;
+    hnv_status_t          status;
+    logic                 phase;
+    logic [15:0]          cid;
+    logic [QPtrW-1:0]     sqhd;
+    logic [31:0]          dw0;
     logic [HostAddrW-1:0] addr;
   } issue_t;
 
@@ -132,19 +137,20 @@ module hnv_cpl_engine
   logic [NumQ-1:0] tail_hit;
   logic [NumQ-1:0] room_next;
 
-  // ISSUED CQ
-  logic r0_valid;
-  logic r0_halted;
-  logic r0_drop;
-  logic r0_phase;
-  logic [QPtrW-1:0] r0_size;
-  logic [QPtrW-1:0] r0_tail;
-  logic [QPtrW-1:0] r0_head;
-  logic r0_at_end;
-  logic r0_before_end;
-  logic [QPtrW-1:0] r0_next_slot;
-  logic [QPtrW-1:0] r0_slot_after;
-  logic r0_room_after;
+  // S1 TABLE READ
+  logic s1_cq_valid;
+  logic s1_halted;
+  logic s1_drop;
+  logic s1_phase;
+  logic [QPtrW-1:0] s1_size;
+  logic [QPtrW-1:0] s1_tail;
+  logic [QPtrW-1:0] s1_head;
+  logic s1_at_end;
+  logic s1_before_end;
+  logic [QPtrW-1:0] s1_next_slot;
+  logic [QPtrW-1:0] s1_slot_after;
+  logic s1_room_after;
+  stage_t s1_issue;
 
   // HEAD EVENT AND TAIL READ
   logic doorbell_room;
@@ -161,6 +167,7 @@ module hnv_cpl_engine
   logic pick_valid;
   logic [CqIdxW-1:0] pick_cq;
   logic r0_fire;
+  logic r0_follows;  // same CQ as the issue in S1
   logic [CqIdxW-1:0] r0_cq;
   logic [TagW-1:0] r0_tag;
   logic [InFlightW-1:0] stages_used;
@@ -171,7 +178,8 @@ module hnv_cpl_engine
 
   // CQE STAGES
   logic s1_valid_q;
-  stage_t s1_q;
+  logic [TagW-1:0] s1_tag_q;
+  logic [CqIdxW-1:0] s1_cq_q;
   logic s2_valid_q;
   stage_t s2_q;
   logic s3_valid_q;
@@ -254,9 +262,13 @@ module hnv_cpl_engine
   assign ack_used = issue_used + InFlightW'(ack_count);
   assign room = issue_used < InFlightW'(IssueDepth) && ack_used < InFlightW'(CqeWritesOut);
 
+  // R0 decides on flags alone. S1 then reads the CQ tables and moves the
+  // tail, so a CQ is not issued again while its S1 is under way, and the
+  // flag R0 reads is then current for its CQ.
   assign r0_cq = pick_cq;
-  assign r0_fire = pick_valid && list_ready[r0_cq] && cq_room_q[r0_cq] && room && running_q &&
-      !ctrl_i.stop && !ctrl_i.reinit;
+  assign r0_follows = s1_valid_q && s1_cq_q == r0_cq;
+  assign r0_fire = pick_valid && list_ready[r0_cq] && cq_room_q[r0_cq] && !r0_follows && room &&
+      running_q && !ctrl_i.stop && !ctrl_i.reinit;
 
   // ADD
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -325,39 +337,38 @@ module hnv_cpl_engine
   assign head_cq    = cq_index(cq_head_i.qid);
   assign halt_write = b_pair && b_error;
   assign halt_cq    = ack_head.cq;
-  assign tail_write = r0_fire && !r0_drop;
+  assign tail_write = s1_valid_q && !s1_drop;
 
-  // R0 TABLE READ
-  // The tables hold every write up to the last cycle, so a CQE issued to the
-  // same CQ in the next cycle reads the new tail directly. Only a head event
-  // of this cycle is forwarded.
+  // S1 TABLE READ
+  // The tables hold every write up to the last cycle. Only a head event of
+  // this cycle is forwarded.
   always_comb begin
-    r0_valid  = cq_valid_q[r0_cq];
-    r0_halted = cq_halted_q[r0_cq];
-    r0_phase  = cq_phase_q[r0_cq];
-    r0_size   = cq_size_q[r0_cq];
-    r0_tail   = cq_tail_q[r0_cq];
-    r0_head   = head_write && head_cq == r0_cq ? cq_head_i.head : cq_head_q[r0_cq];
+    s1_cq_valid = cq_valid_q[s1_cq_q];
+    s1_halted   = cq_halted_q[s1_cq_q];
+    s1_phase    = cq_phase_q[s1_cq_q];
+    s1_size     = cq_size_q[s1_cq_q];
+    s1_tail     = cq_tail_q[s1_cq_q];
+    s1_head     = head_write && head_cq == s1_cq_q ? cq_head_i.head : cq_head_q[s1_cq_q];
   end
 
-  assign r0_drop       = !r0_valid || r0_halted;
-  assign r0_at_end     = r0_tail == r0_size;
-  assign r0_before_end = r0_tail + 1'b1 == r0_size;
-  assign r0_next_slot  = r0_at_end ? '0 : r0_tail + 1'b1;
+  assign s1_drop       = !s1_cq_valid || s1_halted;
+  assign s1_at_end     = s1_tail == s1_size;
+  assign s1_before_end = s1_tail + 1'b1 == s1_size;
+  assign s1_next_slot  = s1_at_end ? '0 : s1_tail + 1'b1;
 
   // The slot after next comes from the tail in parallel, off the carry chain
   // of the next slot.
   always_comb begin
-    if (r0_at_end) begin
-      r0_slot_after = QPtrW'(r0_size != '0);
-    end else if (r0_before_end) begin
-      r0_slot_after = '0;
+    if (s1_at_end) begin
+      s1_slot_after = QPtrW'(s1_size != '0);
+    end else if (s1_before_end) begin
+      s1_slot_after = '0;
     end else begin
-      r0_slot_after = r0_tail + QPtrW'(2);
+      s1_slot_after = s1_tail + QPtrW'(2);
     end
   end
 
-  assign r0_room_after = r0_slot_after != r0_head;
+  assign s1_room_after = s1_slot_after != s1_head;
 
   // HEAD EVENT ROOM
   // The doorbell check keeps the new head between the old head and the issued
@@ -368,19 +379,19 @@ module hnv_cpl_engine
   // ROOM FLAG
   // Every writer of the tables recomputes the flag of its CQ in the same
   // cycle. A create or delete wins, then a halt, then an issue (which sees a
-  // head event of its CQ through r0_head), then a head event alone.
+  // head event of its CQ through s1_head), then a head event alone.
   always_comb begin
     for (int unsigned q = 0; q < NumQ; q++) begin
       cfg_hit[q]  = cfg_write && 32'(cfg_cq) == q;
       head_hit[q] = head_write && 32'(head_cq) == q;
       halt_hit[q] = halt_write && 32'(halt_cq) == q;
-      tail_hit[q] = tail_write && 32'(r0_cq) == q;
+      tail_hit[q] = tail_write && 32'(s1_cq_q) == q;
       if (cfg_hit[q]) begin
         room_next[q] = !cfg_create || cq_cfg_i.size != '0;
       end else if (halt_hit[q]) begin
         room_next[q] = 1'b1;
       end else if (tail_hit[q]) begin
-        room_next[q] = r0_room_after;
+        room_next[q] = s1_room_after;
       end else if (head_hit[q]) begin
         room_next[q] = doorbell_room;
       end else begin
@@ -424,8 +435,8 @@ module hnv_cpl_engine
           cq_head_q[q] <= cq_head_i.head;
         end
         if (tail_hit[q]) begin
-          cq_tail_q[q]  <= r0_next_slot;
-          cq_phase_q[q] <= cq_phase_q[q] ^ r0_at_end;
+          cq_tail_q[q]  <= s1_next_slot;
+          cq_phase_q[q] <= cq_phase_q[q] ^ s1_at_end;
         end
       end
     end
@@ -468,8 +479,9 @@ module hnv_cpl_engine
   end
 
   always_ff @(posedge clk_i) begin
-    s1_q <= '{drop: r0_drop, tag: r0_tag, cq: r0_cq, slot: r0_tail, phase: r0_phase};
-    s2_q <= s1_q;
+    s1_tag_q <= r0_tag;
+    s1_cq_q <= r0_cq;
+    s2_q <= s1_issue;
     s3_q <= s2_q;
     s3_entry_q <= entry_rdata;
     s4_q <= s3_q;
@@ -482,10 +494,18 @@ module hnv_cpl_engine
     s4_ien_q <= cq_info_i.ien;
   end
 
-  assign cq_lookup_valid_o  = s1_valid_q && !s1_q.drop;
-  assign cq_lookup_qid_o    = QidW'(s1_q.cq);
+  assign s1_issue = '{
+          drop: s1_drop,
+          tag: s1_tag_q,
+          cq: s1_cq_q,
+          slot: s1_tail,
+          phase: s1_phase
+      };
+
+  assign cq_lookup_valid_o = s1_valid_q && !s1_drop;
+  assign cq_lookup_qid_o = QidW'(s1_cq_q);
   assign sq_head_rd_valid_o = s2_valid_q && !s2_q.drop;
-  assign sq_head_rd_qid_o   = entry_rdata.sqid;
+  assign sq_head_rd_qid_o = entry_rdata.sqid;
 
   always_comb begin
     issue_in.ack = '{
@@ -497,15 +517,11 @@ module hnv_cpl_engine
         pool: s4_entry_q.pool,
         sqid: s4_entry_q.sqid
     };
-    issue_in.cqe = '{
-        status: s4_entry_q.status,
-        phase: s4_q.phase,
-        cid: s4_entry_q.cid,
-        sqid: 16'(s4_entry_q.sqid),
-        sqhd: 16'(s4_sqhd_q),
-        dw1: '0,
-        dw0: s4_entry_q.dw0
-    };
+    issue_in.status = s4_entry_q.status;
+    issue_in.phase = s4_q.phase;
+    issue_in.cid = s4_entry_q.cid;
+    issue_in.sqhd = s4_sqhd_q;
+    issue_in.dw0 = s4_entry_q.dw0;
     issue_in.addr = {s4_base_high_q + 32'(s4_carry_q), s4_addr_low_q};
   end
 
@@ -566,7 +582,15 @@ module hnv_cpl_engine
           cache: 4'd0,
           prot: 3'd0
       };
-      out_cqe_q <= issue_head.cqe;
+      out_cqe_q <= '{
+          status: issue_head.status,
+          phase: issue_head.phase,
+          cid: issue_head.cid,
+          sqid: 16'(issue_head.ack.sqid),
+          sqhd: 16'(issue_head.sqhd),
+          dw1: '0,
+          dw0: issue_head.dw0
+      };
       out_upper_q <= issue_head.addr[4];
     end
   end
@@ -766,12 +790,15 @@ module hnv_cpl_engine
       cq_tail_q[head_cq], cq_head_q[head_cq], cq_size_q[head_cq]
   ) && (cq_head_i.freed != '0) == (cq_head_i.head != cq_head_q[head_cq]));
 
+  a_issue_on_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tail_write |-> cq_room_q[s1_cq_q]);
+
   // No CQE takes the slot in front of the head, checked on the tables
   // themselves rather than on the R0 read.
   a_cqe_slot_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tail_write |-> ring_next(
-      cq_tail_q[r0_cq], cq_size_q[r0_cq]
-  ) != cq_head_q[r0_cq]);
+      cq_tail_q[s1_cq_q], cq_size_q[s1_cq_q]
+  ) != cq_head_q[s1_cq_q]);
 
   for (genvar q = 0; q < NumQ; q++) begin : g_cq_checks
     // The flag is written in the cycle of each table write, so it matches a

@@ -26,8 +26,10 @@ module hnv_cpl_list
   logic [TagW-1:0] head_q[NumQ];
   logic [TagW-1:0] tail_q[NumQ];
   logic [NumQ-1:0] busy_q;  // next head still in the link RAM read
+  logic [NumQ-1:0] multi_q;  // two tags or more, valid while not busy
 
   logic remove_more;
+  logic load_more;
   logic add_meets_remove;
   logic add_after;
   logic add_first;
@@ -42,10 +44,11 @@ module hnv_cpl_list
 
   assign ready_o = filled_q & ~busy_q;
 
-  // A removal takes a ready CQ, whose head register holds the true head.
-  // Tags are unique, so a head that differs from the tail means a second tag.
+  // A removal takes a ready CQ, so its multi flag is current. Tags are
+  // unique, so a new head that differs from the tail means a second tag.
   assign head_tag_o = head_q[remove_cq_i];
-  assign remove_more = head_tag_o != tail_q[remove_cq_i];
+  assign remove_more = multi_q[remove_cq_i];
+  assign load_more = link_rdata != tail_q[link_cq_q[1]];
 
   // ADD
   // The add sees the list after this cycle's removal, so an add that meets
@@ -100,9 +103,11 @@ module hnv_cpl_list
       end
       filled_q <= '0;
       busy_q   <= '0;
+      multi_q  <= '0;
     end else if (reinit_i) begin
       filled_q <= '0;
       busy_q   <= '0;
+      multi_q  <= '0;
     end else begin
       for (int unsigned q = 0; q < NumQ; q++) begin
         filled_q[q] <= filled_left[q] || cq_add[q];
@@ -118,6 +123,13 @@ module hnv_cpl_list
           busy_q[q] <= 1'b1;
         end else if (cq_load[q]) begin
           busy_q[q] <= 1'b0;
+        end
+        if (cq_add[q]) begin
+          multi_q[q] <= filled_left[q];
+        end else if (cq_load[q]) begin
+          multi_q[q] <= load_more;
+        end else if (cq_remove[q]) begin
+          multi_q[q] <= 1'b0;
         end
       end
     end
@@ -195,6 +207,10 @@ module hnv_cpl_list
     a_filled_matches :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         filled_q[q] == (add_seq_q[q] != remove_seq_q[q]));
+
+    a_multi_matches :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !busy_q[q] |-> multi_q[q] == (add_seq_q[q] - remove_seq_q[q] > 1));
 
     a_busy_filled :
     assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q[q] |-> filled_q[q]);

@@ -243,7 +243,7 @@ module tb_cpl_engine
   int unsigned count_halt_meets_remove;
   int unsigned count_halt_meets_head;
   int unsigned count_fill_back_to_back;
-  int unsigned count_fill_consecutive;
+  int unsigned count_fill_fastest;
   longint last_issue[NumQ];
   int unsigned count_refused_full;
   int unsigned count_first_full;
@@ -522,25 +522,28 @@ module tb_cpl_engine
       // coincidences the directed tests must reach
       if (dut.r0_fire && dut.add_valid_q && dut.add_cq_q == dut.r0_cq && !dut.u_list.remove_more)
         count_add_meets_last++;
-      if (dut.r0_fire && cq_head_valid && int'(cq_head_event.qid) == int'(dut.r0_cq))
+      // a CQE issue is the cycle in which its tail and the room flag of its
+      // CQ are written
+      if (dut.tail_write && cq_head_valid && int'(cq_head_event.qid) == int'(dut.s1_cq_q))
         count_head_meets_remove++;
-      if (dut.r0_fire && head_valid_last && head_qid_last == int'(dut.r0_cq))
+      if (dut.tail_write && head_valid_last && head_qid_last == int'(dut.s1_cq_q))
         count_head_before_remove++;
       if (cq_head_valid && tail_write_last && tail_write_cq_last == int'(cq_head_event.qid))
         count_remove_before_head++;
-      if (cq_cfg_valid && dut.r0_fire) count_cfg_meets_remove++;
+      if (cq_cfg_valid && dut.tail_write) count_cfg_meets_remove++;
       if (cq_cfg_valid && cq_head_valid) count_cfg_meets_head++;
       if (cq_cfg_valid && dut.halt_write) count_cfg_meets_halt++;
-      if (dut.halt_write && dut.r0_fire && dut.halt_cq == dut.r0_cq) count_halt_meets_remove++;
+      if (dut.halt_write && dut.tail_write && dut.halt_cq == dut.s1_cq_q) count_halt_meets_remove++;
       if (dut.halt_write && cq_head_valid && int'(cq_head_event.qid) == int'(dut.halt_cq))
         count_halt_meets_head++;
       // an issue that fills its CQ within five cycles of the one before, the
-      // fastest one list is served unless an add meets its last removal
-      if (dut.tail_write && !dut.r0_room_after && cycle - last_issue[dut.r0_cq] <= 5) begin
+      // fastest one list is served unless an add meets its last removal, and
+      // two cycles after it, the fastest one CQ is served at all
+      if (dut.tail_write && !dut.s1_room_after && cycle - last_issue[dut.s1_cq_q] <= 5) begin
         count_fill_back_to_back++;
-        if (cycle - last_issue[dut.r0_cq] == 1) count_fill_consecutive++;
+        if (cycle - last_issue[dut.s1_cq_q] == 2) count_fill_fastest++;
       end
-      if (dut.tail_write) last_issue[dut.r0_cq] = cycle;
+      if (dut.tail_write) last_issue[dut.s1_cq_q] = cycle;
       if (dut.pick_valid && dut.list_ready[dut.r0_cq] && !dut.cq_room_q[dut.r0_cq])
         count_refused_full++;
       if (last_remove_q && dut.add_valid_q && int'(dut.add_cq_q) == last_remove_cq_q)
@@ -553,7 +556,7 @@ module tb_cpl_engine
       head_valid_last = cq_head_valid;
       head_qid_last = int'(cq_head_event.qid);
       tail_write_last = dut.tail_write;
-      tail_write_cq_last = int'(dut.r0_cq);
+      tail_write_cq_last = int'(dut.s1_cq_q);
 
       cpl_taken = cpl_valid && cpl_ready;
       b_taken = b_valid && b_ready;
@@ -1129,8 +1132,8 @@ module tb_cpl_engine
         queue_sizes(1, 7);
         host_rates(80, 80, 80);
         b_delay(1, 20);
-        b_error_rate = 30;
-        recycle_cqs(400);
+        b_error_rate = 100;
+        recycle_cqs(800);
         at_least("queue commands meeting an issue", count_cfg_meets_remove, 20);
         at_least("queue commands meeting a head event", count_cfg_meets_head, 20);
         at_least("queue commands meeting a halt", count_cfg_meets_halt, 1);
@@ -1149,7 +1152,7 @@ module tb_cpl_engine
         b_delay(1, 4);
         sweep_cpl_rate();
         at_least("issues filling the CQ within five cycles", count_fill_back_to_back, 50);
-        at_least("issues filling the CQ in consecutive cycles", count_fill_consecutive, 1);
+        at_least("issues filling the CQ two cycles after the one before", count_fill_fastest, 1);
         at_least("proposals refused on a full CQ", count_refused_full, 10);
       end
 
@@ -1286,8 +1289,8 @@ module tb_cpl_engine
              count_cfg_meets_remove, count_cfg_meets_head, count_cfg_meets_halt);
     $display("halt meeting an issue %0d, a head event %0d", count_halt_meets_remove,
              count_halt_meets_head);
-    $display("issues filling the CQ within five cycles %0d, consecutive %0d",
-             count_fill_back_to_back, count_fill_consecutive);
+    $display("issues filling the CQ within five cycles %0d, within two %0d",
+             count_fill_back_to_back, count_fill_fastest);
     $display("proposals dropped %0d, doorbells ahead of a B %0d, landed with a B outstanding %0d",
              count_dropped_pick, count_early_doorbell, count_land_b_outstanding);
     if (errors == 0) $display("TEST PASSED");
