@@ -243,8 +243,9 @@ The completion engine keeps, for each of the 129 CQs, a pending list of
 completed tags, the tail and phase of the CQEs it has issued, its own copy of
 the CQ head and size, a valid bit, a halted bit and a room flag. Each table is
 below 2,048 bits, so each is a flop array with one read multiplexer per
-reader. The readers are the issue stage (R0), the head doorbell event and
-the issued-tail read of the doorbell check.
+reader. S1 reads the tables of the CQ it issues, and the doorbell check reads
+the issued tail. R0 and the head doorbell event read only the room flag of
+their CQ.
 
 A completion is taken in one cycle and added to its CQ's list in the next. A
 two-stage round-robin picker proposes a CQ whose list has a head and whose
@@ -254,9 +255,9 @@ place for it. It removes the tag from the list and starts the entry RAM read.
 S1 reads the CQ's tables, gives the CQE its slot and phase, writes the new
 tail and the room flag and asks the queue state for the CQ base. S2 asks for
 the head of the entry's SQ (SQHD), and S3 and S4 add the slot offset to the
-64-bit base. The CQE then waits in a
-six-entry issue FIFO for the AW and W register, and its acknowledgement waits
-in the 64-entry CQE-B FIFO for the B.
+64-bit base. The CQE then waits in a six-entry issue FIFO for the AW and W
+register, and its acknowledgement waits in the 64-entry CQE-B FIFO for the
+B.
 
 .. table::
 
