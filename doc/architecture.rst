@@ -245,6 +245,212 @@ are listed below.
    Host port            One register slice on each of AR, R, AW, W and B.
    ===================  ==========================================================
 
+Queue state
+-----------
+
+The queue state keeps the configuration of every SQ and CQ, the SQ ring
+pointers with the doorbell checks (``hnv_queue_ptrs``) and the SQ non-empty
+flags. Each pointer table has one writer besides the create of its queue, and
+every reader reads it at one index. No port carries a pointer of every queue.
+
+.. table::
+
+   ===============  ======  ==============================  ==================================
+   Table            Bits    Written by                      Read by
+   ===============  ======  ==============================  ==================================
+   SQ tail          1,548   doorbell write stage, create    doorbell check, fetch stage,
+                                                            lookup
+   SQ fetch         1,548   fetch stage, create             fetch stage, lookup
+   pointer
+   SQ head          1,548   head stage, create              doorbell check, head stage,
+                                                            SQ head read (SQHD)
+   SQ size          1,548   create                          doorbell check, fetch and head
+                                                            stage (shared)
+   CQ head          1,548   doorbell write stage, create    doorbell check
+   CQ size          1,548   create                          doorbell check
+   Non-empty flag   129     doorbell write stage, fetch     arbiter, through the ready vector
+                            stage, create, reinit
+   ===============  ======  ==============================  ==================================
+
+The doorbell check reads the tables in its first stage, takes the ring
+distances in the second and writes the tail or CQ head in the third. For a CQ
+it reads the tail of issued CQEs from the completion engine in its first
+stage, and an accepted CQ head doorbell leaves as a head event (queue, new
+head, slots freed) to the completion engine and the CQ credit. The fetch
+stage is the only writer of the fetch pointer. It takes a fetch advance or a
+halt, one per cycle, reads the pointer, size and tail of its SQ a cycle ahead
+and writes in the next. A halt that meets an advance waits one cycle in a
+holding register, which is enough because the fetcher sends advances and
+halts at most every other cycle. A resume writes no pointer, because the halt
+left the fetch pointer at the head and no later read of the SQ moved it. The
+head stage shares the SQ size read with the fetch stage, and a head advance
+that meets a fetch advance waits one cycle in a holding register.
+
+The non-empty flag of an SQ is written by the stage that writes its tail or
+fetch pointer, in the same cycle. The fetch stage compares the new fetch
+pointer with the tail it read at its request, or with the doorbell's new tail
+when the doorbell writes the same SQ in that cycle. The doorbell needs no read
+of the fetch pointer. The fetch pointer always lies between the head and the
+tail, and an accepted tail stays short of the head, so the new tail differs
+from the fetch pointer exactly when the tail moved or the flag was already
+set. The doorbell therefore writes the old flag or a nonzero step, and gives
+way to the fetch stage's flag when both write one SQ in one cycle.
+Back-to-back writes each start from the other's result, since each reads the
+table or the flag after the other's write. An assertion per SQ checks that
+the flag equals a compare of the two tables in every cycle.
+
+The ready vector to the arbiter is the AND of flops: valid, not halted, not
+being deleted, controller enabled and not stopping, and non-empty. It is not
+registered again, so a tail doorbell makes its SQ ready three cycles after it
+enters the queue state. Because the halted and deleting bits stay out of the
+non-empty flag, a doorbell during a halt or a deletion updates the flag but
+the SQ stays out of the ready vector.
+
+The queue state sends one-cycle events without a ready: a CQ create or
+delete with its size, an SQ create, and a CQ head event. Reinit clears every
+copy in every unit instead of sending events, and an event registered in the
+cycle before the reinit pulse is dropped with it.
+
+SQ arbiter
+----------
+
+The arbiter picks from the ready vector in five stages and checks the
+candidate again in the grant register (see Pipelines). Its per-queue inputs
+are the ready vector, the per-SQ CQ credit flags, priority, burst and CQID,
+all flops. A granted SQ is masked until its fetch advance has reached the
+ready vector. The fetcher sends the advance in the cycle in which it takes
+grants again, the fetch stage writes the pointer and the flag one cycle
+later, and the ready vector shows it in the cycle after that, so the mask
+holds one cycle after the fetcher is free.
+
+The CQ credit (``hnv_cq_credit``) keeps for each I/O CQ a credit (entries
+minus one, less the slots reserved by grants and the CQEs the host has not
+released) and a credit flag, and for each SQ a copy of its CQ's flag.
+
+.. table::
+
+   =============================  =======================================================
+   Event                          Credit
+   =============================  =======================================================
+   CQ create, CQ delete           loaded with the size, cleared
+   Grant                          less the SQEs granted
+   CQ head event                  plus the slots freed
+   Read sized below its grant     plus the unused part, at the sizing
+   Grant cancelled by a deletion  plus the whole grant, at the sizing, which finds no SQE
+   or a halt
+   Dropped read                   plus its SQEs, as its last beat drains
+   =============================  =======================================================
+
+The grant, the head events and the returns have one port each, and the
+returns by SQ find their CQ in one cycle. Each port reads the credit of its
+own CQ and adds the deltas of every port naming the same CQ, so ports that
+meet write one sum. The credit flag is written with the credit. A size return
+and a drop return can arrive in one cycle, and the drop waits one cycle in a
+holding register. Neither comes twice in two cycles, so nothing else waits.
+An assertion per CQ checks that the credit plus what the unit has charged and
+not seen returned or released equals the CQ size.
+
+A CQ whose flag changed is queued, and one queued CQ per cycle is broadcast in
+round-robin order to every SQ, which compares it with its own CQID. A
+candidate refused for credit in the grant register broadcasts its CQ on a
+second port, so refusals never delay the queue, and an SQ create loads the
+SQ's flag from its CQ. The per-SQ flag therefore lags its CQ's flag by at
+most 130 cycles when every CQ changes at once. It only steers the pick. The
+grant register caps the grant at the credit it read for the candidate one
+cycle earlier, which only returns and head events can have raised since.
+
+The admin SQ is not gated by CQ credit. Its eight contexts bound what it
+holds, and an Asynchronous Event Request held by firmware must not keep the
+next admin command from being fetched on a two-entry admin CQ. The admin CQ
+therefore keeps no credit, and the credit unit ignores its creates and head
+events and the returns of the admin SQ.
+
+Completion engine
+-----------------
+
+The completion engine keeps, for each of the 129 CQs, a pending list of
+completed tags, the tail and phase of the CQEs it has issued, its own copy of
+the CQ head and size, a valid bit, a halted bit and a room flag. Each table is
+below 2,048 bits, so each is a flop array with one read multiplexer per
+reader. S1 reads the tables of the CQ it issues, and the doorbell check reads
+the issued tail. R0 and the head doorbell event read only the room flag of
+their CQ.
+
+A completion is taken in one cycle and added to its CQ's list in the next. A
+two-stage round-robin picker proposes a CQ whose list has a head and whose
+room flag is set. R0 takes the proposal when the list head is there, the
+room flag is still set, and the issue FIFO and the CQE-B FIFO each have a
+place for it. It removes the tag from the list and starts the entry RAM read.
+S1 reads the CQ's tables, gives the CQE its slot and phase, writes the new
+tail and the room flag and asks the queue state for the CQ base. S2 asks for
+the head of the entry's SQ (SQHD), and S3 and S4 add the slot offset to the
+64-bit base. The CQE then waits in a six-entry issue FIFO for the AW and W
+register, and its acknowledgement waits in the 64-entry CQE-B FIFO for the
+B.
+
+.. table::
+
+   ==================  ===========  ==============================================
+   Table               Bits         Written by
+   ==================  ===========  ==============================================
+   Valid, halted       2 x 129      create and delete, CQE write error, reinit
+   Room flag           129          every write to the CQ tables below
+   Head copy           1,548        CQ head doorbell event, create
+   Size copy           1,548        create
+   Tail and phase      1,677        CQE issue, create
+   List head and tail  2 x 1,290    completion add, removal, link read
+   List flags          3 x 129      completion add, removal, link read
+   ==================  ===========  ==============================================
+
+Room flag
+~~~~~~~~~
+
+The room flag of a CQ is set while the slot after the issued tail is free by
+the head copy, or while the CQ is halted or deleted, because such a list
+drains without a slot. Every writer of the tables writes the flag of its CQ in
+the same cycle:
+
+* a CQE issue, from the slot after the new tail and the head copy, with a head
+  event of the same CQ in that cycle forwarded,
+* a head doorbell event, which sets it when the head moves, because the
+  doorbell check keeps the new head between the old head and the issued
+  tail,
+* a create, which starts the CQ with head and tail at 0,
+* a delete and a halt, which set it.
+
+When two writes meet on one CQ, a create or delete wins over a halt, a halt
+over an issue, and an issue over a head event alone. The flag therefore equals
+a fresh compare of the tables in every cycle, and an assertion per CQ checks
+exactly that. Reset and reinit leave every CQ deleted, with its flag set.
+
+R0 reads only the list's ready bit and the room flag of its CQ, which keeps
+the wide table read and the ring arithmetic off the path from the picker. R0
+does not take the CQ whose issue is in S1 in the same cycle, so a CQ is
+issued at most every second cycle, each issue reads the tail that the one
+before wrote, and the flag that R0 reads is current for its CQ. The picker's
+request vector is two cycles old, so a proposal can name a CQ that has filled
+since. R0 refuses it, the tag stays at the head of its list and the picker
+goes on to other CQs. A full CQ therefore holds only its own list, which
+matters for the admin CQ, the only CQ that can hold more completions than
+free slots. The one input R0 does not see is a head event in its own cycle,
+so a CQE can wait one more proposal but never takes a slot that the host has
+not released. A CQ halted or deleted between R0 and S1 is seen in S1, and its
+CQE is dropped there.
+
+Pending lists
+~~~~~~~~~~~~~
+
+Each list keeps its head tag, its tail tag and a filled, a busy and a multi
+bit, and the links sit in a 1,024-entry RAM indexed by tag. The multi bit
+marks two entries or more. An add sets it on a list that keeps an entry, and
+it is recomputed when a new head arrives from the link RAM, as the new head
+differing from the tail, because tags are unique. Only a removal from a list
+with the multi bit reads the link. The new head arrives two cycles later,
+and the CQ is not offered while that read is in flight. With the two picker
+stages, one list gives up at most one entry in five cycles, except that an
+add that meets the removal of the last entry becomes the new head and can be
+issued two cycles later.
+
 RAMs
 ----
 
@@ -275,35 +481,19 @@ has not written since reset.
    Routed-command FIFO           32 x 530       ``hnv_fifo_ram``  12 fakeregfile_32x46
    Completion entries            1,024 x 73     ``hnv_ram_1r1w``  8 x 2 fakeregfile_128x64
    Pending-list links            1,024 x 10     ``hnv_ram_1r1w``  8 fakeregfile_128x64
-   SQ base address               129 x 52       ``hnv_ram_sp``    3 x 2 fakeram7_64x28
+   SQ base address and size      129 x 64       ``hnv_ram_sp``    2 fakeram7_256x32
    CQ base, vector and IEN       129 x 61       ``hnv_ram_sp``    2 fakeram7_256x32
    Host read request table       64 x 51        ``hnv_ram_1r1w``  1 fakeregfile_64x64
    ============================  =============  ================  ========================
 
-The per-queue tables of the queue state stay in flops. Each is below the
-2,048 bits above which we put a table behind a wrapper, and each has a reader
-that a two-cycle RAM read cannot serve.
+The per-queue tables of the queue state, the CQ credit and the completion
+engine stay in flops with one read multiplexer per reader. Each is below the
+2,048 bits above which we put a table read at one index behind a wrapper. The
+SQ CQID, priority and burst (1,032 + 645 bits) are read per SQ in parallel by
+the arbiter and the credit broadcast, so they are flops too.
 
-.. table::
-
-   ========================  ===========  ==================================================
-   Table                     Bits         Kept in flops because
-   ========================  ===========  ==================================================
-   SQ tail, fetch pointer    2 x 1,548    compared per SQ in every cycle for the ready
-                                          vector, and read by the doorbell check and the
-                                          fetch advance one cycle after their request
-   SQ head                   1,548        read by the doorbell check and the head advance
-                                          one cycle after their request
-   SQ size                   1,548        read by the doorbell check and both advance
-                                          pipelines one cycle after their request
-   CQ head, CQ size          2 x 1,548    read per CQ in parallel by the completion
-                                          engine's full check and by the CQ credit
-   SQ CQID, priority, burst  1,032 + 645  read per SQ in parallel by the arbiter and the
-                                          CQ credit broadcast
-   ========================  ===========  ==================================================
-
-The four SQ fields reach a macro only as one word. That word would need one
-write port for the doorbell, the fetch advance, the head advance and the halt,
+The four SQ pointer fields reach a macro only as one word. That word would
+need one write port for the doorbell, the fetch stage and the head stage,
 which update different queues in the same cycle and cannot be held back,
 because none of their inputs has a ready. Kept apart, each field stays below
 the 4,096 bits at which the wrapper places a macro, so a wrapper would still
@@ -370,9 +560,8 @@ These rules are what keeps data safe behind a root complex that reorders.
 * A CQ slot is written only if it is free by the CQ head the host last wrote.
   One slot always stays empty.
 * The phase tag flips each time the CQ tail wraps. The completion engine alone
-  reads and writes CQ tail and phase, with a bypass for back-to-back
-  completions to one CQ. It exports the tail of CQEs it has issued, and the CQ
-  head doorbell is checked against that tail.
+  reads and writes CQ tail and phase. The doorbell check reads the tail of
+  CQEs it has issued, and the CQ head doorbell is checked against that tail.
 * The pending lists (links and each CQ's head and tail) belong to the
   completion engine. Adds and removals pass one pipeline that is serialized
   per CQ. An add that meets the removal of the last entry makes the added tag
@@ -395,19 +584,9 @@ by a command that has not started.
 * Contexts and staging slots are taken at the grant, before the SQE read
   issues. Eight of each are kept for the admin queue and 16 for the urgent
   class.
-* Each grant reserves one slot of the SQ's CQ per SQE, so a CQ that the host
-  does not service holds at most its own size in contexts. The arbiter keeps
-  a credit per CQ (entries minus one, less the reserved slots and the CQEs
-  the host has not released). A CQ head doorbell adds to it through one
-  port, the unused part of a grant and the SQEs of a dropped read through a
-  second, and the grant subtracts through a third. Ports that meet on one CQ
-  are summed, so the credit stays exact.
-* SQ eligibility does not look up each SQ's CQ. Each SQ keeps a credit flag,
-  and a CQ whose credit turns zero or nonzero is broadcast, one per cycle, to
-  every SQ, which compares it with its own CQID. The flag is only a hint. The
-  grant register checks the candidate's credit itself, and a candidate
-  refused for credit broadcasts its CQ at once. An SQ that is not ready keeps
-  its flag set, so an SQ created on another CQ starts eligible.
+* Each grant of an I/O SQ reserves one slot of the SQ's CQ per SQE, so a CQ
+  that the host does not service holds at most its own size in contexts (see
+  SQ arbiter for the credit and its flags). The admin SQ takes no slot.
 * SQE reads are reserved as well. At most eight are outstanding, the normal
   classes use at most six and normal plus urgent at most seven. An admin or
   urgent fetch does not wait behind a host round trip of normal reads.

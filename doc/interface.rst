@@ -907,6 +907,131 @@ number of reads in the window counted in that class (or block), and W is the
                              same error scaled by 2^burst.
    ========================  ==================================================================
 
+Queue status flags
+------------------
+
+The SQ non-empty flags and the CQ credit flags are written by the events that
+change the pointers and credits they stand for. The rules below hold at the
+internal ports of the queue state and the arbiter and are what the unit
+testbenches check. Cycle n is the cycle in which an input is valid at the
+unit. A change is visible from the first cycle in which the output shows it.
+
+The queue state takes a doorbell, a fetch advance, a head advance and a halt
+at most every other cycle each, as the register target and the fetcher send
+them.
+
+.. table::
+
+   =========================  ====================  ==============================================
+   Rule                       Value                 Derivation
+   =========================  ====================  ==============================================
+   Pointer write to its       0 cycles              The stage that writes a tail or fetch pointer
+   non-empty flag                                   writes the flag at the same clock edge, with
+                                                    the other pointer's write of that cycle
+                                                    forwarded.
+   Non-empty flag to the      0 cycles              The ready vector is an AND of flops (valid,
+   ready vector                                     not halted, not being deleted, enabled, not
+                                                    stopping, non-empty).
+   Tail doorbell to ready     visible in n + 3      Queue select in n, ring distances in n + 1,
+                                                    compare and write in n + 2.
+   Fetch advance to ready     visible in n + 2      The fetch stage reads in n and writes in
+                                                    n + 1.
+   Halt to ready              visible in n + 2,     A halt that meets a fetch advance waits one
+                              or n + 3              cycle behind it.
+   SQ create, delete,         visible 1 cycle       A command is applied in the cycle after its
+   resume                     after it takes        handshake unless a lookup or the event queue
+                              effect                holds it. A resume takes effect when every
+                                                    read issued before the halt has returned.
+   Arbiter settle after a     1 cycle               The fetcher sends the fetch advance in the
+   grant                                            cycle in which it takes grants again. The
+                                                    arbiter masks the SQ from the next cycle, for
+                                                    the fetch stage (1) plus the flag (0) and the
+                                                    ready vector (0).
+   CQ head event              valid in n + 3 for a  Written by the doorbell's compare-and-write
+                              doorbell in n         stage and registered once.
+   CQ create and delete, SQ   valid 1 cycle after   Registered once.
+   create events              the command is
+                              applied
+   CQ credit and credit flag  written in the cycle  A size or drop return finds its CQ in one
+                              of a grant or a head  cycle, so it is written in n + 1, or n + 2
+                              event, n + 1 for a    when a size return arrives in the same cycle.
+                              return
+   SQ credit flag             at most 130 cycles    One changed CQ is broadcast per cycle in
+                              after its CQ flag     round-robin order, so at most 128 others go
+                                                    first, and the broadcast is registered once.
+                                                    A CQ head doorbell therefore reaches the SQ
+                                                    flags at most 134 cycles after it enters the
+                                                    queue state. An SQ create loads its flag at
+                                                    once.
+   SQ head read (SQHD)        answer in n + 1       Registered, counting every head advance
+                                                    written up to and including cycle n. A head
+                                                    advance is written in the cycle after it
+                                                    arrives, or a cycle later when it meets a
+                                                    fetch advance, whose stage shares the SQ
+                                                    size read.
+   Issued CQ tail read        asked in n, used in   The doorbell check asks in its queue select
+                              n + 1                 cycle.
+   =========================  ====================  ==============================================
+
+The admin SQ takes no CQ credit and the admin CQ keeps none. Reinit clears
+every flag, credit and copy in the cycle of the pulse, and an event
+registered in the cycle before the pulse is not sent.
+
+Completion engine
+-----------------
+
+The completion engine takes CQ creates, CQ deletes and CQ head doorbell
+events from the queue state as one-cycle events without a ready, and it
+answers the doorbell check's read of the issued CQ tail. It asks the queue
+state for a CQ's base, vector and IEN and for an SQ head. The rules below hold
+at these internal ports and are what the unit testbench checks. Cycle t is the
+cycle in which an event or a request is valid at the engine, or the cycle in
+which the engine issues a CQE, that is, gives it its slot and moves the tail.
+
+Each CQ has a room flag, set while the slot after the issued tail is free by
+the last head doorbell event, or while the CQ is halted or deleted. A CQE is
+issued in cycle t only while the flag of its CQ is set in cycle t, so the slot
+after its own is free by the head as it stood at the start of cycle t. A head
+event of cycle t counts from cycle t + 1. When the flag is clear the CQE is
+held at the head of its CQ's list and other CQs go on. Two CQEs of one CQ are
+issued at least two cycles apart. A halted or deleted CQ
+drains its list without a slot and without a CQE write.
+
+.. table::
+
+   ======================  =====================  ===============================================
+   Rule                    Value                  Derivation
+   ======================  =====================  ===============================================
+   Room flag after a CQE   1 cycle                Each of these writes its table and the flag of
+   issue, head doorbell                           its CQ at the end of cycle t, so the flag shows
+   event, create, delete                          it from cycle t + 1. Writes that meet on one CQ
+   or CQE write error                             are combined in the same cycle.
+   Issued CQ tail read     answer in cycle t + 1  The CQ number is registered in cycle t and the
+                                                  tail table is read in cycle t + 1, so the answer
+                                                  counts every CQE issued up to and including
+                                                  cycle t.
+   SQ head read (SQHD)     asked in cycle t + 1   The SQID comes from the entry RAM read started
+                           for a CQE issued in t  one cycle before the issue. The queue state
+                                                  answers in cycle t + 2 with the head after every
+                                                  advance up to and including cycle t + 1.
+   CQ lookup               answer in the second   Asked in cycle t and used in cycle t + 2. An
+                           cycle after the        assertion checks that the answer is there.
+                           request
+   CQE done and credit     1 cycle after the B    The B handshake is registered once before it
+                           handshake              reaches the context table and the coalescer.
+   Last CQE AW after a     starts no later than   The AW and W register loads only in a cycle
+   stop                    the first cycle with   without stop, so a CQE loaded in the cycle
+                           stop                   before raises the last new AW.
+   Last CQE AW of a        starts no later than   The halted bit is set at the end of the B cycle
+   halted CQ               1 cycle after the B    and drops the CQ's CQEs from the issue FIFO
+                           that halts it          from then on. A CQE loaded in the B cycle raises
+                                                  its AW in the next one.
+   ======================  =====================  ===============================================
+
+Reinit deletes every CQ, sets every room flag and empties every list without
+an event. The controller enable that follows creates the admin CQ with an
+event like any other create.
+
 Requests that meet
 ------------------
 
@@ -919,11 +1044,23 @@ Requests that meet
                                checked against the pointers left by the previous one.
    SQ tail doorbell and an     The fetcher sizes its read from the tail it reads two cycles
    SQE fetch of that SQ        after its lookup. A later doorbell leaves the SQ ready and a
-                               later grant fetches it. The overrun check uses the head, which
-                               passes a slot only when its SQE data has arrived.
-   CQ head doorbell and a CQE  The head is checked against the tail of CQEs issued when the
-   write to that CQ            doorbell is checked. A CQE is written only into a slot that is
-                               free by the head after all earlier doorbells.
+                               later grant fetches it. When the doorbell's write and the fetch
+                               advance's write meet on the SQ, in one cycle or in consecutive
+                               cycles, the non-empty flag ends as a compare of the two new
+                               pointers. The overrun check uses the head, which passes a slot
+                               only when its SQE data has arrived.
+   CQ head doorbell and a CQE  The head is checked against the tail of CQEs issued up to and
+   write to that CQ            including the cycle in which the doorbell enters the queue
+                               state. A CQE is written only into a slot that is free by the
+                               head after all earlier doorbells.
+   CQ head doorbell and a      A doorbell checked before the delete is applied is taken, and
+   delete of that CQ           its head event reaches the completion engine and the CQ credit
+                               after the delete event, so both ignore it. A create of the same
+                               CQ comes at least one cycle after that head event.
+   SQE read error and a grant  The fetch advance of the grant and the halt are written in
+   of the same SQ              order, so the fetch pointer ends at the failed read's first
+                               slot. The read of the grant is dropped like every later read of
+                               the SQ.
    Two completions to one CQ   The completion pipeline serializes them. Their order in the CQ
                                is free, each takes a slot of its own, and the phase tag flips at
                                each wrap.

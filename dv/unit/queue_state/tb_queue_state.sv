@@ -61,6 +61,10 @@ module tb_queue_state;
   int resumes;
   int deletes;
   int last_doorbell;
+  int last_handshake;
+  int last_adv;
+  int last_halt;
+  int last_head;
   hnv_ctrl_t ctrl_before;
 
   // DUT PORTS
@@ -93,14 +97,18 @@ module tb_queue_state;
   logic [NumQueuesMax-1:0] sq_deleting;
   logic [NumQueuesMax-1:0] sq_idle;
   logic [NumQueuesMax-1:0][QidW-1:0] sq_cqid;
-  logic [NumQueuesMax-1:0][QPtrW-1:0] sq_head;
-  logic [NumQueuesMax-1:0] cq_valid;
-  logic [NumQueuesMax-1:0][QPtrW-1:0] cq_size;
-  logic [NumQueuesMax-1:0][QPtrW-1:0] cq_head;
-  logic [NumQueuesMax-1:0][QPtrW-1:0] cq_tail;
-  logic cq_free_valid;
-  logic [QidW-1:0] cq_free_qid;
-  logic [QPtrW-1:0] cq_free_count;
+  logic sq_create_valid;
+  logic [QidW-1:0] sq_create_qid;
+  logic cq_cfg_valid;
+  hnv_cq_cfg_t cq_cfg;
+  logic cq_head_valid;
+  hnv_cq_head_t cq_head;
+  logic cq_tail_rd_valid;
+  logic [QidW-1:0] cq_tail_rd_qid;
+  logic [QPtrW-1:0] cq_tail_rd;
+  logic sq_head_rd_valid;
+  logic [QidW-1:0] sq_head_rd_qid;
+  logic [QPtrW-1:0] sq_head_rd;
   logic cq_lookup_valid;
   logic [QidW-1:0] cq_lookup_qid;
   logic cq_info_valid;
@@ -141,15 +149,19 @@ module tb_queue_state;
       .sq_drop_busy_i    (sq_drop_busy),
       .sq_deleting_o     (sq_deleting),
       .sq_idle_i         (sq_idle),
+      .sq_create_valid_o (sq_create_valid),
+      .sq_create_qid_o   (sq_create_qid),
       .sq_cqid_o         (sq_cqid),
-      .sq_head_o         (sq_head),
-      .cq_valid_o        (cq_valid),
-      .cq_size_o         (cq_size),
+      .cq_cfg_valid_o    (cq_cfg_valid),
+      .cq_cfg_o          (cq_cfg),
+      .cq_head_valid_o   (cq_head_valid),
       .cq_head_o         (cq_head),
-      .cq_free_valid_o   (cq_free_valid),
-      .cq_free_qid_o     (cq_free_qid),
-      .cq_free_count_o   (cq_free_count),
-      .cq_tail_i         (cq_tail),
+      .cq_tail_rd_valid_o(cq_tail_rd_valid),
+      .cq_tail_rd_qid_o  (cq_tail_rd_qid),
+      .cq_tail_rd_i      (cq_tail_rd),
+      .sq_head_rd_valid_i(sq_head_rd_valid),
+      .sq_head_rd_qid_i  (sq_head_rd_qid),
+      .sq_head_rd_o      (sq_head_rd),
       .cq_lookup_valid_i (cq_lookup_valid),
       .cq_lookup_qid_i   (cq_lookup_qid),
       .cq_info_valid_o   (cq_info_valid),
@@ -212,6 +224,9 @@ module tb_queue_state;
       delete_cycle[q] = 0;
     end
     free_expected.delete();
+    cfg_expected.delete();
+    sq_create_expected.delete();
+    head_reads.delete();
   endfunction
 
   // DRIVEN INPUTS
@@ -222,8 +237,12 @@ module tb_queue_state;
     for (int q = 0; q < NumQueuesMax; q++) begin
       sq_drop_busy[q] = q < NumQueues && cycle < drop_until[q];
       sq_idle[q] = q >= NumQueues || (cycle >= idle_from[q] && reads[q].size() == 0);
-      cq_tail[q] = q < NumQueues ? QPtrW'(cq[q].tail) : '0;
     end
+  end
+
+  // Completion engine: the issued CQ tail of the requested CQ, one cycle later
+  always @(posedge clk) begin
+    if (cq_tail_rd_valid) cq_tail_rd <= QPtrW'(cq[int'(cq_tail_rd_qid)].tail);
   end
 
   // EXPECTED LOOKUP ANSWERS
@@ -241,8 +260,21 @@ module tb_queue_state;
   typedef struct {
     int due;
     int qid;
-    int count;
+    int head;
+    int freed;
   } free_expect_t;
+
+  typedef struct {
+    int due;
+    int qid;
+    int head;
+  } head_read_t;
+
+  hnv_cq_cfg_t cfg_expected[$];
+  int sq_create_expected[$];
+  head_read_t head_reads[$];
+  int cfg_checked;
+  int head_reads_checked;
 
   sq_expect_t sq_expected[$];
   cq_expect_t cq_expected[$];
@@ -298,27 +330,72 @@ module tb_queue_state;
         void'(cq_expected.pop_front());
       end
 
-      // CQ slots released by head doorbells, three cycles after the write
-      if (cq_free_valid) begin
+      // CQ head events, one per accepted head doorbell, three cycles after it
+      if (cq_head_valid) begin
         if (free_expected.size() == 0 || free_expected[0].due != cycle) begin
-          fail($sformatf("unexpected CQ %0d head advance of %0d", cq_free_qid, cq_free_count));
+          fail($sformatf("unexpected CQ %0d head event of %0d", cq_head.qid, cq_head.freed));
         end else begin
-          if (32'(cq_free_qid) != free_expected[0].qid ||
-              32'(cq_free_count) != free_expected[0].count) begin
+          if (32'(cq_head.qid) != free_expected[0].qid ||
+              32'(cq_head.head) != free_expected[0].head ||
+              32'(cq_head.freed) != free_expected[0].freed) begin
             fail($sformatf(
-                 "CQ head advance %0d by %0d, expected %0d by %0d",
-                 cq_free_qid,
-                 cq_free_count,
+                 "CQ head event %0d head %0d freed %0d, expected %0d head %0d freed %0d",
+                 cq_head.qid,
+                 cq_head.head,
+                 cq_head.freed,
                  free_expected[0].qid,
-                 free_expected[0].count
+                 free_expected[0].head,
+                 free_expected[0].freed
                  ));
           end
           frees_checked++;
           void'(free_expected.pop_front());
         end
       end else if (free_expected.size() != 0 && free_expected[0].due <= cycle) begin
-        fail($sformatf("CQ %0d head advance missing", free_expected[0].qid));
+        fail($sformatf("CQ %0d head event missing", free_expected[0].qid));
         void'(free_expected.pop_front());
+      end
+
+      // CQ create and delete events and SQ create events, in command order
+      if (cq_cfg_valid) begin
+        if (cfg_expected.size() == 0) begin
+          fail($sformatf("unexpected CQ %0d configuration event", cq_cfg.qid));
+        end else begin
+          if (cq_cfg != cfg_expected[0]) begin
+            fail($sformatf(
+                 "CQ event %0d create %0d size %0d, expected %0d %0d %0d",
+                 cq_cfg.qid,
+                 cq_cfg.create,
+                 cq_cfg.size,
+                 cfg_expected[0].qid,
+                 cfg_expected[0].create,
+                 cfg_expected[0].size
+                 ));
+          end
+          cfg_checked++;
+          void'(cfg_expected.pop_front());
+        end
+      end
+      if (sq_create_valid) begin
+        if (sq_create_expected.size() == 0 || sq_create_expected[0] != int'(sq_create_qid)) begin
+          fail($sformatf("unexpected SQ %0d create event", sq_create_qid));
+        end else begin
+          void'(sq_create_expected.pop_front());
+        end
+      end
+
+      // SQ head reads, answered in the next cycle
+      if (head_reads.size() != 0 && head_reads[0].due == cycle) begin
+        if (32'(sq_head_rd) != head_reads[0].head) begin
+          fail($sformatf(
+               "SQ %0d head read %0d, expected %0d",
+               head_reads[0].qid,
+               sq_head_rd,
+               head_reads[0].head
+               ));
+        end
+        head_reads_checked++;
+        void'(head_reads.pop_front());
       end
 
       // Events, matched in any order against the expected list
@@ -342,28 +419,20 @@ module tb_queue_state;
       for (int q = 0; q < NumQueues; q++) begin
         if (quiet(q)) begin
           bit ready;
-          // sq_ready_o is registered, so it follows ctrl_i one cycle late.
-          ready = sq[q].valid && !sq[q].halted && !sq[q].deleting && ctrl_before.enabled &&
-              !ctrl_before.stop && sq[q].tail != sq[q].fetch;
+          ready = sq[q].valid && !sq[q].halted && !sq[q].deleting && ctrl.enabled &&
+              !ctrl.stop && sq[q].tail != sq[q].fetch;
           if (sq_ready[q] !== ready) fail($sformatf("sq_ready_o[%0d] is %0d", q, sq_ready[q]));
           if (sq_deleting[q] !== 1'b0) fail($sformatf("sq_deleting_o[%0d] set", q));
           if (sq[q].valid) begin
-            if (32'(sq_head[q]) != sq[q].head) fail($sformatf("sq_head_o[%0d]", q));
             if (sq_prio[q] !== sq[q].prio || 32'(sq_burst[q]) != sq[q].burst ||
                 32'(sq_cqid[q]) != sq[q].cqid) begin
               fail($sformatf("SQ %0d configuration outputs", q));
             end
           end
         end
-        if (cycle >= cq_busy_until[q]) begin
-          if (cq_valid[q] !== cq[q].valid) fail($sformatf("cq_valid_o[%0d]", q));
-          if (cq[q].valid && (32'(cq_size[q]) != cq[q].size || 32'(cq_head[q]) != cq[q].head)) begin
-            fail($sformatf("CQ %0d size or head output", q));
-          end
-        end
       end
       for (int q = NumQueues; q < NumQueuesMax; q++) begin
-        if (sq_ready[q] || cq_valid[q]) fail("output of a queue beyond the configuration");
+        if (sq_ready[q]) fail("output of a queue beyond the configuration");
       end
       ctrl_before = ctrl;
     end else if (cycle > 1) begin
@@ -451,6 +520,7 @@ module tb_queue_state;
   function automatic void apply_command(input hnv_queue_cmd_t command);
     int q;
     q = int'(command.qid);
+    last_handshake = cycle;
     touch(q);
     cq_busy_until[q] = cycle + QuietCycles + 4;
     busy_until[q] = cycle + QuietCycles + 4;
@@ -471,8 +541,10 @@ module tb_queue_state;
             base: {command.base[63:12], 12'd0}
         };
         reads[q].delete();
+        sq_create_expected.push_back(q);
       end
       QopCreateCq: begin
+        cfg_expected.push_back('{qid: QidW'(q), create: 1'b1, size: command.size});
         cq[q] = '{
             valid: 1,
             size: int'(command.size),
@@ -491,6 +563,7 @@ module tb_queue_state;
       QopDeleteCq: begin
         cq[q].valid = 0;
         expected_events.push_back(make_event(EvtCqDeleted, q));
+        cfg_expected.push_back('{qid: QidW'(q), create: 1'b0, size: command.size});
       end
       QopResumeSq: begin
         if (!sq[q].deleting) sq[q].resuming = 1;
@@ -586,10 +659,8 @@ module tb_queue_state;
         doorbell_errors++;
       end else begin
         if (value < cq[q].head) wraps++;
-        if (value != cq[q].head) begin
-          free_expected.push_back('{due: cycle + 3, qid: q, count: ring(value - cq[q].head, size)
-                                  });
-        end
+        free_expected.push_back('{due: cycle + 3, qid: q, head: value,
+                                freed: ring(value - cq[q].head, size)});
         cq[q].head = value;
       end
     end
@@ -609,6 +680,7 @@ module tb_queue_state;
     sq_halt_valid = 1'b0;
     sq_lookup_valid = 1'b0;
     cq_lookup_valid = 1'b0;
+    sq_head_rd_valid = 1'b0;
     evt_ready = $urandom_range(0, 3) != 0;
 
     // Doorbell, at most one every other cycle as the register file sends them
@@ -646,9 +718,10 @@ module tb_queue_state;
       end
     end
 
-    // Fetcher: issue, complete or fail a read
+    // Fetcher: issue, complete or fail a read. Its fetch advances and its
+    // halts each come at most every other cycle.
     q = pick_queue();
-    if (cycle >= busy_until[q] && sq[q].valid && !sq[q].halted && !sq[q].deleting &&
+    if (cycle > last_adv + 1 && cycle >= busy_until[q] && sq[q].valid && !sq[q].halted && !sq[q].deleting &&
         ctrl.enabled && !ctrl.stop) begin
       int available;
       available = ring(sq[q].tail - sq[q].fetch, sq[q].size);
@@ -658,6 +731,7 @@ module tb_queue_state;
         fetch_adv_valid = 1'b1;
         fetch_adv.qid = QidW'(q);
         fetch_adv.count = SqeBurstW'(count);
+        last_adv = cycle;
         reads[q].push_back('{slot: sq[q].fetch, count: count});
         sq[q].fetch = ring(sq[q].fetch + count, sq[q].size);
         touch(q);
@@ -665,22 +739,26 @@ module tb_queue_state;
     end
     // A stale advance for a halted SQ is dropped.
     q = pick_queue();
-    if (!fetch_adv_valid && sq[q].valid && sq[q].halted && !sq[q].deleting && !sq[q].resuming && $urandom_range(
+    if (!fetch_adv_valid && cycle > last_adv + 1 && sq[q].valid && sq[q].halted && !sq[q].deleting && !sq[q].resuming && $urandom_range(
             0, 7
         ) == 0) begin
       fetch_adv_valid = 1'b1;
-      fetch_adv.qid   = QidW'(q);
+      fetch_adv.qid = QidW'(q);
       fetch_adv.count = SqeBurstW'($urandom_range(1, 8));
+      last_adv = cycle;
       touch(q);
     end
     q = pick_queue();
-    if (cycle >= busy_until[q] && reads[q].size() != 0 && !sq[q].halted) begin
+    if (cycle >= busy_until[q] && reads[q].size() != 0 && !sq[q].halted && cycle > last_head + 1)
+    begin
       read_t oldest;
+      last_head = cycle;
       oldest = reads[q].pop_front();
-      if ($urandom_range(0, 15) == 0) begin
+      if ($urandom_range(0, 15) == 0 && cycle > last_halt + 1) begin
+        last_halt = cycle;
         sq_halt_valid = 1'b1;
-        sq_halt.qid   = QidW'(q);
-        sq_halt.slot  = QPtrW'(oldest.slot);
+        sq_halt.qid = QidW'(q);
+        sq_halt.slot = QPtrW'(oldest.slot);
         if (oldest.slot != sq[q].head) fail("testbench read order");
         sq[q].halted = 1;
         sq[q].fetch  = oldest.slot;
@@ -728,6 +806,14 @@ module tb_queue_state;
       end
       busy_until[q] = cycle + 3;
     end
+    // SQ head read of the completion engine
+    q = pick_queue();
+    if ($urandom_range(0, 2) == 0 && quiet(q) && sq[q].valid) begin
+      sq_head_rd_valid = 1'b1;
+      sq_head_rd_qid   = QidW'(q);
+      head_reads.push_back('{due: cycle + 1, qid: q, head: sq[q].head});
+    end
+
     q = pick_queue();
     if ($urandom_range(0, 3) == 0 && cycle >= cq_busy_until[q] && cq[q].valid) begin
       cq_expect_t expect_value;
@@ -750,6 +836,7 @@ module tb_queue_state;
     sq_halt_valid = 1'b0;
     sq_lookup_valid = 1'b0;
     cq_lookup_valid = 1'b0;
+    sq_head_rd_valid = 1'b0;
   endtask
 
   // Queue commands run beside the random traffic.
@@ -879,6 +966,355 @@ module tb_queue_state;
     end
   endtask
 
+  // EXACT FLAG TIMELINE
+  // The collision tests record each change of an SQ with the first cycle in
+  // which the interface specification makes it visible on sq_ready_o, and
+  // check sq_ready_o of those SQs in every cycle. Cycle n is the cycle in
+  // which an input is driven.
+  localparam int DoorbellVisible = 3;  // tail doorbell
+  localparam int FetchVisible = 2;  // fetch advance or halt
+  localparam int HeldHaltVisible = 3;  // halt that meets a fetch advance
+  localparam int CommandVisible = 2;  // queue command handshake
+
+  typedef enum int {
+    FieldTail,
+    FieldFetch,
+    FieldValid,
+    FieldHalted,
+    FieldDeleting
+  } field_e;
+
+  typedef struct {
+    int at;
+    int value;
+  } stamp_t;
+
+  stamp_t timeline[NumQueues][5][$];
+  bit exact[NumQueues];
+  int exact_checks;
+  int scenarios;
+
+  function automatic void stamp(input int q, input field_e field, input int at, input int value);
+    timeline[q][field].push_back('{at: at, value: value});
+  endfunction
+
+  function automatic int value_at(input int q, input field_e field, input int at);
+    int best;
+    int value;
+    best  = -1;
+    value = 0;
+    foreach (timeline[q][field][i]) begin
+      if (timeline[q][field][i].at <= at && timeline[q][field][i].at >= best) begin
+        best  = timeline[q][field][i].at;
+        value = timeline[q][field][i].value;
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic int last_value(input int q, input field_e field);
+    return value_at(q, field, 1 << 30);
+  endfunction
+
+  function automatic bit ready_at(input int q, input int at);
+    return value_at(q, FieldValid, at) != 0 && value_at(q, FieldHalted, at) == 0 &&
+        value_at(q, FieldDeleting, at) == 0 && ctrl.enabled && !ctrl.stop &&
+        value_at(q, FieldTail, at) != value_at(q, FieldFetch, at);
+  endfunction
+
+  // Start exact checks of an SQ from the model state
+  function automatic void exact_start(input int q);
+    for (int f = 0; f < 5; f++) timeline[q][f].delete();
+    stamp(q, FieldTail, 0, sq[q].tail);
+    stamp(q, FieldFetch, 0, sq[q].fetch);
+    stamp(q, FieldValid, 0, int'(sq[q].valid));
+    stamp(q, FieldHalted, 0, int'(sq[q].halted));
+    stamp(q, FieldDeleting, 0, int'(sq[q].deleting));
+    exact[q] = 1;
+  endfunction
+
+  always begin
+    @(negedge clk);
+    #4;
+    if (rst_n) begin
+      for (int q = 0; q < NumQueues; q++) begin
+        if (exact[q]) begin
+          if (sq_ready[q] !== ready_at(q, cycle)) begin
+            fail($sformatf(
+                 "sq_ready_o[%0d] is %0d, expected %0d (tail %0d fetch %0d halted %0d)",
+                 q,
+                 sq_ready[q],
+                 ready_at(
+                     q, cycle
+                 ),
+                 value_at(
+                     q, FieldTail, cycle
+                 ),
+                 value_at(
+                     q, FieldFetch, cycle
+                 ),
+                 value_at(
+                     q, FieldHalted, cycle
+                 )
+                 ));
+          end
+          exact_checks++;
+        end
+      end
+    end
+  end
+
+  // Inputs of one cycle, driven at its falling edge
+  task automatic idle_inputs();
+    db_valid = 1'b0;
+    fetch_adv_valid = 1'b0;
+    head_adv_valid = 1'b0;
+    sq_halt_valid = 1'b0;
+    sq_lookup_valid = 1'b0;
+    cq_lookup_valid = 1'b0;
+    sq_head_rd_valid = 1'b0;
+  endtask
+
+  task automatic quiet_cycles(input int count);
+    repeat (count) begin
+      @(negedge clk);
+      idle_inputs();
+    end
+  endtask
+
+  task automatic exact_doorbell(input int q, input int value);
+    ring_doorbell(q, 1'b0, value);
+    stamp(q, FieldTail, cycle + DoorbellVisible, value);
+  endtask
+
+  // Fetch advance as the fetcher sends it at its AR handshake
+  task automatic exact_fetch(input int q, input int count, input bit held_halt);
+    fetch_adv_valid = 1'b1;
+    fetch_adv.qid   = QidW'(q);
+    fetch_adv.count = SqeBurstW'(count);
+    if (value_at(q, FieldHalted, cycle + 1) == 0) begin
+      reads[q].push_back('{slot: sq[q].fetch, count: count});
+      sq[q].fetch = ring(sq[q].fetch + count, sq[q].size);
+      stamp(q, FieldFetch, cycle + FetchVisible, sq[q].fetch);
+    end
+    touch(q);
+  endtask
+
+  // Halt at the oldest outstanding read, which starts at the head
+  task automatic exact_halt(input int q, input bit behind_advance);
+    int at;
+    at = cycle + (behind_advance ? HeldHaltVisible : FetchVisible);
+    sq_halt_valid = 1'b1;
+    sq_halt.qid = QidW'(q);
+    sq_halt.slot = QPtrW'(sq[q].head);
+    sq[q].halted = 1;
+    sq[q].fetch = sq[q].head;
+    reads[q].delete();
+    drop_until[q] = cycle + 20;
+    stamp(q, FieldFetch, at, sq[q].head);
+    stamp(q, FieldHalted, at, 1);
+    touch(q);
+  endtask
+
+  // Head advances for every read of an SQ, so its ring has room again
+  task automatic retire_reads(input int q);
+    while (reads[q].size() != 0) begin
+      read_t oldest;
+      @(negedge clk);
+      idle_inputs();
+      oldest = reads[q].pop_front();
+      head_adv_valid = 1'b1;
+      head_adv.qid = QidW'(q);
+      head_adv.count = SqeBurstW'(oldest.count);
+      sq[q].head = ring(sq[q].head + oldest.count, sq[q].size);
+      touch(q);
+      @(negedge clk);
+      idle_inputs();
+    end
+    @(negedge clk);
+    idle_inputs();
+    quiet_cycles(6);
+  endtask
+
+  // Fetch what is posted and retire it, so the ring of the SQ is empty
+  task automatic empty_ring(input int q);
+    int posted;
+    posted = ring(sq[q].tail - sq[q].fetch, sq[q].size);
+    if (posted != 0) begin
+      @(negedge clk);
+      idle_inputs();
+      exact_fetch(q, posted, 0);
+      @(negedge clk);
+      idle_inputs();
+      quiet_cycles(4);
+    end
+    retire_reads(q);
+  endtask
+
+  // Resume a halted SQ and wait for it to take effect
+  task automatic exact_resume(input int q);
+    int waited;
+    exact[q] = 0;
+    quiet_cycles(24);
+    queue_command(simple_command(QopResumeSq, q), 0);
+    waited = 0;
+    while (sq[q].resuming && waited < 400) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (sq[q].resuming) fail($sformatf("SQ %0d resume did not finish", q));
+    quiet_cycles(4);
+    exact_start(q);
+  endtask
+
+  // A tail doorbell of an SQ, with a fetch advance, a halt or both offset
+  // from it by -3 to +3 cycles. The doorbell writes in its cycle + 2, so the
+  // offsets cover advances and halts written before, with and after it.
+  task automatic collide_doorbell(input int q, input int other, input int offset, input int more,
+                                  input int kind);
+    int start;
+    int posted;
+    int count;
+    // Two SQEs posted and not fetched
+    empty_ring(q);
+    @(negedge clk);
+    idle_inputs();
+    exact_doorbell(q, ring(sq[q].tail + 2, sq[q].size));
+    quiet_cycles(6);
+    posted = ring(sq[q].tail - sq[q].fetch, sq[q].size);
+    start  = cycle + 4;
+    for (int n = 0; n < 14; n++) begin
+      @(negedge clk);
+      idle_inputs();
+      if (cycle == start) exact_doorbell(q, ring(sq[q].tail + more, sq[q].size));
+      if (cycle == start + offset) begin
+        // An advance after the doorbell's tail is visible may take its SQEs.
+        count = offset >= DoorbellVisible ? posted + more : posted;
+        unique case (kind)
+          0: exact_fetch(q, count, 0);
+          1: exact_halt(q, 0);
+          2: begin
+            exact_fetch(q, count, 0);
+            exact_halt(q, 1);
+          end
+          default: begin
+            exact_fetch(q, count, 0);
+            exact_halt(other, 1);
+          end
+        endcase
+      end
+    end
+    scenarios++;
+    if (kind != 0) exact_resume(q);
+    if (kind == 3) exact_resume(other);
+    retire_reads(q);
+    if (kind == 3) retire_reads(other);
+  endtask
+
+  // A create of one SQ applied in the cycle in which a doorbell and a fetch
+  // advance of another SQ write, then a doorbell to the new SQ at once
+  task automatic collide_create(input int q, input int created);
+    hnv_queue_cmd_t command;
+    empty_ring(q);
+    @(negedge clk);
+    idle_inputs();
+    exact_doorbell(q, ring(sq[q].tail + 3, sq[q].size));
+    quiet_cycles(6);
+    @(negedge clk);
+    idle_inputs();
+    exact_doorbell(q, ring(sq[q].tail + 1, sq[q].size));
+    @(negedge clk);
+    idle_inputs();
+    exact_fetch(q, 3, 0);
+    command = create_sq(created, 7);
+    command.cqid = 1;
+    qcmd_fw = command;
+    qcmd_fw_valid = 1'b1;
+    #4;
+    if (!qcmd_fw_ready) fail("create was not taken at once");
+    apply_command(command);
+    stamp(created, FieldTail, cycle + CommandVisible, 0);
+    stamp(created, FieldFetch, cycle + CommandVisible, 0);
+    stamp(created, FieldValid, cycle + CommandVisible, 1);
+    exact[created] = 1;
+    @(negedge clk);
+    idle_inputs();
+    qcmd_fw_valid = 1'b0;
+    // Checked before the create is visible, so the SQ does not exist yet
+    db = '{qid: QidW'(created), is_cq: 1'b0, value: 16'd1};
+    db_valid = 1'b1;
+    last_doorbell = cycle;
+    expected_events.push_back(make_event(EvtDoorbellReg, 2 * created));
+    @(negedge clk);
+    idle_inputs();
+    @(negedge clk);
+    idle_inputs();
+    exact_doorbell(created, 2);
+    quiet_cycles(8);
+    scenarios++;
+    retire_reads(q);
+  endtask
+
+  // Tail doorbells in every other cycle from a delete until deletion-done
+  // can fire. The SQ stays valid, so each is applied, and it never becomes
+  // ready again.
+  task automatic collide_delete(input int q);
+    int stop_at;
+    empty_ring(q);
+    @(negedge clk);
+    idle_inputs();
+    exact_doorbell(q, ring(sq[q].tail + 1, sq[q].size));
+    @(negedge clk);
+    idle_inputs();
+    qcmd_fw = simple_command(QopDeleteSq, q);
+    qcmd_fw_valid = 1'b1;
+    #4;
+    if (!qcmd_fw_ready) fail("delete was not taken at once");
+    apply_command(qcmd_fw);
+    idle_from[q] = cycle + 60;
+    stamp(q, FieldDeleting, cycle + CommandVisible, 1);
+    stop_at = cycle + 50;
+    while (cycle < stop_at) begin
+      @(negedge clk);
+      idle_inputs();
+      qcmd_fw_valid = 1'b0;
+      if (cycle % 2 == 0 && ring(sq[q].tail - sq[q].head, sq[q].size) < sq[q].size) begin
+        exact_doorbell(q, ring(sq[q].tail + 1, sq[q].size));
+      end
+    end
+    @(negedge clk);
+    idle_inputs();
+    while (sq[q].deleting) @(negedge clk);
+    exact[q] = 0;
+    scenarios++;
+  endtask
+
+  task automatic directed_collisions();
+    int q;
+    int other;
+    q = 5;
+    other = 6;
+    queue_command(create_cq(1, 63), 1);
+    queue_command(create_sq(q, 7), 1);
+    queue_command(create_sq(other, 7), 1);
+    quiet_cycles(8);
+    @(negedge clk);
+    idle_inputs();
+    exact_doorbell(other, 2);
+    quiet_cycles(6);
+    exact_start(q);
+    exact_start(other);
+    for (int kind = 0; kind < 4; kind++) begin
+      for (int offset = -3; offset <= 3; offset++) begin
+        collide_doorbell(q, other, offset, 0, kind);
+        collide_doorbell(q, other, offset, 3, kind);
+      end
+    end
+    collide_create(q, 40);
+    collide_delete(q);
+    drain_events();
+  endtask
+
   // SEQUENCE
 
   initial begin
@@ -912,7 +1348,18 @@ module tb_queue_state;
     sq_halt = '0;
     cq_lookup_valid = 1'b0;
     cq_lookup_qid = '0;
+    sq_head_rd_valid = 1'b0;
+    sq_head_rd_qid = '0;
     evt_ready = 1'b1;
+    cfg_checked = 0;
+    head_reads_checked = 0;
+    exact_checks = 0;
+    scenarios = 0;
+    foreach (exact[q]) exact[q] = 0;
+    last_handshake = 0;
+    last_adv = 0;
+    last_halt = 0;
+    last_head = 0;
     model_reset();
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -929,6 +1376,16 @@ module tb_queue_state;
     end
     repeat (10) @(negedge clk);
     ctrl.enabled = 1'b1;
+
+    if ($test$plusargs("collide")) begin
+      directed_collisions();
+      $display("%0d collision cases, %0d exact flag checks, %0d wraps", scenarios, exact_checks,
+               wraps);
+      if (scenarios < 58 || wraps == 0) fail("collision cases missing");
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED: %0d errors", errors);
+      $finish;
+    end
 
     directed_wrap();
     drain_events();
@@ -981,9 +1438,11 @@ module tb_queue_state;
       end
     end
 
-    $display("%0d CQ head advances checked", frees_checked);
+    $display("%0d CQ head events, %0d CQ configuration events, %0d SQ head reads checked",
+             frees_checked, cfg_checked, head_reads_checked);
     if (doorbell_errors == 0 || wraps == 0 || resumes == 0 || deletes == 0 ||
-        lookups_checked < 1000 || frees_checked < 100) begin
+        lookups_checked < 1000 || frees_checked < 100 || cfg_checked < 20 ||
+        head_reads_checked < 1000) begin
       fail("random traffic missed a case");
     end
     if (errors == 0) begin
