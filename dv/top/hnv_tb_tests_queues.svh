@@ -43,16 +43,20 @@
   // An offset of the window that no doorbell reached means the case the
   // test is written for never happened, which fails the test
   function automatic void meet_require(string what, int low, int high);
-    string line;
-    line = "";
-    for (int offset = low; offset <= high; offset++) begin
-      line = {line, $sformatf(" %0d:%0d", offset,
-                              meet_hist.exists(offset) ? meet_hist[offset] : 0)};
+    for (int offset = low; offset <= high; offset++)
       if (!meet_hist.exists(offset))
         tb_error($sformatf("%s: no doorbell at offset %0d", what, offset));
-    end
-    $display("  %s, doorbells by offset:%s", what, line);
+    meet_show(what, low, high);
     meet_hist.delete();
+  endfunction
+
+  function automatic void meet_show(string what, int low, int high);
+    string line;
+    line = "";
+    for (int offset = low; offset <= high; offset++)
+      line = {line, $sformatf(" %0d:%0d", offset,
+                              meet_hist.exists(offset) ? meet_hist[offset] : 0)};
+    $display("  %s, doorbells by offset:%s", what, line);
   endfunction
 
   task automatic wait_fetched(tb_cmd cmd);
@@ -267,10 +271,10 @@
   // arrived after a swept delay, or releases at once and then rewrites the
   // same head back to back across the CQE that the release lets through, or
   // rewrites the same head back to back before releasing.
-  task automatic cq_meet_sweep(input int unsigned cq, input int unsigned queues[$]);
-    longint unsigned stamps[$], writes[$], start, best;
+  task automatic cq_meet_sweep(input int unsigned cq, input int unsigned queues[$],
+                               inout int unsigned cqes);
+    longint unsigned stamps[$], start;
     int unsigned taken;
-    longint offset, nearest;
     host_cq_hold_one[cq] = 1;
     meet_stop = 0;
     done_log.delete();
@@ -325,7 +329,14 @@
     foreach (queues[k]) wait_sq_idle(queues[k]);
     done_log_on = 0;
 
-    // each head doorbell against the nearest CQE AW of its CQ
+    cq_meet_tally(cq, stamps, cqes);
+  endtask
+
+  // Each head doorbell against the nearest CQE AW of its CQ
+  function automatic void cq_meet_tally(input int unsigned cq, input longint unsigned stamps[$],
+                                        inout int unsigned cqes);
+    longint unsigned writes[$], best;
+    longint offset, nearest;
     foreach (done_log[i])
       if (sqs[done_log[i].sqid].cqid == cq) writes.push_back(done_log[i].cqe_aw_cycle);
     foreach (stamps[s]) begin
@@ -340,13 +351,86 @@
       end
       meet_offset(nearest);
     end
-    meet_require($sformatf("CQ %0d of %0d entries, %0d CQEs", cq, cqs[cq].entries,
-                           writes.size()), -2, 2);
+    cqes += writes.size();
+  endfunction
+
+  task automatic admin_complete_held();
+    fw_held_t held;
+    held = fw_held.pop_front();
+    fw_complete(held.tag, fw_policy_status(0, held.sqe), fw_policy_dw0(0, held.sqe));
+  endtask
+
+  task automatic wait_admin_step(input int unsigned held, input string what);
+    longint unsigned start;
+    start = cycle;
+    while ((cqs[0].arrived != 1 || fw_held.size() != held) && cycle - start < MeetLimit)
+      @(posedge vif.clk);
+    if (cqs[0].arrived != 1 || fw_held.size() != held)
+      tb_error($sformatf("%s: %0d CQEs in the admin CQ and %0d Identify held, expected 1 and %0d",
+                         what, cqs[0].arrived, fw_held.size(), held));
+  endtask
+
+  // Admin CQEs that find a free slot, so their AW does not wait on a head
+  // doorbell. Firmware holds every Identify, and the test completes one at a
+  // time after a random gap while exactly one older CQE is unconsumed. The
+  // head doorbell follows the completion by a swept delay and either
+  // releases the older CQE or rewrites the head released just before.
+  task automatic cq_meet_free_slot(inout int unsigned cqes);
+    longint unsigned stamps[$], start, written;
+    tb_cmd first;
+    int unsigned taken, latency;
+    fw_hold_opcode = AdmIdentify;
+    host_cq_hold_one[0] = 1;
+    done_log.delete();
+    done_log_on = 1;
+
+    // one CQE in the CQ and two Identify held
+    first = meet_cmd(0);
+    host_submit(first);
+    for (int unsigned i = 0; i < 2; i++) host_submit(meet_cmd(0));
+    start = cycle;
+    while (fw_held.size() < 3 && cycle - start < MeetLimit) @(posedge vif.clk);
+    if (fw_held.size() < 3) tb_error($sformatf("firmware holds %0d Identify, expected 3",
+                                               fw_held.size()));
+    admin_complete_held();
+    written = lite_b_cycle;
+    wait_admin_step(2, "first admin CQE");
+    latency = 0;
+    if (first.cqe_aw_cycle > written) latency = int'(first.cqe_aw_cycle - written);
+    else tb_error("first admin CQE has no AW after its completion write");
+    $display("  admin completion write to CQE AW: %0d cycles", latency);
+
+    // new Identify go in after the doorbell so that the firmware model
+    // keeps off the register port while the doorbell is swept
+    for (int unsigned pass = 0; pass < 2; pass++)
+      for (int unsigned delay = 0; delay <= latency + 4; delay++)
+        for (int unsigned kind = 0; kind < 2; kind++) begin
+          repeat (urange(0, 40)) @(posedge vif.clk);
+          host_consume(0, taken);
+          if (taken != 1) tb_error($sformatf("host took %0d admin CQEs, expected 1", taken));
+          if (kind == 1) ring_cq(0, cqs[0].head);
+          admin_complete_held();
+          repeat (delay) @(posedge vif.clk);
+          ring_cq(0, cqs[0].head);
+          stamps.push_back(cqs[0].db_stamp);
+          host_submit(meet_cmd(0));
+          wait_admin_step(2, $sformatf("delay %0d", delay));
+        end
+
+    fw_hold_opcode = -1;
+    while (fw_held.size() > 0) admin_complete_held();
+    host_cq_hold_one[0] = 0;
+    wait_sq_idle(0);
+    done_log_on = 0;
+    cq_meet_tally(0, stamps, cqes);
   endtask
 
   // The admin CQ of three entries comes last. Admin commands take no CQ
-  // credit, so there its CQEs wait for room at the issue stage.
+  // credit, so in the sweep its CQEs wait at the issue stage for the slot
+  // that the doorbell releases and always meet it at one offset. The other
+  // offsets come from CQEs that find a free slot.
   task automatic test_cq_doorbell_meets_cqe();
+    int unsigned cqes;
     knobs_fast();
     be_lat_min = 1;
     be_lat_max = 40;
@@ -359,9 +443,17 @@
     host_create_pair(2, 16, 1, 0, 0, 1);
     host_create_pair(3, 16, 3, 0, 3);
     host_create_pair(4, 16, 3, 0, 0, 3);
-    cq_meet_sweep(1, '{1, 2});
-    cq_meet_sweep(3, '{3, 4});
-    cq_meet_sweep(0, '{0});
+    cqes = 0;
+    cq_meet_sweep(1, '{1, 2}, cqes);
+    meet_require($sformatf("CQ 1 of %0d entries, %0d CQEs", cqs[1].entries, cqes), -2, 2);
+    cqes = 0;
+    cq_meet_sweep(3, '{3, 4}, cqes);
+    meet_require($sformatf("CQ 3 of %0d entries, %0d CQEs", cqs[3].entries, cqes), -2, 2);
+    cqes = 0;
+    cq_meet_sweep(0, '{0}, cqes);
+    meet_show("CQ 0 with CQEs waiting for room", -2, 2);
+    cq_meet_free_slot(cqes);
+    meet_require($sformatf("CQ 0 of %0d entries, %0d CQEs", cqs[0].entries, cqes), -2, 2);
   endtask
 
   // DELETION MEETING DOORBELLS AND CQES
