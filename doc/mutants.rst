@@ -425,6 +425,12 @@ of ``hnv_queue_state.sv``, and no drawn line was deleted. Both rows were run
 again with ``scripts/mutants.py run m11 m33`` and both were killed by
 ``queue_state_random_1``.
 
+When the context field request stage of ``hnv_desc_fetch`` and
+``hnv_seg_walk`` moved into ``hnv_fld_stage``, the line of m04 moved to 252
+of ``hnv_seg_walk.sv``, and no drawn line was deleted. The text of m04 occurs
+twice in the file, so the row now gives the new line. It was run again with
+``scripts/mutants.py run m04`` and was killed by ``desc_walk_recovery``.
+
 Survivors of the first run
 --------------------------
 
