@@ -211,6 +211,121 @@ Second review
        interrupt.
      - ``cpl_b_error`` and ``top_cqe_write_error_delete``
 
+Queue status flags
+------------------
+
+The queue pointers were rebuilt as tables read at one index, with three
+per-queue flags (SQ non-empty, CQ has room, CQ credit available) recomputed
+by the events that change them. The change was reviewed in two passes before
+its RTL, each by a reviewer who had no part in it and was given the
+requirements and the changed plan. Rows 21 to 26 come from the first pass and
+rows 27 to 32 from the second.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 28 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 21
+     - CQ 5 has one credit, taken by a grant whose SQE read fails. Credit
+       return is not a flag event, so after the resume SQ 5 is never granted.
+     - hang
+     - Unused grants, dropped reads and cancelled grants return credit
+       through the same summed update as the debit, with a per-CQ credit
+       assertion.
+     - ``top_credit_fetch_error``, ``top_delete_meets_traffic``,
+       ``sq_arbiter_random_1`` and ``_2``
+   * - 22
+     - Back-to-back CQEs to one CQ issued on a stale room flag. The third
+       lands in a slot the host has not released.
+     - data corruption
+     - The flag only steers the pick. The issue stage reads the tables of its
+       one CQ with the head event of the same cycle forwarded, and a CQ is
+       not issued again while its previous CQE is in that stage.
+     - ``cpl_nearly_full_back_to_back``, ``top_cq_doorbell_meets_cqe``,
+       assertion ``a_cqe_slot_free``
+   * - 23
+     - Disable and enable leave the engine's head copy at 1 and the credits
+       debited, so the first admin CQE after enable sees a full CQ.
+     - hang
+     - Reinit clears every copy, flag and credit, and masks the event
+       outputs. Enable is a create of the admin pair for every owner.
+     - ``top_disable_admin_held`` (four rounds, admin CQ of 32, 2, 4 and 3
+       entries)
+   * - 24
+     - Two-entry admin CQ. A held Asynchronous Event Request takes the only
+       credit, so Identify is never fetched.
+     - hang
+     - The admin queue is not gated by CQ credit. Its eight contexts bound
+       what it holds.
+     - ``top_admin_cq_two_entries``
+   * - 25
+     - Resume while a later read of the halted SQ is in flight runs commands
+       twice or loses them.
+     - data corruption
+     - A resume takes effect only after every read issued before the halt
+       has returned (restated).
+     - ``top_resume_before_reads_return``, ``top_sqe_fetch_error``,
+       ``queue_state_random_1`` and ``_2``
+   * - 26
+     - An urgent SQ that shares its CQ with loaded normal SQs waits for their
+       CQE releases, beyond 256 cycles.
+     - minor, bound condition
+     - The urgent bound holds when the urgent SQ's CQ has an unreserved slot.
+       The shared case is measured and reported.
+     - ``top_urgent_shared_cq_s1`` to ``_s3`` (figure in
+       ``doc/verification.rst``)
+   * - 27
+     - SQ 3 is being deleted when a tail doorbell arrives. The doorbell sets
+       the non-empty flag again and an SQE read issues after the fetch stop.
+     - data corruption
+     - Halted and deleting stay out of the flag and are combined with it in
+       the ready vector in every cycle.
+     - ``queue_state_collide``, ``top_delete_meets_traffic``
+   * - 28
+     - An SQE read error meets a second grant of the same SQ. The halt rewind
+       is a second writer of the fetch pointer, and slots run twice or are
+       never fetched.
+     - data corruption
+     - The fetch pointer has one writer. A halt that meets a fetch advance
+       waits one cycle, and resume writes no pointer because the halt leaves
+       the fetch pointer at the head (assertion).
+     - ``queue_state_collide``, ``top_halt_meets_doorbell``,
+       ``top_sqe_fetch_error``. A fetcher unit test with the error at each
+       stage of a second grant is not written (known issue).
+   * - 29
+     - Two-entry admin CQ. Sizing still cuts admin reads to the unreserved CQ
+       slots, which are 0, so row 24's fix fails.
+     - hang
+     - Admin reads are sized without CQ slots. CQ 0 keeps no credit and the
+       credit assertion covers CQs 1 to 128.
+     - ``top_admin_cq_two_entries``
+   * - 30
+     - The issue stage holds a CQE of a full admin CQ, or of a halted CQ,
+       and every other CQ stops behind it.
+     - hang of every CQ
+     - A refused proposal leaves the tag at the head of its list, and other
+       CQs go on. A halted or deleted CQ drains without the room check.
+     - ``cpl_admin_cq_full``
+   * - 31
+     - A head event and the drain of a dropped read on another CQ meet in one
+       update path, and one credit is lost.
+     - hang
+     - One update port per source kind (grant, head event, returns), summed
+       per CQ in one write.
+     - ``sq_arbiter_random_1`` and ``_2`` (meeting phases)
+   * - 32
+     - A registered SQ head read and a flag written a cycle after the tail
+       add two cycles to the QD1 read, 121 against 120.
+     - target missed
+     - The SQ head is asked at S2 and used at S3 as before, and the
+       doorbell writes the flag in its own write stage.
+     - ``top_latency_s1`` to ``_s5`` (118 cycles)
+
 Model check
 -----------
 
