@@ -234,14 +234,6 @@ are listed below.
                         walk takes one list command at a time (list reads up
                         to eight outstanding on ID 65), packing into the pool
                         and the checks.
-   Segment walker       A front stage reads the SGL cursor of a later transfer and
-                        issues the pool read of each transfer's first
-                        descriptor. A back stage loads the transfer with its
-                        pool response, adds the SGL offset (two cycles), sizes
-                        and emits. Up to four transfers sit between the intake
-                        and the back stage. A later SGL transfer waits in the
-                        front stage until the transfer of its tag ahead of it
-                        has written its cursor back.
    Host port            One register slice on each of AR, R, AW, W and B.
    ===================  ==========================================================
 

@@ -594,9 +594,9 @@ Transfer service
 The block serves transfers in the order it takes them. Back-end and firmware
 transfer requests meet at the dispatcher's intake, which takes them round
 robin. From there every transfer follows one path: a hold register, the
-dispatcher's pending queue, the walker's queues, the walker's back stage, the
-walker's segment register and the segment register of the DMA of its
-direction. The walker serves both directions in one order. Nothing on this path picks
+dispatcher's pending queue, the walker's queue, the walk, the walker's segment
+register and the segment register of the DMA of its direction. The walker
+handles one transfer at a time for both directions. Nothing on this path picks
 among tags, so a transfer waits for every transfer taken before it, and a
 short command gets no share of the path ahead of a long one. How long a
 4 KiB Read waits behind a 1 MiB Read is therefore decided first by the order
@@ -612,8 +612,8 @@ can be in the block ahead of it:
    ==========================================  =========
    Dispatcher hold register                    1
    Dispatcher pending queue                    8
-   Walker queues (intake to back stage)        4
-   Walker back stage                           1
+   Walker queue (intake register and FIFOs)    4
+   Walk                                        1
    Walker segment register                     1
    DMA segment register                        1
    ==========================================  =========
@@ -623,11 +623,11 @@ are still to be written to the host: eight staging slots and the request
 register of 16 beats each, and four beats read ahead of W.
 
 The path serves one transfer every ``C`` cycles, where ``C`` is the larger of
-S / 32 beats on host W at one beat per cycle and 6 cycles, for transfers of
-S bytes that each stay in one PRP page. The 6 cycles come from the context
-update pipeline, which takes a dispatcher event at least every third cycle
-while each transfer needs two. The walker takes a PRP list transfer every
-3.5 cycles (see Transfer intake rate), so it does not set ``C``.
+S / 32 beats on host W at one beat per cycle and 12 cycles of walk (four
+states and an 8-cycle descriptor pool read), for transfers of S bytes that
+each stay in one PRP page. The context update pipeline takes a dispatcher
+event at least every third cycle and each transfer needs two, so it does not
+set ``C``.
 
 ``W_hol`` is the time from the first cycle a Read transfer X is offered to the
 first cycle its transfer response is valid, less the same time for X with the
@@ -650,7 +650,7 @@ these conditions:
    =========================================  ========  =======  ============
    Back-end order                             S         ``C``    ``W_hol``
    =========================================  ========  =======  ============
-   Open tags in turn, one transfer each       64 B      6        260 cycles
+   Open tags in turn, one transfer each       64 B      12       356 cycles
    Open tags in turn, one transfer each       512 B     16       420 cycles
    Open tags in turn, one transfer each       4 KiB     128      2,212 cycles
    All 1 MiB transfers before the 4 KiB one   512 B     16       not bounded
@@ -667,91 +667,41 @@ Transfer intake rate
 ~~~~~~~~~~~~~~~~~~~~
 
 For transfers of a few bytes the walk, not the data, sets how often the block
-takes a transfer request. The walker works on several transfers at once in
-two stages. The front stage finds the first descriptor of a transfer and
-issues its descriptor pool read. The back stage takes the transfers in order,
-each with its pool response, and sizes and emits their segments. At most four
-transfers are held from the walker's intake handshake to the back stage. They
-wait in four slots that both stages read, and the pool responses wait in a
-queue of four, so a pool response never waits for room.
-
-A transfer that stays in one host page and one descriptor takes these cycles
-in each stage:
+takes a transfer request. The walker handles one transfer at a time, and the
+time a transfer spends in the walk depends on where its data pointer lies. A
+transfer that stays in one host page and one descriptor takes these cycles:
 
 .. table::
 
-   ============================  =====================  ======================  ==========
-   Data of the transfer          Front stage            Back stage              Back stage
-                                                                                cycles
-   ============================  =====================  ======================  ==========
-   PRP1, or PRP2 of two pages    take                   load, size, emit        3
-   PRP list entry                take, pool read (8)    load, size, emit        3
-   SGL data block in the SQE     take                   load, address (2),      5
-                                                        size, emit
-   SGL segment, offset 0         take, pool read (8)    load, address (2),      5
-                                                        size, emit
-   SGL segment, later transfer   cursor read (2),       load, address (2),      5
-                                 take, pool read (8)    size, emit
-   ============================  =====================  ======================  ==========
+   ============================  ==========================================  ======
+   Data of the transfer          Walk states                                 Cycles
+   ============================  ==========================================  ======
+   PRP1, or PRP2 of two pages    start, page, size, emit                     4
+   PRP list entry                start, page, pool read (8), size, emit      12
+   SGL data block in the SQE     start, address (2), size, emit              5
+   SGL segment, offset 0         start, cursor, descriptor request, pool     15
+                                 read (8), address (2), size, emit
+   SGL segment, later transfer   start, cursor, cursor read (2), descriptor  17
+                                 request, pool read (8), address (2), size,
+                                 emit
+   ============================  ==========================================  ======
 
 The pool read is the pipeline of the descriptor pool: request register, chunk
 map read (2), translation queue, pool RAM read (2) and response register. It
 takes longer while list data from the host is written into the pool, because
-fill writes win the pool port. The back stage loads a response in the cycle
-after the pool presents it.
-
-The walker takes a transfer once per interval, which is the largest of:
-
-* the back-stage cycles in the table above
-* the time from the intake handshake until the place of the transfer in the
-  walker is free again, divided by four. With the field read answered two cycles after its
-  request, that time is 6 cycles for data in PRP1 or in the SQE, 14 for a PRP
-  list entry or the first transfer of an SGL segment, and 16 for a later
-  transfer of an SGL segment.
-* for later transfers of an SGL segment, 16 cycles divided by the number of
-  tags that take turns, as described below
-
-A later transfer of an SGL segment resumes at the cursor that the previous
-transfer of its tag writes back with its last segment. The front stage holds
-such a transfer until that write is done, rather than forwarding the cursor,
-and then reads the cursor RAM. Transfers of one tag therefore do not overlap
-here. From the last segment of one to the last segment of the next takes
-16 cycles: cursor read (2), take, pool read (8), load, address (2), size and
-emit. The front stage takes transfers in order, so the transfers behind the
-held one wait with it.
-
-.. table::
-
-   ==============================================  ========
-   Transfers of 64 bytes in one descriptor         Interval
-   ==============================================  ========
-   PRP list, one tag or two tags in turn           3.5
-   SGL segment, later transfers of one tag         16
-   SGL segment, later transfers of two tags        8
-   in turn
-   SGL segment, one open transfer per tag          5
-   ==============================================  ========
-
-The walker's unit bench answers the field read 3 to 7 cycles after its
-request, so there the time for a PRP list entry is at most 19 cycles and the
-PRP list interval at most 4.75 cycles.
-
-A transfer that goes on into a further host page or descriptor adds back-stage
-cycles: 3 for PRP2 of a two-page command, 2 for a host page inside one SGL
-descriptor, 12 for a further PRP list entry and 13 for a further SGL
-descriptor. For the last two the back stage issues its own pool read, and
-that read waits until every pool read of the front stage has returned, so
-that its response cannot land among theirs. The wait adds up to 8 cycles.
+fill writes win the pool port. A transfer that goes on into a further host
+page or descriptor adds the states from page (PRP) or descriptor request (SGL)
+onwards: 3 cycles for PRP2 of a two-page command, 11 for a PRP list entry,
+13 for an SGL descriptor and 2 for a host page inside one SGL descriptor.
 
 The dispatcher's hold register, its context events and the walker's field read
-keep up with a walk of 4 cycles while no other unit uses the context table.
-With host memory, data buffer and back end answering in the next cycle, the
-block therefore takes a transfer every 4 cycles for data in PRP1 or a PRP
-list. It takes one every 5 cycles for a single SGL data block, and for an SGL
-segment when each tag has one transfer open and enough tags are open to cover
-the round trip. Under other context traffic the update pipeline takes a
-dispatcher event at least every third cycle, and every transfer needs two
-events, so the interval can grow to 6 cycles.
+keep up with a walk of 4 cycles while no other unit uses the context table,
+so the intake interval equals the walk time when the back end offers
+transfers of enough tags. For data in PRP1 the block then takes a transfer
+every 4 cycles, with host memory, data buffer and back end answering in the
+next cycle. Under other context traffic the update pipeline takes a dispatcher
+event at least every third cycle, and every transfer needs two events, so the
+interval for these transfers can grow to 6 cycles.
 
 The block answers a transfer only after its data has moved and every write is
 acknowledged. A back end that keeps at most K transfers of one tag open and

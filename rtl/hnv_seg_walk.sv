@@ -33,13 +33,8 @@ module hnv_seg_walk
     output logic                        idle_o
 );
 
-  localparam int unsigned Depth = 4;  // transfers between intake and the back stage
+  localparam int unsigned Depth = 4;  // transfers between intake and the walk
   localparam int unsigned DepthW = $clog2(Depth + 1);
-  localparam int unsigned SlotW = $clog2(Depth);
-  localparam int unsigned PtrW = SlotW + 1;
-  localparam int unsigned JobW = DepthW;
-  localparam int unsigned OwnerDepth = Depth + 1;  // SGL cursor writes still due
-  localparam int unsigned OwnerW = $clog2(OwnerDepth + 1);
   localparam int unsigned PosW = XferLenW + 1;  // PRP1 offset plus data offset
   localparam int unsigned PageIdxW = PosW - PageOffW;
   localparam int unsigned CurIdxW = DescIdxW + 1;
@@ -65,28 +60,18 @@ module hnv_seg_walk
     logic [DescLenW-1:0] offset;
   } cursor_t;
 
-  typedef struct packed {
-    walk_t   walk;
-    logic    pool;    // first descriptor comes from the pool
-    cursor_t cursor;  // SGL descriptor and offset into it
-  } job_t;
-
-  typedef enum logic [1:0] {
-    FrIdle,
-    FrCursorWait,
-    FrIssue
-  } front_state_e;
-
-  typedef enum logic [2:0] {
-    BkLoad,
-    BkPage,
-    BkDescReq,
-    BkDescWait,
-    BkAddrLow,
-    BkAddrHigh,
-    BkSegSize,
-    BkSegEmit
-  } back_state_e;
+  typedef enum logic [3:0] {
+    WkIdle,
+    WkPrpPage,
+    WkCursor,
+    WkCursorWait,
+    WkDescReq,
+    WkDescWait,
+    WkAddrLow,
+    WkAddrHigh,
+    WkSegSize,
+    WkSegEmit
+  } walk_state_e;
 
   // INTAKE
 
@@ -98,12 +83,11 @@ module hnv_seg_walk
   logic                   walk_push;
   walk_t                  walk_in;
   logic                   walk_valid;
+  logic                   walk_ready;
   walk_t                  walk_head;
   logic      [DepthW-1:0] pend_count;
   logic      [DepthW-1:0] walk_count;
   logic                   walk_pop;
-  logic                   job_pop;
-  logic      [  JobW-1:0] job_count;
 
   assign intake_load  = intake_free & xfer_valid_i & (credit_q != DepthW'(Depth));
   assign xfer_ready_o = intake_load;
@@ -114,7 +98,7 @@ module hnv_seg_walk
     end else if (ctrl_i.reinit) begin
       credit_q <= '0;
     end else begin
-      credit_q <= credit_q + DepthW'(intake_load) - DepthW'(job_pop);
+      credit_q <= credit_q + DepthW'(intake_load) - DepthW'(walk_pop);
     end
   end
 
@@ -159,200 +143,28 @@ module hnv_seg_walk
 
   assign walk_push = fld_rsp_valid_i;
 
-  // FRONT STAGE
-  // The front finds the first descriptor of each transfer and issues its
-  // pool read while the back stage is still emitting earlier transfers.
-
-  front_state_e front_state_q;
-  logic head_direct;  // SGL1 is the only descriptor
-  logic head_pool;
-  logic head_cursor;  // SGL segment past offset 0
-  logic head_owner;  // writes its cursor back
-  logic [PageIdxW-1:0] head_page;
-  logic hazard;
-  logic front_go;
-  logic front_take;
-  logic front_read;
-  logic cursor_read;
-  logic back_reads;  // back stage owns the pool port
-  logic [JobW-1:0] front_reads_q;  // front reads not yet taken by the back
-  logic [JobW-1:0] front_inflight;
-  logic dr_free;
-  hnv_sgl_desc_t head_sgl1;
-  cursor_t cursor_rdata;
-  cursor_t head_cursor_value;
-  logic cursor_we;
-  logic [OwnerW-1:0] owner_count_q;
-  logic [OwnerW-1:0] owner_count;
-  logic owner_pop;
-  logic owner_push;
-  logic dr_valid_q;
-  hnv_desc_rd_t dr_q;
-  logic job_valid;
-  job_t job_head;
-  logic rsp_push;
-  logic rsp_ready;
-  logic rsp_valid;
-  logic rsp_pop;
-  logic [DescW-1:0] rsp_head;
-  logic [JobW-1:0] rsp_count;
-  logic [TagW-1:0] owner_tag_q[OwnerDepth];
-
-  assign head_sgl1 = hnv_sgl_desc_t'(walk_head.dptr);
-  assign head_direct = head_sgl1.sgl_type == SglDataBlock || head_sgl1.sgl_type == SglBitBucket;
-  assign head_page = walk_head.position[PosW-1:PageOffW];
-  assign head_owner = walk_head.sgl & !head_direct;
-  assign head_cursor = head_owner & (walk_head.offset != '0);
-  assign head_pool   = walk_head.sgl ? !head_direct :
-      (head_page != '0) && !((head_page == PageIdxW'(1)) && walk_head.two_pages);
-
-  // A later transfer of an SGL segment resumes at the cursor that the
-  // previous transfer of its tag writes. It is held while that write is due.
-  always_comb begin
-    hazard = 1'b0;
-    for (int i = 0; i < OwnerDepth; i++) begin
-      if (OwnerW'(i) < owner_count_q && owner_tag_q[i] == walk_head.tag) begin
-        hazard = 1'b1;
-      end
-    end
-  end
-
-  assign dr_free = !dr_valid_q | desc_rd_ready_i;
-  assign front_inflight = front_reads_q - rsp_count;
-  assign front_go = walk_valid & (!head_pool | (dr_free & !back_reads)) &
-      (!head_owner | (owner_count_q != OwnerW'(OwnerDepth)));
-  assign front_take = front_go &
-      (((front_state_q == FrIdle) & !head_cursor) | (front_state_q == FrIssue));
-  assign front_read = front_take & head_pool;
-  assign cursor_read = (front_state_q == FrIdle) & walk_valid & head_cursor & !hazard & !cursor_we;
-  assign walk_pop = front_take;
-
-  always_comb begin
-    head_cursor_value = '0;
-    if (head_cursor) begin
-      head_cursor_value = cursor_rdata;
-    end else if (head_direct) begin
-      head_cursor_value.offset = DescLenW'(walk_head.offset);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      front_state_q <= FrIdle;
-      front_reads_q <= '0;
-    end else if (ctrl_i.reinit) begin
-      front_state_q <= FrIdle;
-      front_reads_q <= '0;
-    end else begin
-      front_reads_q <= front_reads_q + JobW'(front_read) - JobW'(rsp_pop);
-      unique case (front_state_q)
-        FrIdle: begin
-          if (cursor_read) begin
-            front_state_q <= FrCursorWait;
-          end
-        end
-        FrCursorWait: front_state_q <= FrIssue;
-        FrIssue: begin
-          if (front_take) begin
-            front_state_q <= FrIdle;
-          end
-        end
-        default: front_state_q <= FrIdle;
-      endcase
-    end
-  end
-
-  // Cursor writes are due in transfer order, so the oldest owner leaves
-  // with each write.
-  assign owner_pop   = cursor_we;
-  assign owner_push  = front_take & head_owner;
-  assign owner_count = owner_count_q - OwnerW'(owner_pop);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owner_count_q <= '0;
-      owner_tag_q   <= '{default: '0};
-    end else if (ctrl_i.reinit) begin
-      owner_count_q <= '0;
-    end else begin
-      owner_count_q <= owner_count + OwnerW'(owner_push);
-      for (int i = 0; i < OwnerDepth; i++) begin
-        if (owner_push && OwnerW'(i) == owner_count) begin
-          owner_tag_q[i] <= walk_head.tag;
-        end else if (owner_pop && i < OwnerDepth - 1) begin
-          owner_tag_q[i] <= owner_tag_q[i+1];
-        end
-      end
-    end
-  end
-
-  // Every front read belongs to a transfer between the front and back
-  // pointers, so a response queue of four always has room and the pool never
-  // waits on it.
   hnv_fifo #(
-      .T    (logic [DescW-1:0]),
+      .T    (walk_t),
       .Depth(Depth)
-  ) u_rsp_fifo (
+  ) u_walk_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (ctrl_i.reinit),
-      .in_valid_i (rsp_push),
-      .in_ready_o (rsp_ready),
-      .in_data_i  (desc_rsp_i),
-      .out_valid_o(rsp_valid),
-      .out_ready_i(rsp_pop),
-      .out_data_o (rsp_head),
-      .count_o    (rsp_count)
+      .in_valid_i (walk_push),
+      .in_ready_o (walk_ready),
+      .in_data_i  (walk_in),
+      .out_valid_o(walk_valid),
+      .out_ready_i(walk_pop),
+      .out_data_o (walk_head),
+      .count_o    (walk_count)
   );
 
-  // TRANSFER SLOTS
-  // Four slots hold every transfer from its fields to the back-stage load.
-  // The fill, front and back pointers pass each slot in turn, and the intake
-  // credit keeps the fill pointer from overtaking the back pointer.
+  // WALK
+  // Every transfer walks its descriptors one at a time: the current one is
+  // a PRP page or an SGL data descriptor, and each segment ends at the
+  // transfer end, the descriptor end or a 4 KiB host boundary.
 
-  logic    [PtrW-1:0] fill_ptr_q;
-  logic    [PtrW-1:0] front_ptr_q;
-  logic    [PtrW-1:0] back_ptr_q;
-  walk_t              slot_walk_q  [Depth];
-  logic               slot_pool_q  [Depth];
-  cursor_t            slot_cursor_q[Depth];
-
-  assign walk_valid = front_ptr_q != fill_ptr_q;
-  assign walk_head  = slot_walk_q[front_ptr_q[SlotW-1:0]];
-  assign walk_count = DepthW'(fill_ptr_q - front_ptr_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_ptr_q  <= '0;
-      front_ptr_q <= '0;
-      back_ptr_q  <= '0;
-    end else if (ctrl_i.reinit) begin
-      fill_ptr_q  <= '0;
-      front_ptr_q <= '0;
-      back_ptr_q  <= '0;
-    end else begin
-      fill_ptr_q  <= fill_ptr_q + PtrW'(walk_push);
-      front_ptr_q <= front_ptr_q + PtrW'(walk_pop);
-      back_ptr_q  <= back_ptr_q + PtrW'(job_pop);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (walk_push) begin
-      slot_walk_q[fill_ptr_q[SlotW-1:0]] <= walk_in;
-    end
-    if (walk_pop) begin
-      slot_pool_q[front_ptr_q[SlotW-1:0]]   <= head_pool;
-      slot_cursor_q[front_ptr_q[SlotW-1:0]] <= head_cursor_value;
-    end
-  end
-
-  // BACK STAGE
-  // Each transfer walks its descriptors one at a time. The current one is a
-  // PRP page or an SGL data descriptor, and each segment ends at the transfer
-  // end, the descriptor end or a 4 KiB host boundary.
-
-  back_state_e                   state_q;
+  walk_state_e                   state_q;
   walk_t                         cur_q;
   logic                          direct_q;  // SGL1 is the only descriptor
   logic          [ PageIdxW-1:0] page_q;  // PRP page index
@@ -370,48 +182,24 @@ module hnv_seg_walk
   logic          [  SegLenW-1:0] chunk_q;
   logic                          chunk_xfer_end_q;
   logic                          chunk_desc_end_q;
+  logic          [          1:0] wait_q;
+  logic                          dr_valid_q;
+  hnv_desc_rd_t                  dr_q;
   logic                          seg_valid_q;
   hnv_seg_t                      seg_q;
   logic                          seg_to_device_q;
   logic                          seg_free;
-  hnv_sgl_desc_t                 load_desc;
+  logic                          cursor_req;
+  logic                          cursor_we;
+  cursor_t                       cursor_wdata;
+  cursor_t                       cursor_rdata;
   hnv_sgl_desc_t                 rsp_desc;
-  logic          [ PageIdxW-1:0] load_page;
-  logic          [ PageOffW-1:0] load_in_page;
-  logic          [HostAddrW-1:0] load_page_addr;
+  hnv_sgl_desc_t                 sgl1;
 
-  assign job_valid = back_ptr_q != front_ptr_q;
-  assign job_count = JobW'(front_ptr_q - back_ptr_q);
-  assign job_head = '{
-          walk: slot_walk_q[back_ptr_q[SlotW-1:0]],
-          pool: slot_pool_q[back_ptr_q[SlotW-1:0]],
-          cursor: slot_cursor_q[back_ptr_q[SlotW-1:0]]
-      };
   assign rsp_desc = hnv_sgl_desc_t'(desc_rsp_i);
-  assign back_reads = (state_q == BkDescReq) | (state_q == BkDescWait);
-  assign rsp_push = desc_rsp_valid_i & (state_q != BkDescWait);
-  assign job_pop = (state_q == BkLoad) & job_valid & (!job_head.pool | rsp_valid);
-  assign rsp_pop = job_pop & job_head.pool;
+  assign sgl1     = hnv_sgl_desc_t'(walk_head.dptr);
+  assign walk_pop = (state_q == WkIdle) & walk_valid;
   assign seg_free = !seg_valid_q | (seg_to_device_q ? h2c_seg_ready_i : c2h_seg_ready_i);
-
-  // First descriptor of the job at the queue head. Page 0 is PRP1 and page 1
-  // of a two-page command is PRP2. A firmware transfer always asks the pool,
-  // which answers with the direct flag when PRP2 is the second page.
-  always_comb begin
-    load_page    = job_head.walk.position[PosW-1:PageOffW];
-    load_in_page = job_head.walk.position[PageOffW-1:0];
-    load_desc    = hnv_sgl_desc_t'(job_head.walk.dptr);
-    if (job_head.pool) begin
-      load_desc = hnv_sgl_desc_t'(rsp_head);
-    end
-    if (!job_head.pool) begin
-      load_page_addr = (load_page == '0) ? job_head.walk.dptr.prp1 : job_head.walk.dptr.prp2;
-    end else if (rsp_head[DescW-1]) begin
-      load_page_addr = job_head.walk.dptr.prp2;
-    end else begin
-      load_page_addr = rsp_head[HostAddrW-1:0];
-    end
-  end
 
   // Sizing: the least of transfer bytes left, descriptor bytes left and
   // bytes to the next 4 KiB host boundary.
@@ -434,7 +222,7 @@ module hnv_seg_walk
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q          <= BkLoad;
+      state_q          <= WkIdle;
       cur_q            <= '0;
       direct_q         <= 1'b0;
       page_q           <= '0;
@@ -452,13 +240,14 @@ module hnv_seg_walk
       chunk_q          <= '0;
       chunk_xfer_end_q <= 1'b0;
       chunk_desc_end_q <= 1'b0;
+      wait_q           <= '0;
       dr_valid_q       <= 1'b0;
       dr_q             <= '0;
       seg_valid_q      <= 1'b0;
       seg_q            <= '0;
       seg_to_device_q  <= 1'b0;
     end else if (ctrl_i.reinit) begin
-      state_q     <= BkLoad;
+      state_q     <= WkIdle;
       dr_valid_q  <= 1'b0;
       seg_valid_q <= 1'b0;
     end else begin
@@ -469,62 +258,77 @@ module hnv_seg_walk
         seg_valid_q <= 1'b0;
       end
 
-      // Front pool read
-      if (front_read) begin
-        dr_valid_q <= 1'b1;
-        dr_q.tag <= walk_head.tag;
-        dr_q.index <= walk_head.sgl ? DescIdxW'(head_cursor_value.index) :
-            DescIdxW'(head_page - 1'b1);
-      end
-
       unique case (state_q)
-        BkLoad: begin
-          if (job_pop) begin
-            cur_q       <= job_head.walk;
-            remaining_q <= job_head.walk.length;
-            buf_addr_q  <= job_head.walk.buf_addr;
+        WkIdle: begin
+          if (walk_valid) begin
+            cur_q       <= walk_head;
+            remaining_q <= walk_head.length;
+            buf_addr_q  <= walk_head.buf_addr;
             first_q     <= 1'b1;
-            page_q      <= load_page;
-            in_page_q   <= load_in_page;
-            cursor_q    <= job_head.cursor;
-            direct_q    <= job_head.walk.sgl & !job_head.pool;
-            if (!job_head.walk.sgl) begin
-              bucket_q    <= 1'b0;
-              desc_left_q <= LeftW'(PageBytes) - LeftW'(load_in_page);
-              host_addr_q <= {load_page_addr[HostAddrW-1:PageOffW], load_in_page};
-              state_q     <= BkSegSize;
+            page_q      <= walk_head.position[PosW-1:PageOffW];
+            in_page_q   <= walk_head.position[PageOffW-1:0];
+            direct_q    <= sgl1.sgl_type == SglDataBlock || sgl1.sgl_type == SglBitBucket;
+            if (!walk_head.sgl) begin
+              state_q <= WkPrpPage;
+            end else if (sgl1.sgl_type == SglDataBlock || sgl1.sgl_type == SglBitBucket) begin
+              desc_addr_q     <= sgl1.address;
+              desc_len_q      <= sgl1.length;
+              bucket_q        <= sgl1.sgl_type == SglBitBucket;
+              cursor_q.index  <= '0;
+              cursor_q.offset <= DescLenW'(walk_head.offset);
+              state_q         <= WkAddrLow;
             end else begin
-              desc_addr_q <= load_desc.address;
-              desc_len_q  <= load_desc.length;
-              bucket_q    <= load_desc.sgl_type == SglBitBucket;
-              state_q     <= BkAddrLow;
+              state_q <= WkCursor;
             end
           end
         end
 
-        BkPage: begin
+        // Page 0 is PRP1 and page 1 of a two-page command is PRP2. Other
+        // pages come from the pool. A firmware transfer always asks the pool,
+        // which answers with the direct flag when PRP2 is the second page.
+        WkPrpPage: begin
           bucket_q    <= 1'b0;
           desc_left_q <= LeftW'(PageBytes) - LeftW'(in_page_q);
-          if (page_q == PageIdxW'(1) && cur_q.two_pages) begin
+          if (page_q == '0) begin
+            host_addr_q <= {cur_q.dptr.prp1[HostAddrW-1:PageOffW], in_page_q};
+            state_q     <= WkSegSize;
+          end else if (page_q == PageIdxW'(1) && cur_q.two_pages) begin
             host_addr_q <= {cur_q.dptr.prp2[HostAddrW-1:PageOffW], in_page_q};
-            state_q     <= BkSegSize;
+            state_q     <= WkSegSize;
           end else begin
-            state_q <= BkDescReq;
-          end
-        end
-
-        // The response of a back read must not land among the responses of
-        // front reads, so it waits until every front read has returned.
-        BkDescReq: begin
-          if (front_inflight == '0) begin
             dr_valid_q <= 1'b1;
             dr_q.tag   <= cur_q.tag;
-            dr_q.index <= cur_q.sgl ? DescIdxW'(cursor_q.index) : DescIdxW'(page_q - 1'b1);
-            state_q    <= BkDescWait;
+            dr_q.index <= DescIdxW'(page_q - 1'b1);
+            state_q    <= WkDescWait;
           end
         end
 
-        BkDescWait: begin
+        WkCursor: begin
+          if (cur_q.offset == '0) begin
+            cursor_q <= '0;
+            state_q  <= WkDescReq;
+          end else begin
+            wait_q  <= '0;
+            state_q <= WkCursorWait;
+          end
+        end
+
+        WkCursorWait: begin
+          wait_q <= wait_q + 1'b1;
+          if (wait_q == 2'd1) begin
+            cursor_q <= cursor_rdata;
+            state_q  <= WkDescReq;
+          end
+        end
+
+        WkDescReq: begin
+          dr_valid_q <= 1'b1;
+          dr_q.tag   <= cur_q.tag;
+          dr_q.index <= DescIdxW'(cursor_q.index);
+          state_q    <= WkDescWait;
+        end
+
+        WkDescWait: begin
           if (desc_rsp_valid_i) begin
             if (!cur_q.sgl) begin
               if (desc_rsp_i[DescW-1]) begin
@@ -532,46 +336,46 @@ module hnv_seg_walk
               end else begin
                 host_addr_q <= {desc_rsp_i[HostAddrW-1:PageOffW], in_page_q};
               end
-              state_q <= BkSegSize;
+              state_q <= WkSegSize;
             end else begin
               desc_addr_q <= rsp_desc.address;
               desc_len_q  <= rsp_desc.length;
               bucket_q    <= rsp_desc.sgl_type == SglBitBucket;
-              state_q     <= BkAddrLow;
+              state_q     <= WkAddrLow;
             end
           end
         end
 
         // SGL address plus offset, split over two cycles
-        BkAddrLow: begin
+        WkAddrLow: begin
           {carry_q, host_addr_q[31:0]} <= {1'b0, desc_addr_q[31:0]} + {1'b0, cursor_q.offset};
           desc_left_q <= clamp_left({1'b0, desc_len_q} - {1'b0, cursor_q.offset});
           if (cursor_q.offset >= desc_len_q) begin
             // zero-length descriptor, or the cursor sits at its end
             cursor_q.index  <= cursor_q.index + 1'b1;
             cursor_q.offset <= '0;
-            state_q         <= BkDescReq;
+            state_q         <= WkDescReq;
           end else begin
-            state_q <= BkAddrHigh;
+            state_q <= WkAddrHigh;
           end
         end
 
-        BkAddrHigh: begin
+        WkAddrHigh: begin
           host_addr_q[HostAddrW-1:32] <= desc_addr_q[HostAddrW-1:32] + 32'(carry_q);
           if (bucket_q) begin
             host_addr_q <= '0;
           end
-          state_q <= BkSegSize;
+          state_q <= WkSegSize;
         end
 
-        BkSegSize: begin
+        WkSegSize: begin
           chunk_q          <= size;
           chunk_xfer_end_q <= LeftW'(size) == LeftW'(remaining_q);
           chunk_desc_end_q <= LeftW'(size) == desc_left_q;
-          state_q          <= BkSegEmit;
+          state_q          <= WkSegEmit;
         end
 
-        BkSegEmit: begin
+        WkSegEmit: begin
           if (seg_free) begin
             seg_valid_q                       <= 1'b1;
             seg_to_device_q                   <= cur_q.to_device;
@@ -594,24 +398,24 @@ module hnv_seg_walk
               host_addr_q <= '0;
             end
             if (chunk_xfer_end_q) begin
-              state_q <= BkLoad;
+              state_q <= WkIdle;
             end else if (chunk_desc_end_q) begin
               if (!cur_q.sgl) begin
                 page_q    <= page_q + 1'b1;
                 in_page_q <= '0;
-                state_q   <= BkPage;
+                state_q   <= WkPrpPage;
               end else begin
                 cursor_q.index  <= cursor_q.index + 1'b1;
                 cursor_q.offset <= '0;
-                state_q         <= BkDescReq;
+                state_q         <= WkDescReq;
               end
             end else begin
-              state_q <= BkSegSize;
+              state_q <= WkSegSize;
             end
           end
         end
 
-        default: state_q <= BkLoad;
+        default: state_q <= WkIdle;
       endcase
     end
   end
@@ -624,11 +428,11 @@ module hnv_seg_walk
   // the last one of its tag stopped. The first transfer of a command starts
   // at offset 0 and never reads a cursor left by an earlier command.
 
-  logic    cursor_req;
-  cursor_t cursor_wdata;
+  logic cursor_end;
 
-  assign cursor_we  = (state_q == BkSegEmit) & seg_free & chunk_xfer_end_q & cur_q.sgl & !direct_q;
-  assign cursor_req = cursor_we | cursor_read;
+  assign cursor_end = (state_q == WkSegEmit) & seg_free & chunk_xfer_end_q & cur_q.sgl & !direct_q;
+  assign cursor_we  = cursor_end;
+  assign cursor_req = cursor_we | ((state_q == WkCursor) & (cur_q.offset != '0));
 
   always_comb begin
     cursor_wdata = cursor_q;
@@ -647,7 +451,7 @@ module hnv_seg_walk
       .rst_ni (rst_ni),
       .req_i  (cursor_req),
       .we_i   (cursor_we),
-      .addr_i (cursor_we ? cur_q.tag : walk_head.tag),
+      .addr_i (cur_q.tag),
       .wdata_i(cursor_wdata),
       .rdata_o(cursor_rdata)
   );
@@ -659,16 +463,13 @@ module hnv_seg_walk
   assign c2h_seg_o = seg_q;
   assign h2c_seg_o = seg_q;
 
-  assign idle_o = !intake_valid & (credit_q == '0) & (front_state_q == FrIdle) & !job_valid &
-      (state_q == BkLoad) & !seg_valid_q & !dr_valid_q & (front_reads_q == '0);
+  assign idle_o = !intake_valid & (credit_q == '0) & (state_q == WkIdle) & !seg_valid_q &
+      !dr_valid_q;
 
   // Only the fields that steer the walk are used here
   logic unused_fields;
   assign unused_fields = ^{fld_rsp_i, ctrl_i.enabled, ctrl_i.stop, rsp_desc.reserved,
-                           rsp_desc.subtype, load_desc.reserved, load_desc.subtype,
-                           head_sgl1.reserved, head_sgl1.subtype, head_sgl1.address,
-                           head_sgl1.length, desc_rsp_i, rsp_head, cur_q, rsp_ready, job_count,
-                           load_page_addr, walk_head};
+                           rsp_desc.subtype, sgl1.reserved, sgl1.subtype, desc_rsp_i, cur_q};
 
   // ASSERTIONS
 
@@ -689,32 +490,17 @@ module hnv_seg_walk
       h2c_seg_o
   ));
   walk_room_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      walk_push |-> 32'(PtrW'(fill_ptr_q - back_ptr_q)) < Depth);
-  rsp_room_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_push |-> rsp_ready);
-  front_reads_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      front_reads_q >= rsp_count && front_reads_q <= job_count);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_push |-> walk_ready);
   desc_rsp_expected_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      desc_rsp_valid_i |-> state_q == BkDescWait || front_inflight != '0);
-  back_read_alone_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == BkDescWait |-> front_inflight == '0 && !front_read);
-  cursor_owner_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cursor_we |-> owner_count_q != '0 && owner_tag_q[0] == cur_q.tag);
-  cursor_port_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(cursor_we && cursor_read));
+      desc_rsp_valid_i |-> state_q == WkDescWait);
   seg_inside_page_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       seg_valid_q |-> seg_q.length != '0 &&
       32'(seg_q.host_addr[PageOffW-1:0]) + 32'(seg_q.length) <= PageBytes);
   credit_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(pend_count) + 32'(walk_count) + 32'(intake_valid) + 32'(job_count) <=
-      32'(credit_q));
+      32'(pend_count) + 32'(walk_count) + 32'(intake_valid) <= 32'(credit_q));
   xfer_length_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) xfer_valid_i |-> xfer_i.length != '0);
 `endif

@@ -47,7 +47,6 @@ package hnv_ref_pkg;
     bit          sgl_buckets;   // reads only: some blocks are bit buckets
     bit          sgl_chain;     // put descriptors into chained segments
     int unsigned sgl_first_len; // if set, one data block of this length and a bit bucket
-    bit          sgl_page_start; // data blocks start on a 4 KiB host page
     inject_e     inject;
     int          bad_entry;     // list entry to spoil, -1 random
     bit          fua;
@@ -86,7 +85,6 @@ package hnv_ref_pkg;
       layout.sgl_buckets = 0;
       layout.sgl_chain = 0;
       layout.sgl_first_len = 0;
-      layout.sgl_page_start = 0;
       layout.inject = InjNone;
       layout.bad_entry = -1;
       layout.fua = 0;
@@ -303,7 +301,7 @@ package hnv_ref_pkg;
           cmd.segs.push_back('{addr: 0, len: len, offset: int'(pos), bit_bucket: 1});
         end else begin
           base = extent_alloc();
-          off = layout.sgl_page_start ? 0 : 4 * urange(0, 1023);
+          off = 4 * urange(0, 1023);
           desc.sgl_type = SglDataBlock;
           desc.address = base + off;
           desc.length = len;

@@ -149,103 +149,51 @@
   endtask
 
   // SMALL TRANSFER INTAKE
-  // Commands cut by the back end into transfers of 4 to 100 bytes. The intake
-  // interval is the mean spacing of request handshakes after the first 64,
-  // up to the last transfer of the first command to finish, so that every
-  // tag still has transfers to offer and no command completes meanwhile.
-  // Each bound is the intake interval stated for its data pointer:
-  // - PRP1, eight 4 KiB commands with four transfers open per tag
-  // - PRP list, eight 32 KiB commands with four open per tag
-  // - SGL segment holding one page-aligned data block, 24 commands of 4 KiB
-  //   with one open per tag, so no transfer waits for the cursor of the one
-  //   before it. At 5 cycles a transfer, 24 tags cover a round trip of up to
-  //   120 cycles.
+  // Eight 4 KiB commands with their data in PRP1, cut by the back end into
+  // transfers of 4 to 100 bytes with four open per tag. The intake interval is
+  // the mean spacing of request handshakes, taken after the first 64 and
+  // before the last 64, while every tag still has transfers to offer. The
+  // bound is the walk of one such transfer.
 
-  typedef enum int unsigned {
-    SmallPrp1,
-    SmallPrpList,
-    SmallSgl
-  } small_kind_e;
-
-  task automatic test_small_xfers(input bit [7:0] opcode, input small_kind_e kind);
+  task automatic test_small_xfers(input bit [7:0] opcode);
+    localparam int unsigned Commands = 8;
     localparam int unsigned Margin = 64;
-    int unsigned commands;
-    int unsigned nlb;
-    int unsigned bound;
-    layout_t layout;
+    localparam int unsigned WalkCycles = 4;
     tb_cmd cmds[$];
     longint unsigned taken[$];
     int unsigned count;
     real interval;
-    real round_trip;
-    longint unsigned first_done;
-    string name;
+    string direction;
     knobs_fast();
     be_xfer_min = 4;
     be_xfer_max = 100;
-    layout = layout_default();
-    case (kind)
-      SmallPrpList: begin
-        commands = 8;
-        nlb = 7;
-        bound = 4;
-        be_xfer_open_max = 4;
-        name = "prp_list";
-      end
-      SmallSgl: begin
-        commands = 24;
-        nlb = 0;
-        bound = 5;
-        be_xfer_open_max = 1;
-        layout.sgl = 1;
-        layout.sgl_blocks = 1;
-        layout.sgl_chain = 1;
-        layout.sgl_page_start = 1;
-        name = "sgl";
-      end
-      default: begin
-        commands = 8;
-        nlb = 0;
-        bound = 4;
-        be_xfer_open_max = 4;
-        name = "prp1";
-      end
-    endcase
-    name = {name, (opcode == OpcRead) ? "_read" : "_write"};
+    be_xfer_open_max = 4;
     bring_up();
     host_create_pair(1, 64, 1);
     xfer_log.delete();
     xfer_log_on = 1;
-    for (int unsigned i = 0; i < commands; i++) begin
-      cmds.push_back(build_rw(1, opcode, Ns4k, 64'h1000 + 64'((nlb + 1) * i), nlb, layout));
+    for (int unsigned i = 0; i < Commands; i++) begin
+      cmds.push_back(build_rw(1, opcode, Ns4k, 64'h1000 + 64'(i), 0, layout_default()));
       host_place(cmds[$]);
     end
     host_ring(1);
     foreach (cmds[i]) host_wait(cmds[i]);
     xfer_log_on = 0;
-    round_trip = 0;
-    first_done = '1;
-    foreach (xfer_log[i]) begin
-      round_trip += real'(xfer_log[i].answered - xfer_log[i].taken);
-      if (xfer_log[i].offset + xfer_log[i].length == xfer_log[i].cmd.data_len &&
-          xfer_log[i].taken < first_done)
-        first_done = xfer_log[i].taken;
-    end
-    if (xfer_log.size() != 0) round_trip = round_trip / real'(xfer_log.size());
-    foreach (xfer_log[i]) if (xfer_log[i].taken < first_done) taken.push_back(xfer_log[i].taken);
+    foreach (xfer_log[i]) taken.push_back(xfer_log[i].taken);
     xfer_log.delete();
     taken.sort();
     count = taken.size();
     if (count < 4 * Margin) begin
-      tb_error($sformatf("only %0d transfers taken before the first command's last one", count));
+      tb_error($sformatf("only %0d transfers taken", count));
       return;
     end
-    interval = real'(taken[count-1] - taken[Margin]) / real'(count - Margin - 1);
-    $display("METRIC small_xfer_%s_cycles_per_transfer %0.2f over %0d transfers, bound %0d", name,
-             interval, count - Margin, bound);
-    $display("METRIC small_xfer_%s_round_trip_cycles %0.1f", name, round_trip);
-    if (interval > real'(bound))
-      tb_error($sformatf("small transfers taken every %0.2f cycles, bound %0d", interval, bound));
+    interval = real'(taken[count-Margin-1] - taken[Margin]) / real'(count - 2 * Margin - 1);
+    direction = (opcode == OpcRead) ? "read" : "write";
+    $display("METRIC small_xfer_%s_cycles_per_transfer %0.2f over %0d transfers, bound %0d",
+             direction, interval, count - 2 * Margin, WalkCycles);
+    if (interval > real'(WalkCycles))
+      tb_error($sformatf("small transfers taken every %0.2f cycles, bound %0d", interval,
+                         WalkCycles));
   endtask
 
   // DISPATCH
@@ -255,12 +203,8 @@
     case (name)
       "admin_behind_stalled_backend": test_admin_behind_stalled_backend();
       "backend_stall_release": test_backend_stall_release();
-      "small_xfers_read": test_small_xfers(OpcRead, SmallPrp1);
-      "small_xfers_write": test_small_xfers(OpcWrite, SmallPrp1);
-      "small_xfers_list_read": test_small_xfers(OpcRead, SmallPrpList);
-      "small_xfers_list_write": test_small_xfers(OpcWrite, SmallPrpList);
-      "small_xfers_sgl_read": test_small_xfers(OpcRead, SmallSgl);
-      "small_xfers_sgl_write": test_small_xfers(OpcWrite, SmallSgl);
+      "small_xfers_read": test_small_xfers(OpcRead);
+      "small_xfers_write": test_small_xfers(OpcWrite);
       default: found = 0;
     endcase
   endtask

@@ -1062,7 +1062,7 @@
   // SQs 2 to 5 keep 4 KiB Reads at depth 4. W_hol of each 4 KiB Read transfer
   // offered during the 1 MiB Read is its offer-to-response time less the same
   // time at idle, and must stay within 16 x C + 148 + 16 cycles, C being the
-  // larger of S / 32 and 6 for transfers of S bytes.
+  // larger of S / 32 and 12 for transfers of S bytes.
 
   task automatic test_hol_blocking();
     localparam int unsigned Slice = 512;
@@ -1123,7 +1123,7 @@
         if (wait_hol > worst) worst = wait_hol;
         counted++;
       end
-    cycle_per_xfer = (Slice / 32 > 6) ? Slice / 32 : 6;
+    cycle_per_xfer = (Slice / 32 > 12) ? Slice / 32 : 12;
     bound = 16 * cycle_per_xfer + 148 + 16;
     $display("METRIC hol_wait_cycles %0d over %0d transfers, idle %0d to %0d, bound %0d", worst,
              counted, idle_low, idle, bound);

@@ -532,8 +532,6 @@ module tb_desc_walk;
     return d;
   endfunction
 
-  bit sgl_one_block = 0;  // one page-aligned data block in a segment
-
   function automatic void build_sgl(input int tag, input bit fw, input int len,
                                     input bit to_device, input int max_descs, input bit direct,
                                     input sgl_err_e err);
@@ -553,12 +551,11 @@ module tb_desc_walk;
 
     // Data descriptors until the data is covered, sometimes a little more
     while (total < longint'(len) || (descs.size() < max_descs && $urandom_range(3) == 0)) begin
-      bit bucket = !to_device && !sgl_one_block && $urandom_range(9) == 0;
+      bit bucket = !to_device && $urandom_range(9) == 0;
       int length = 4 * $urandom_range(direct ? len / 4 + 64 : 1500);
       logic [63:0] addr = {16'h0, 14'($urandom), 34'($urandom) & ~34'h3} | 64'h10_0000_0000;
       if ($urandom_range(15) == 0) length = 0;
-      if ((direct || sgl_one_block) && length < len) length = len + 4 * $urandom_range(16);
-      if (sgl_one_block) addr[11:0] = '0;
+      if (direct && length < len) length = len + 4 * $urandom_range(16);
       run.q      = total;
       run.length = longint'(length);
       run.host   = addr;
@@ -567,7 +564,7 @@ module tb_desc_walk;
       descs.push_back(sgl_desc(bucket ? SglBitBucket : SglDataBlock, bucket ? 64'h0 : addr,
                                32'(length)));
       total += longint'(length);
-      if (direct || sgl_one_block) break;
+      if (direct) break;
     end
     if (err == SglTooMany) begin
       while (descs.size() <= Cfg.sgl_desc_max) descs.push_back(sgl_desc(SglDataBlock, 64'h1000, 4));
@@ -753,9 +750,6 @@ module tb_desc_walk;
   xfer_t xfer_plan[int][$];  // transfers of a tag not yet sent
   int    active_tags[$];
   int    held_q[$];
-  int    piece_bytes = 0;  // every transfer this long, 0 for the random mix
-  bit    pick_in_turn = 0;  // offer the active tags in turn, not at random
-  bit    xfer_gate = 1;  // transfers are offered only while set
 
   function automatic void mark_held(input int tag);
     tag_state[tag]   = TagHeld;
@@ -770,7 +764,6 @@ module tb_desc_walk;
     while (offset < len) begin
       xfer_t x;
       int piece = 4 * (1 + $urandom_range($urandom_range(3) == 0 ? 3000 : 300));
-      if (piece_bytes != 0) piece = piece_bytes;
       if (offset + piece > len) piece = len - offset;
       x.tag      = tag;
       x.offset   = offset;
@@ -873,7 +866,6 @@ module tb_desc_walk;
   // TRANSFER DRIVER
 
   xfer_t sent[$];
-  longint unsigned taken_at[$];  // cycle of each transfer handshake
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -882,18 +874,15 @@ module tb_desc_walk;
     end else begin
       if (xfer_valid && xfer_ready) begin
         xfer_valid <= 1'b0;
-        taken_at.push_back(cycle);
       end
-      if ((!xfer_valid || xfer_ready) && active_tags.size() > 0 && xfer_gate &&
-          !chance(stall_pct)) begin
+      if ((!xfer_valid || xfer_ready) && active_tags.size() > 0 && !chance(stall_pct)) begin
         int pick;
         int tag;
         xfer_t x;
-        pick = pick_in_turn ? 0 : $urandom_range(active_tags.size() - 1);
+        pick = $urandom_range(active_tags.size() - 1);
         tag = active_tags[pick];
         x = xfer_plan[tag].pop_front();
-        if (xfer_plan[tag].size() == 0 || pick_in_turn) active_tags.delete(pick);
-        if (xfer_plan[tag].size() != 0 && pick_in_turn) active_tags.push_back(tag);
+        if (xfer_plan[tag].size() == 0) active_tags.delete(pick);
         xfer_valid         <= 1'b1;
         xfer.tag           <= TagW'(tag);
         xfer.offset        <= XferOffW'(x.offset);
@@ -1292,57 +1281,6 @@ module tb_desc_walk;
     wait_all(with_sgl ? "random prp and sgl" : "random prp");
   endtask
 
-  // BACK-TO-BACK TRANSFERS
-  // 64-byte transfers with no backpressure, alternating between two tags and
-  // then on one tag. None crosses a host page or a descriptor, so the mean
-  // handshake spacing is held to the intake interval stated for the case.
-
-  task automatic back_to_back_case(input string name, input bit sgl, input int tags,
-                                   input real bound);
-    localparam int unsigned Margin = 16;
-    int goal;
-    int count;
-    real interval;
-    xfer_gate = 0;
-    taken_at.delete();
-    goal = ok_count + tags;
-    for (int t = 0; t < tags; t++) begin
-      if (sgl) build_sgl(600 + t, 0, 16384, coin(), 1, 0, SglOk);
-      else build_prp(600 + t, 0, 16384, coin(), 0, 0, 0, PrpOk);
-    end
-    while (ok_count < goal) @(posedge clk);
-    xfer_gate = 1;
-    wait_all(name);
-    count = taken_at.size();
-    if (count < 4 * Margin) begin
-      fail($sformatf("%s: only %0d transfers taken", name, count));
-      return;
-    end
-    interval = real'(taken_at[count-Margin-1] - taken_at[Margin]) / real'(count - 2 * Margin - 1);
-    $display("METRIC b2b_%s_cycles_per_transfer %0.2f over %0d transfers, bound %0.2f", name,
-             interval, count - 2 * Margin, bound);
-    if (interval > bound) begin
-      fail($sformatf("%s: transfers taken every %0.2f cycles, bound %0.2f", name, interval,
-                     bound));
-    end
-  endtask
-
-  task automatic back_to_back();
-    int stall_saved = stall_pct;
-    stall_pct     = 0;
-    piece_bytes   = 64;
-    pick_in_turn  = 1;
-    sgl_one_block = 1;
-    back_to_back_case("prp_list_two_tags", 0, 2, 4.75);
-    back_to_back_case("prp_list_one_tag", 0, 1, 4.75);
-    back_to_back_case("sgl_two_tags", 1, 2, 8.0);
-    back_to_back_case("sgl_one_tag", 1, 1, 16.0);
-    stall_pct     = stall_saved;
-    piece_bytes   = 0;
-    pick_in_turn  = 0;
-    sgl_one_block = 0;
-  endtask
-
   // Stop with list fetches in flight, then reinit with chunks still held
   // by commands that never get their data done.
   task automatic stop_reinit();
@@ -1439,9 +1377,6 @@ module tb_desc_walk;
     if (test_name == "all" || test_name == "sgl") begin
       directed_sgl();
       random_mix(300, 1);
-    end
-    if (test_name == "all" || test_name == "back_to_back") begin
-      back_to_back();
     end
     if (test_name == "all" || test_name == "recovery") begin
       stop_reinit();
