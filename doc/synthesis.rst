@@ -286,7 +286,11 @@ setup slack of the older rows is from OpenSTA with the flow's corners, before
    ``hnv_fw_queue``      ``synth``    ``76ce8cc``  ``5690fe3``        14,324           12      3,018   596.3  804.1    no
    ``hnv_regs``          ``pnr``      ``3073f2e``  ``2605c8a``        11,833   1,905   0       1,589                   no
    ``hnv_irq_coalesce``  ``synth``    ``859b586``  ``859b586``        8,263    1,319   1       1,426   688.8  1,089.2  no
-   ``hnv_queue_state``   ``synth``    ``769c330``  ``769c330``        99,851   12,581  8       13,942  546.8  729.8    no
+   ``hnv_queue_state``   ``synth``    ``769c330``  ``769c330``        99,851   12,581  8       13,942  546.8  729.8    yes
+   ``hnv_queue_state``   ``synth``    ``7ce6fcc``  ``7ce6fcc``        88,722   12,652  4       12,836  346.2  600.5    no
+   ``hnv_sq_arbiter``    ``synth``    ``90d9cb8``  ``90d9cb8``        44,421   2,795   0       5,381   54.1   780.0    no
+   ``hnv_cpl_engine``    ``synth``    ``98b767b``  ``98b767b``        85,057   12,795  24      17,730  113.8  806.7    no
+   ``hnv_dma_h2c``       ``synth``    ``11daf78``  ``11daf78``        42,460   7,132   5       17,095  326.5  655.2    no
    ``hnv_cmd_parser``    ``synth``    not          not recorded       20,372                   3,024   755    795      yes
                                       recorded
    ``hnv_dispatch``      ``synth``    not          not recorded       16,431                   2,220   412    628      yes
@@ -304,6 +308,21 @@ area includes twelve ``fakeregfile_32x46`` (989), and 2,650 of its flops are
 ``DFFHQx4`` without reset. The ``hnv_irq_coalesce`` macro is one
 ``fakeregfile_128x64`` (275 of its area). 7,909 of the ``hnv_queue_state``
 flops have no reset.
+
+The four rows of ``7ce6fcc``, ``90d9cb8``, ``98b767b`` and ``11daf78`` are the
+units rebuilt around the queue status flags and the host-to-device request
+table in a ``fakeregfile_64x64``. Their RTL is what ships, except that the
+commits after them in these units change only documents and formatting. The
+queue state and the completion engine stay above the 60,000 cells that one
+layout holds on these machines (see ``doc/known_issues.rst``). In
+``hnv_queue_state``, ``hnv_queue_ptrs`` alone has 69,358 mapped cells, of
+which about 18,400 generic cells are the twelve 12-bit by 129-entry read
+multiplexers of its pointer tables and 15,500 the write side of those tables.
+In ``hnv_cpl_engine`` a per-module run puts 27,600 cells in its own CQ tables
+and stages, 17,900 in the pending lists and 17,500 in the CQE-B FIFO and the
+issue FIFO. The same RTL mapped with ``ABC_AREA=1`` gives 76,720 cells, which
+is not the flow setting. The BC hold slack of ``hnv_dma_h2c`` is 2.3 ps
+before clock tree synthesis.
 
 Unit layouts
 ~~~~~~~~~~~~
