@@ -311,9 +311,8 @@ flops have no reset.
 
 The four rows of ``7ce6fcc``, ``90d9cb8``, ``98b767b`` and ``11daf78`` are the
 units rebuilt around the queue status flags and the host-to-device request
-table in a ``fakeregfile_64x64``. Their RTL is what ships, except that the
-commits after them in these units change only documents and formatting. The
-queue state and the completion engine stay above the 60,000 cells that one
+table in a ``fakeregfile_64x64``. The RTL of these units has not changed
+since. The queue state and the completion engine stay above the 60,000 cells that one
 layout holds on these machines (see ``doc/known_issues.rst``). In
 ``hnv_queue_state``, ``hnv_queue_ptrs`` alone has 69,358 mapped cells, of
 which about 18,400 generic cells are the twelve 12-bit by 129-entry read
