@@ -161,6 +161,7 @@ that landing. The first run was made before the table was committed, and the
 table was then committed exactly as drawn. That run killed 25 rows, and its
 four survivors led to the testbench checks under Survivors. The second run of
 ``make mutants`` (4 jobs) killed 29 rows, and m28 survived under its waiver.
+The table now holds 30 rows with none waived.
 No row failed to build, timed out or lost its line. The commits of these runs
 were not recorded. ``make mutants`` runs in every ``.ci/run``, and the line
 of each row in ``dv/mutants.tsv`` follows later edits.
@@ -194,17 +195,19 @@ of each row in ``dv/mutants.tsv`` follows later edits.
    m24   irq_coalesce  data     ``hnv_irq_coalesce.sv``    killed             ``coal_disabled``
    m26   recovery      data     ``hnv_recovery.sv``        killed             ``recovery_random_1``
    m27   regs          data     ``hnv_regs.sv``            killed             ``regs_random_1`` (watchdog)
-   m28   sq_arbiter    data     ``hnv_sq_arbiter.sv``      survived, waived   see Survivors
    m29   sq_fetch      data     ``hnv_sq_fetch.sv``        killed             ``sq_fetch_random_1``
    m30   desc_walk     data     ``hnv_desc_pool.sv``       killed             ``desc_walk_prp``
    m32   dispatch      control  ``hnv_dispatch.sv``        killed             ``dispatch_random_1`` (assertion)
    m33   queue_state   data     ``hnv_queue_state.sv``     killed             ``queue_state_random_1``
    m35   irq_coalesce  control  ``hnv_irq_coalesce.sv``    killed             ``coal_config_under_credits``
+   m36   cmd_parser    data     ``hnv_cmd_parser.sv``      killed             ``cmd_parser_random_1``
    ====  ============  =======  =========================  =================  =====================================
 
-Five rows left the table because later edits rewrote their lines. Each became
-a ``# removed`` line, ``scripts/mutants.py draw`` added a row in the same
-unit, and the new row was run with ``scripts/mutants.py run``.
+Six rows left the table because later edits rewrote their lines. Each became
+a ``# removed`` line, ``scripts/mutants.py draw`` added a row, and the new row
+was run with ``scripts/mutants.py run``. The draw that replaced m28 found no
+other data line of ``hnv_sq_arbiter`` that takes a fault and gave the row to
+``hnv_cmd_parser``, the unit with the most data lines.
 
 .. table::
 
@@ -216,6 +219,7 @@ unit, and the new row was run with ``scripts/mutants.py run``.
    m25   m33      the queue state's event FIFO, moved to ``hnv_queue_events.sv``
    m10   m34      the coalescer's per-vector timers, replaced by a timer scan
    m34   m35      the coalescer's scan banks, merged into one table
+   m28   m36      ``fetch_seen_q`` of the arbiter, whose text now occurs three times
    ====  =======  ===================================================================
 
 m34 was killed by ``coal_scan_all`` before it left. Rows whose lines only
@@ -237,8 +241,5 @@ Survivors
   with its own count of outstanding reads per pool, offers a grant only while
   the hint allows it, and fails when an offered grant waits more than 40
   cycles.
-- m28 is waived as equivalent by argument, not by ``eqy`` or ``mcy``.
-  ``hnv_sq_fetch`` leaves ``FsIdle`` on every grant handshake, so
-  ``grant_ready_i`` is low in the cycle after it. That is the only cycle in
-  which ``fetch_seen_q`` differs, and it is read there only together with
-  ``grant_ready_i``.
+- m28 was waived as equivalent by argument. It left the table with the
+  arbiter's rebuild, so no row is waived now.
