@@ -205,9 +205,11 @@ of each row in ``dv/mutants.tsv`` follows later edits.
 
 Six rows left the table because later edits rewrote their lines. Each became
 a ``# removed`` line, ``scripts/mutants.py draw`` added a row, and the new row
-was run with ``scripts/mutants.py run``. The draw that replaced m28 found no
-other data line of ``hnv_sq_arbiter`` that takes a fault and gave the row to
-``hnv_cmd_parser``, the unit with the most data lines.
+was run with ``scripts/mutants.py run``. The queue state testbench now compiles
+``hnv_sq_arbiter.sv`` too and comes first in alphabetical order, so the file
+belongs to ``queue_state`` in the draw, which already has its data row. The
+draw that replaced m28 therefore gave the row to ``hnv_cmd_parser``, the unit
+with the most data lines.
 
 .. table::
 
