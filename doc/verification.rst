@@ -60,7 +60,8 @@ media that the reference model expects share that hash.
    Port             Model
    ===============  ==========================================================================
    Register target  One AXI4-Lite master shared by the host driver and the firmware model,
-                    with random B and R ready
+                    with random B and R ready. An access cut by a reset, or offered while
+                    a test drives the port by hand, is not counted as answered.
    Host memory      AXI4 slave. Read data and write responses come after a latency drawn
                     per burst (up to 960 cycles, 2 us), in order per ID and in any order
                     across IDs when reordering is on. R beats of different IDs may

@@ -10,7 +10,7 @@
 
   task automatic lite_access(input bit is_write, input bit [31:0] addr, input bit [31:0] wdata,
                              output bit [31:0] rdata, output bit [1:0] resp,
-                             output longint unsigned stamp);
+                             output longint unsigned stamp, output bit answered);
     int unsigned my_epoch, waited;
     bit addr_done, data_done;
     my_epoch = epoch;
@@ -18,8 +18,12 @@
     rdata = '0;
     resp = AxiRespSlverr;
     stamp = 0;
+    answered = 0;
     while (!vif.rst_n && epoch == my_epoch) @(posedge vif.clk);
-    if (epoch != my_epoch) begin
+
+    // A reset raises the epoch before rst_n falls, and a test that drives
+    // reg_req by hand owns the port, so either cuts the access unsent.
+    if (epoch != my_epoch || lite_manual) begin
       lite_lock.put();
       return;
     end
@@ -76,12 +80,14 @@
       if (is_write && vif.reg_rsp.b_valid && vif.reg_req.b_ready) begin
         lite_b_cycle = cycle;
         resp = vif.reg_rsp.b_resp;
+        answered = 1;
         break;
       end
       if (!is_write && vif.reg_rsp.r_valid && vif.reg_req.r_ready) begin
         lite_r_cycle = cycle;
         resp = vif.reg_rsp.r_resp;
         rdata = vif.reg_rsp.r_data;
+        answered = 1;
         break;
       end
     end
@@ -97,8 +103,9 @@
     bit [31:0] unused;
     bit [1:0] resp;
     longint unsigned stamp;
-    lite_access(1, addr, data, unused, resp, stamp);
-    if (resp != exp_resp && vif.rst_n)
+    bit answered;
+    lite_access(1, addr, data, unused, resp, stamp, answered);
+    if (answered && resp != exp_resp)
       tb_error($sformatf("register write %h: response %0d, expected %0d", addr, resp, exp_resp));
   endtask
 
@@ -106,8 +113,9 @@
                           input bit [1:0] exp_resp = AxiRespOkay);
     bit [1:0] resp;
     longint unsigned stamp;
-    lite_access(0, addr, 0, data, resp, stamp);
-    if (resp != exp_resp && vif.rst_n)
+    bit answered;
+    lite_access(0, addr, 0, data, resp, stamp, answered);
+    if (answered && resp != exp_resp)
       tb_error($sformatf("register read %h: response %0d, expected %0d", addr, resp, exp_resp));
   endtask
 
@@ -127,8 +135,9 @@
                          output longint unsigned stamp);
     bit [31:0] unused;
     bit [1:0] resp;
-    lite_access(1, 32'(RegDoorbellBase) + 8 * q, value, unused, resp, stamp);
-    if (resp != AxiRespOkay && vif.rst_n) tb_error($sformatf("SQ %0d doorbell response %0d", q, resp));
+    bit answered;
+    lite_access(1, 32'(RegDoorbellBase) + 8 * q, value, unused, resp, stamp, answered);
+    if (answered && resp != AxiRespOkay) tb_error($sformatf("SQ %0d doorbell response %0d", q, resp));
     if (legal && stamp != 0 && value < sqs[q].db_tail) cover_hit(CovSqTailWrap);
     if (legal && stamp != 0) begin
       sqs[q].db_seq_prev = sqs[q].db_seq;
@@ -144,8 +153,9 @@
     bit [31:0] unused;
     bit [1:0] resp;
     longint unsigned stamp;
-    lite_access(1, 32'(RegDoorbellBase) + 8 * q + 4, value, unused, resp, stamp);
-    if (resp != AxiRespOkay && vif.rst_n) tb_error($sformatf("CQ %0d doorbell response %0d", q, resp));
+    bit answered;
+    lite_access(1, 32'(RegDoorbellBase) + 8 * q + 4, value, unused, resp, stamp, answered);
+    if (answered && resp != AxiRespOkay) tb_error($sformatf("CQ %0d doorbell response %0d", q, resp));
     if (legal && stamp != 0 && value < cqs[q].db_head) cover_hit(CovCqHeadWrap);
     if (legal && stamp != 0) begin
       cqs[q].db_head_prev = cqs[q].db_head;

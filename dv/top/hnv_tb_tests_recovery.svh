@@ -238,6 +238,7 @@
     hnv_cc_t cc;
     bit [31:0] data;
     bit [1:0] resp;
+    bit answered;
     longint unsigned stamp, last_ready_ar, last_rsp;
     int unsigned polls;
     cc = '0;
@@ -252,7 +253,7 @@
     polls = 0;
     last_ready_ar = 0;
     do begin
-      lite_access(0, 32'(RegCsts), 0, data, resp, stamp);
+      lite_access(0, 32'(RegCsts), 0, data, resp, stamp, answered);
       if (data[0]) last_ready_ar = stamp;
       polls++;
     end while (data[0] && polls < 100000);
