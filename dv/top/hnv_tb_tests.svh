@@ -142,6 +142,18 @@
     run_one(build_flush(1, Ns512));
   endtask
 
+  // 16 KiB over a PRP list of three entries that chains after its first
+  // entry, short enough for the whole-block netlist
+  task automatic test_qd1_prp_list();
+    layout_t layout;
+    bring_up();
+    host_create_pair(1, 64, 1);
+    layout = layout_default();
+    layout.list_off = 4096 - 8 * 2;
+    rw_one(1, OpcWrite, Ns4k, 400, 3, layout);
+    rw_one(1, OpcRead, Ns4k, 400, 3, layout);
+  endtask
+
   // DIRECTED: PRP LAYOUTS
 
   task automatic test_prp_two_pages();
@@ -917,6 +929,7 @@
       "qd1_read": test_qd1_read();
       "qd1_write": test_qd1_write();
       "qd1_flush": test_qd1_flush();
+      "qd1_prp_list": test_qd1_prp_list();
       "prp_two_pages": test_prp_two_pages();
       "prp_list_chain": test_prp_list_chain();
       "xfer_1mib_4k": test_xfer_1mib(1);
