@@ -191,7 +191,9 @@ pnr:
 # compared with the RAM tile. Verilator then runs the same bench on the RTL
 # of SYN_F, which must end on the same cycle. GATE_WORK and GATE_STAGE select
 # another flow work area and stage, for example the routed 6_final of a
-# layout, and GATE_NETLIST names the netlist of a single unit.
+# layout, and GATE_NETLIST names the netlist of a single unit. For hnv_top
+# the Icarus bench checks reset alone, and the top-level testbench then runs
+# one short test on the same netlist in Verilator.
 GATE_UNITS ?= $(SYN_TOP)
 GATE_WORK ?= build/syn
 GATE_STAGE ?= 1_2_yosys

@@ -5,12 +5,15 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 GATE = ROOT / "dv" / "gate"
 MODELS = GATE / "models"
 TIMEOUT = 1800
+TOP_TEST = "qd1_prp_list"
+TOP_TIMEOUT = 4 * 3600
 
 
 def fail(message):
@@ -61,10 +64,15 @@ def main():
             fail(f"iverilog, see {build / 'build.log'}")
 
     # NETLIST RUN
-    cycles = run(build / "run.log", ["vvp", "-n", str(image)], args.bench)
+    start = time.time()
+    cycles = run(build / "run.log", ["vvp", "-n", str(image)], args.bench,
+                 TOP_TIMEOUT if name == "top" else TIMEOUT)
     target = args.netlist if args.netlist is not None else "the macro models"
+    print(f"PASS   {args.bench} gate-level test on {target} in Icarus "
+          f"({time.time() - start:.0f} s)")
+    if name == "top" and args.netlist is not None:
+        top_test(args.netlist, cells, models, build)
     if args.rtl_list is None:
-        print(f"PASS   {args.bench} gate-level test on {target}")
         return
 
     # RTL RUN
@@ -83,17 +91,64 @@ def main():
     rtl_cycles = run(build / "rtl_run.log", [str(rtl_build / f"Vtb_gate_{name}")], args.bench)
     if rtl_cycles != cycles:
         fail(f"{args.bench} ends at cycle {cycles} on {target} and at cycle {rtl_cycles} on the RTL")
-    print(f"PASS   {args.bench} gate-level test on {target}, "
-          f"and on the RTL to the same cycle {cycles}")
+    print(f"PASS   {args.bench} on the RTL to the same cycle {cycles}")
 
 
-def run(log_path, command, bench):
+# TOP-LEVEL TEST
+# The top-level testbench uses classes and virtual interfaces, which Icarus
+# does not take, so it runs on the netlist in Verilator, with random initial
+# values instead of X. Only the flop cells are replaced (see the file).
+def top_test(netlist, cells, models, build):
+    if shutil.which("verilator") is None:
+        fail("verilator is not installed")
+    bench = [line.strip() for line in (ROOT / "dv" / "top" / "files.f").read_text().splitlines()
+             if line.strip() and not line.startswith("-f ")]
+    combinational = [path for path in sorted(cells.glob("*RVT*.v")) if "_SEQ_" not in path.name]
+    sources = ([str(ROOT / "rtl" / "hnv_pkg.sv")] + bench + [str(path) for path in models] +
+               [str(netlist)] + [str(path) for path in combinational] +
+               [str(GATE / "asap7_seq_verilator.v"), str(cells / "empty.v")])
+    top_build = build / "tb_top"
+    command = ["verilator", "--binary", "--timing", "--assert", "--x-initial", "unique",
+               "--x-assign", "unique", "--timescale", "1ns/1ps", "-Wno-SPECIFYIGN", "-Wno-WIDTH",
+               "-j", "4", "-I" + str(MODELS), "--top-module", "tb_top", "-Mdir", str(top_build)]
+    # Without C++ optimization the build takes a third of the time and half
+    # the memory, and the test is short.
+    for option in ("OPT_FAST", "OPT_SLOW", "OPT_GLOBAL"):
+        command += ["-MAKEFLAGS", f"{option}=-O0"]
+    command += sources
+    start = time.time()
+    with open(build / "tb_top_build.log", "w") as log:
+        try:
+            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, cwd=ROOT,
+                                    timeout=TOP_TIMEOUT)
+        except subprocess.TimeoutExpired:
+            fail(f"verilator time-out after {TOP_TIMEOUT} s, see {build / 'tb_top_build.log'}")
+    if result.returncode != 0:
+        fail(f"verilator, see {build / 'tb_top_build.log'}")
+    built = time.time()
+    log_path = build / "tb_top_run.log"
+    with open(log_path, "w") as log:
+        try:
+            result = subprocess.run([str(top_build / "Vtb_top"), "+verilator+rand+reset+2",
+                                     "+verilator+seed+1", f"+TEST={TOP_TEST}"],
+                                    stdout=log, stderr=subprocess.STDOUT, timeout=TOP_TIMEOUT)
+        except subprocess.TimeoutExpired:
+            fail(f"time-out after {TOP_TIMEOUT} s, see {log_path}")
+    text = log_path.read_text(errors="replace")
+    if (result.returncode != 0 or re.search(r"%Error|%Fatal|FAIL|Assertion failed", text) or
+            "TEST PASSED" not in text):
+        fail(f"top-level test {TOP_TEST} on {netlist}, see {log_path}")
+    print(f"PASS   top-level test {TOP_TEST} on {netlist} in Verilator "
+          f"(build {built - start:.0f} s, run {time.time() - built:.0f} s)")
+
+
+def run(log_path, command, bench, timeout=TIMEOUT):
     try:
         with open(log_path, "w") as log:
             result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=TIMEOUT)
+                                    timeout=timeout)
     except subprocess.TimeoutExpired:
-        fail(f"time-out after {TIMEOUT} s, see {log_path}")
+        fail(f"time-out after {timeout} s, see {log_path}")
     text = log_path.read_text()
     passed = re.search(r"^TEST PASSED at cycle (\d+)$", text, re.MULTILINE)
     if result.returncode != 0 or "ERROR" in text or passed is None:
