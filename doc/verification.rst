@@ -27,17 +27,23 @@ Make targets
    ``elab``        yes     Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net
    ``formal``      yes     Every SymbiYosys proof of ``formal/`` (see Formal proofs)
    ``mutants``     yes     The drawn RTL faults of ``dv/mutants.tsv`` against their tests (see Mutation testing)
-   ``test``        yes     Every unit and top-level test of the ``tests.txt`` files, 900 s limit per test
-   ``coverage``    no      The tests of ``make test`` with line, branch and cover-point coverage
+   ``test``        no      Every unit and top-level test of the ``tests.txt`` files, 900 s limit per test
+   ``coverage``    yes     The tests of ``make test`` with line, branch and cover-point coverage, 1,800 s limit
    ``acceptance``  no      200,000 random commands in 16 jobs of fixed seed
    ``model``       no      The Murphi models of the completion ordering (see Completion ordering model check)
    ``gate``        no      Unit netlists in Icarus (see Synthesis and layout)
    ==============  ======  ==========================================================================================
 
-CI runs ``.ci/run`` on a clean clone, which calls ``lint``, ``elab``,
-``formal``, ``mutants`` and ``test`` in that order and fails if any of them
-fails. A test listed in ``dv/known_issues.txt`` is run and reported but does
-not fail the target. The list is empty.
+CI runs ``.ci/run`` on a clean clone. ``lint``, ``elab`` and ``formal`` run
+on one core beside ``mutants``, and ``coverage`` runs last. It fails if any of
+them fails. ``coverage`` takes the place of ``test``: it runs the same test
+lists with the same seeds, assertions, pass rule, METRIC checks and known
+issues, and adds the coverage counters, so a failing test, a coverage figure
+below 90 %, a missed cover point or an exclusion without a reason fails it.
+The instrumented build takes random values in another order, so its cycle
+counts can differ by a few cycles from ``make test`` on the same seed. A test
+listed in ``dv/known_issues.txt`` is run and reported but does not fail the
+target. The list is empty.
 
 Top-level testbench
 -------------------
@@ -487,50 +493,47 @@ every I/O command.
 Unit testbenches
 ----------------
 
-The unit testbenches were written by the designers of their units, not from
-the specification alone. For the three below, which cover the completion
-engine, the descriptor prefetch with the segment walker and the host-to-device
-DMA, the source of every expected value was traced through the testbench
-sources and the documents, without reading the RTL bodies. The device-to-host
-DMA testbench was traced only in the code it shares with the host-to-device
-one, and the other unit testbenches were not traced.
+The unit testbenches were written by the designers of their units. Every one
+was then traced for the source of its expected values, from the testbench
+sources and the documents without the RTL bodies. Each checks against a model
+or a fixed expectation written in the testbench. None takes an expected value
+from a design signal. The exceptions are listed below and in
+``doc/known_issues.rst``.
 
 .. table::
 
-   ===================  ===============================  =========================================
-   Testbench            Tests                            Source of the expected values
-   ===================  ===============================  =========================================
-   ``tb_cpl_engine``    ``cpl_*``, ``cpl_large_*`` at    A host model of every CQ (slot states,
-                        129 queues and 1,024 tags        tail and phase), the completions taken,
-                                                         and the SQ heads it drives
-   ``tb_dma_h2c``       ``dma_h2c_*``                    Host memory hashed by byte address, the
-                                                         segment map of every transfer, and the
-                                                         injected errors
-   ``tb_desc_walk``     ``desc_walk_*``                  A builder that writes PRP lists and SGL
-                                                         segments and predicts status, DNR and
-                                                         the byte-to-host map of each command
-   ===================  ===============================  =========================================
+   ======================  ====================================================================
+   Testbench               Source of the expected values
+   ======================  ====================================================================
+   ``tb_cpl_engine``       A model of every CQ (slot states, tail, phase, head and size) that
+                           plays the queue state, sends CQ creates, deletes and head doorbell
+                           events, answers SQ head reads and checks the issued tail read
+   ``tb_queue_state``,     A model of every queue's pointers and flags written from the queue
+   ``tb_queue_flags``      status flag rules, checked in the exact cycle each rule states
+   ``tb_sq_arbiter``       A model of the classes, weights, bursts, reservations and per-CQ
+                           credits, including credit returns meeting head events
+   ``tb_dma_h2c``,         Host and buffer memory hashed by byte address, the segment map of
+   ``tb_dma_c2h``          every transfer and the injected errors. ``tb_dma_c2h`` also checks
+                           that no transfer response comes before the B of its host writes.
+   ``tb_desc_walk``        A builder that writes PRP lists and SGL segments and predicts
+                           status, DNR and the byte-to-host map of each command
+   ``tb_irq_coalesce``     The coalescing rules of the interface specification (T_due, the
+                           prescaler start, T_timer + N)
+   other units             A model of the unit's contract written in the testbench
+   ======================  ====================================================================
 
-Notes on what these testbenches take from outside the documents:
+What these testbenches take from outside the documents:
 
-* ``tb_cpl_engine`` checks CQ, slot, phase, status, DW0, DW1 = 0 and SQHD of
-  every CQE, and the exported CQ tail in every cycle. Its coincidence counts
-  (an add meeting the removal of the last entry, a head doorbell during a
-  removal, a stale pick dropped at R0) read engine stages and give no
-  expected value. Three timings are taken as the engine has them: CQE done
-  and credit one cycle after the B, no CQE write after the cycle of the
-  stop, and none more than one cycle after the B that halts its CQ.
-* ``tb_dma_h2c`` checks each buffer byte against the hashed host byte. Each
-  host read and buffer burst must be exactly one segment piece, bursts are
-  at most 17 beats with at most 16 writes outstanding, and no byte of a
-  failed read is written. Its stop check lets a request whose valid rises in
-  the first cycle of the stop pass, which the documents do not state. The
-  floor of 0.88 beats per cycle is the data-rate budget of the architecture.
-* ``tb_desc_walk`` expects segments to end only at a transfer end, a
-  descriptor end or a page boundary, which is stricter than the interface
-  text. ``wait_all`` and its stop test read the pool's free count and map
-  inside the prefetch. ``desc_walk_queue`` requires 24 commands without a
-  list to finish within 20,000 cycles behind 40 waiting list commands.
+* ``tb_desc_walk`` reads the pool's free count and map inside the prefetch to
+  show that the pool is whole after a test.
+* ``tb_ctx_table`` checks its idle flag exactly 2 cycles after the count,
+  ``tb_fw_queue`` the FIFO head within 4 cycles of the count, and
+  ``tb_recovery`` enable within 64 cycles and reinit within 32. No interface
+  section states these timings.
+* ``tb_regs`` takes the register reset values from ``hnv_pkg`` and not from
+  the register tables of the interface specification.
+* ``tb_dma_h2c`` lets a request whose valid rises in the first cycle of a
+  stop pass, which the documents do not state.
 
 Results
 -------
@@ -629,9 +632,7 @@ one command at a time (see Known issues).
 Not run
 -------
 
-* The throughput figures on more than one seed. The QD1 and urgent latencies
-  are the worst of five seeds.
 * The disable tests on more than one seed each.
-* A top-level test on a netlist.
-* A trace of the expected values of the unit testbenches other than the
-  three under Unit testbenches.
+* ``make acceptance`` on the RTL with the queue status flags and the
+  host-to-device request table in a macro. Its last run is on ``52efc84``.
+  ``top_acceptance_a`` and ``_b`` (2,000 commands each) run in CI.
