@@ -8,7 +8,12 @@ open. A release has no data corruption or hang entry.
 Failing tests
 -------------
 
-None.
+- ``top_random_one_a`` fails in the MSI-X sink. A CQE whose B handshake
+  comes two cycles before a request's handshake is counted after that
+  handshake and raises one more request, while the stated delay of one cycle
+  from B to credit means the first request covers it. The delay is stated at
+  the completion engine, and the specification states no B register slice in
+  the host port, so the sink keeps one cycle.
 
 Targets not yet measured or met
 -------------------------------
@@ -62,12 +67,6 @@ Weaknesses found by reasoning or review
   queue is full, which can happen only while the firmware event queue is
   full. FwStatus bit 5 records that a drop happened, not which doorbell was
   refused.
-- The MSI-X sink cannot tell whether a CQE B that came less than 64 cycles
-  before the previous request was credited before or after its handshake,
-  so it times the next timer request from that request, and a timer started
-  at the handshake passes. ``top_coalesce`` times its timer requests from
-  the first CQE B and fails on such a timer. The random tests use TIME = 1,
-  for which the check has no floor.
 - The unit testbenches were written by the designers of their units. Only
   the completion engine, host-to-device DMA and descriptor walk testbenches
   have been traced for the source of their expected values.
@@ -169,7 +168,6 @@ None of these is a known data corruption or hang.
    Completion engine testbench timings               three timings taken from the engine
    Descriptor pool check inside the prefetch         internal probe, partly shown at the ports
    Doorbell error event dropped on a full queue      FwStatus bit 5 only
-   MSI-X sink timer floor                            young credits make the check loose
    SQ credit broadcast lag of up to 129 cycles       no test forces it
    Coalescer timer delayed by a run of credits       unit test only
    Credit meeting a waiting FwVectorCtrl write       unit test only

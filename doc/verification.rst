@@ -129,15 +129,22 @@ Every check fails the test at once with a line that names the command.
   B before the CQE's AW, and a Read's data must be complete in host memory.
   For a command that reached the back end, the CQE's AW must also follow its
   back-end command response.
-* An MSI-X comes after a CQE. Each request needs the OKAY B of a CQE of an
-  interrupt-enabled CQ of that vector, from an earlier cycle and not yet
-  covered. Credits younger than 64 cycles may justify one more request,
-  because the block counts a B a few cycles after it arrives.
-* Coalescing. A request that covers at most THR credits of a coalescing
-  vector (CD clear, TIME not 0, vector not 0) must come at least
-  (TIME - 1) x 48,000 cycles after the timer could start. After a
-  FwVectorCtrl write the looser of the old and new settings holds until the
-  next request. A credited CQE that no request covers by the end fails.
+* An MSI-X comes after a CQE. The sink counts each OKAY B of a CQE of an
+  interrupt-enabled CQ as a credit one cycle after the B handshake, and every
+  request must cover at least one credit counted before its handshake. A
+  credit counted in the handshake cycle waits for the next request.
+* Coalescing. A request of a coalescing vector (CD clear, TIME not 0, vector
+  not 0) that rises with at most THR credits counted must not rise before the
+  earliest expiry of its timer. The timer starts at the first credit after
+  the previous handshake, and the expiry follows the prescaler ticks counted
+  from the release of ``rst_ni``, or any phase after a drain. A FwVectorCtrl
+  write since the handshake lifts this check. After such a write the looser
+  of the old and new settings holds until the next request. A credited CQE
+  that no request covers by the end fails.
+* Coalescing deadlines. A timer request must be valid within T_timer + N
+  cycles of the latest expiry while no other vector requests. A vector made
+  due by a credit under settings unchanged since its handshake must request
+  within T_due cycles in which no other request is valid.
 * CQ slots. A CQE must go to the slot after the previous one, with the phase
   of that pass, into a slot freed by a head doorbell taken before its AW.
 * SQE reads start at the next unfetched slot, take at most eight SQEs, stay
@@ -240,7 +247,8 @@ Throughput and share figures are taken over a window in steady state.
    ``coalesce_msix``,          MSI-X requests per vector after every CQE against the
    ``shared_vector_msix``      model's prediction. A timer request must come between
                                (TIME - 1) and TIME units, plus 64 cycles, after the first
-                               CQE B that follows the previous request.
+                               CQE B that follows the previous request. The MSI-X sink
+                               applies the tighter bounds above.
    ==========================  =============================================================
 
 Tests

@@ -10,111 +10,177 @@ module hnv_msix_sink
     output logic            ready_o
 );
 
-  // An interrupt must follow the B of a CQE that credited its vector. The
-  // block counts a credit some cycles after its B, and the specification
-  // states no bound for that delay, so a request covers for certain only
-  // credits older than CreditSlack. A younger one may still be counted later
-  // and raise one more request, by threshold or by timer, so it stays as a
-  // grace credit until a later request has surely covered it.
-  localparam int unsigned CreditSlack = 64;
+  // COALESCER BOUNDS
+  // A CQE B handshake in cycle b is counted by the coalescer in cycle
+  // b + CreditDelay. A handshake in cycle h covers the credits counted
+  // before h, and a credit counted in h starts the next count.
 
-  // Earliest cycle in which the vector's timer can have started. It starts
-  // at the first credit after the previous handshake, and a credit comes
-  // after its B. A grace credit may have been counted just after that
-  // handshake, so then only the handshake itself is a safe start.
-  function automatic longint unsigned timer_start(int unsigned vector);
-    if (vec_grace[vector].size() != 0 || vec_credit[vector].size() == 0)
-      return msix_last[vector];
-    return (vec_credit[vector][0] > msix_last[vector]) ? vec_credit[vector][0] :
-                                                          msix_last[vector];
-  endfunction
-
-  // A request that covers no more than THR credits must come from the
-  // timer, which cannot have run TIME units before (TIME - 1) x 48,000
-  // cycles from its start because its first unit may be short.
-  function automatic void check_coalescing(int unsigned vector, int unsigned possible);
-    longint unsigned floor, start;
-    if (vector == 0 || vec_cd_loose[vector] || vec_time_loose[vector] == 0) return;
-    if (possible > vec_thr_loose[vector]) return;
-    floor = longint'(vec_time_loose[vector] - 1) * CyclesPer100us;
-    start = timer_start(vector);
-    if (cycle - start < floor)
-      tb_error($sformatf({"MSI-X on vector %0d covers at most %0d CQEs with THR %0d, ",
-                          "%0d cycles after its timer could start, timer %0d units"}, vector,
-                         possible, vec_thr_loose[vector], cycle - start,
-                         vec_time_loose[vector]));
-  endfunction
-
-  // A timer request is due by T_timer + N cycles after the timer has run
-  // TIME units, and the timer starts at the count of the first credit after
-  // the handshake. Only credits whose B came at or after the handshake surely
-  // started it, and each may be counted up to CreditSlack cycles after its
-  // B. N counts every credit and FwVectorCtrl write that may fall between the
-  // earliest expiry and now. The rule holds only while no other vector is due
-  // or requesting, and a drain clears the timers.
+  localparam int unsigned CreditDelay = 1;
   localparam int unsigned TimerScan = 131;  // T_timer
+  localparam int unsigned DueBound = 8;  // T_due
 
+  longint unsigned released;  // first cycle out of reset, the prescaler start
+  bit              phase_known;  // cleared by a drain, which restarts the prescaler unseen
   longint unsigned time_high[NumQueuesMax];  // largest TIME since the handshake
   longint unsigned valid_first[NumQueuesMax];  // first valid cycle since the handshake
   longint unsigned valid_last[NumQueuesMax];
   bit              late_reported[NumQueuesMax];
+  int unsigned     due_wait[NumQueuesMax];  // free port cycles since the vector became due
+
+  function automatic longint unsigned credit_cycle(longint unsigned stamp);
+    return stamp + CreditDelay;
+  endfunction
+
+  // PRESCALER EXPIRY
+  // Ticks fall at released + k x 48,000 (k from 1), a cycle either way. The
+  // earliest expiry counts a tick in the start cycle and the latest does not.
+  // Without a known phase the first unit may be anything up to 48,000 cycles.
+
+  function automatic longint unsigned first_tick(longint unsigned after);
+    longint k;
+    k = (longint'(after) - longint'(released) + CyclesPer100us - 1) / CyclesPer100us;
+    if (k < 1) k = 1;
+    return released + k * CyclesPer100us;
+  endfunction
+
+  function automatic longint unsigned expiry_low(longint unsigned start, int unsigned ticks);
+    longint unsigned low;
+    if (!phase_known) return start + longint'(ticks - 1) * CyclesPer100us - 2;
+    low = first_tick(start - 1) - 1 + longint'(ticks - 1) * CyclesPer100us;
+    return (low < start) ? start : low;
+  endfunction
+
+  function automatic longint unsigned expiry_high(longint unsigned start, int unsigned ticks);
+    if (!phase_known) return start + longint'(ticks) * CyclesPer100us + 2;
+    return first_tick(start + 2) + 1 + longint'(ticks - 1) * CyclesPer100us;
+  endfunction
+
+  // TIMER FLOOR
+  // A request that rose with at most THR credits counted must come from the
+  // timer, so it cannot be valid before the earliest expiry counted from the
+  // first credit after the previous handshake. A credit in the cycle of a
+  // FwVectorCtrl write may raise a request at once, so a write since the
+  // handshake lifts the check.
+
+  function automatic void check_coalescing(int unsigned vector);
+    longint unsigned rise, start, floor;
+    int unsigned possible;
+    if (vector == 0 || vec_cd_loose[vector] || vec_time_loose[vector] == 0) return;
+    if (vec_credit[vector].size() == 0) return;
+    foreach (vec_write_log[i]) if (vec_write_log[i] >= msix_last[vector]) return;
+    rise = valid_first[vector];
+    possible = 0;
+    foreach (vec_credit[vector][i]) if (credit_cycle(vec_credit[vector][i]) < rise) possible++;
+    if (possible > vec_thr_loose[vector]) return;
+    start = credit_cycle(vec_credit[vector][0]);
+    floor = expiry_low(start, vec_time_loose[vector]);
+    if (rise < floor)
+      tb_error($sformatf({"MSI-X on vector %0d rose with %0d CQEs counted and THR %0d, ",
+                          "%0d cycles after its timer started, earliest expiry after %0d, ",
+                          "timer %0d units"}, vector, possible, vec_thr_loose[vector],
+                         rise - start, floor - start, vec_time_loose[vector]));
+  endfunction
+
+  // TIMER DEADLINE
+  // A timer request is valid by T_timer + N cycles after the latest expiry.
+  // N counts the credits on vectors 1 to 128 and the FwVectorCtrl writes from
+  // the earliest expiry on, plus one when an earlier write may still wait for
+  // the table. The rule holds only while no other vector requests, and a
+  // drain clears the timers.
 
   function automatic int unsigned window_events(longint unsigned from);
-    int unsigned count;
+    int unsigned count, run;
+    longint unsigned write_before;
     count = 0;
-    for (int i = credit_log.size() - 1; i >= 0 && credit_log[i].stamp + CreditSlack >= from; i--)
+    for (int i = credit_log.size() - 1; i >= 0 && credit_cycle(credit_log[i].stamp) >= from; i--)
       count++;
-    for (int i = vec_write_log.size() - 1; i >= 0 && vec_write_log[i] + CreditSlack >= from; i--)
-      count++;
+    write_before = 0;
+    for (int i = vec_write_log.size() - 1; i >= 0; i--) begin
+      if (vec_write_log[i] >= from) count++;
+      else begin
+        write_before = vec_write_log[i];
+        break;
+      end
+    end
+
+    // a write waits while every cycle brings a credit
+    if (write_before != 0) begin
+      run = 0;
+      foreach (credit_log[i]) begin
+        if (credit_cycle(credit_log[i].stamp) >= write_before &&
+            credit_cycle(credit_log[i].stamp) < from)
+          run++;
+      end
+      if (run >= from - write_before) count++;
+    end
     return count;
   endfunction
 
   function automatic void check_timer_late(int unsigned vector);
-    longint unsigned first_sure, expiry_low, deadline;
+    longint unsigned start, low, deadline;
     int unsigned events;
     if (vector == 0 || late_reported[vector] || disable_pending) return;
     if (vec_cd_loose[vector] || vec_time_loose[vector] == 0 || vec_credit[vector].size() == 0)
       return;
     if (valid_first[vector] != 0) return;
-    first_sure = vec_credit[vector][0];
-    deadline = first_sure + CreditSlack + time_high[vector] * CyclesPer100us + TimerScan;
+    start = credit_cycle(vec_credit[vector][0]);
+    if (start < msix_last[vector]) return;
+    deadline = expiry_high(start, int'(time_high[vector])) + TimerScan;
     if (cycle <= deadline) return;
-    expiry_low = msix_last[vector] + longint'(vec_time_loose[vector] - 1) * CyclesPer100us;
-    foreach (valid_last[other])
-      if (other != vector && valid_last[other] != 0 && valid_last[other] + 4 >= expiry_low) return;
-    events = window_events(expiry_low);
+    low = expiry_low(start, vec_time_loose[vector]);
+    foreach (valid_last[other]) if (other != vector && valid_last[other] >= low) return;
+    events = window_events(low);
     if (cycle <= deadline + events) return;
     late_reported[vector] = 1;
-    tb_error($sformatf({"no MSI-X on vector %0d %0d cycles after the B of its first CQE, ",
-                        "timer %0d units, T_timer + N allows %0d"}, vector, cycle - first_sure,
-                       time_high[vector], deadline + events - first_sure));
+    tb_error($sformatf({"no MSI-X on vector %0d %0d cycles after its first credit, ",
+                        "timer %0d units, T_timer + N allows %0d"}, vector, cycle - start,
+                       time_high[vector], deadline + events - start));
   endfunction
 
+  // DUE DEADLINE
+  // While a vector's settings have not changed since its handshake, a credit
+  // that makes it due (count above THR, CD set, TIME = 0 or vector 0) raises
+  // its request within T_due cycles in which no other request is valid.
+
+  function automatic void check_due(int unsigned vector);
+    longint unsigned due;
+    int unsigned index;
+    if (disable_pending || valid_first[vector] != 0) return;
+    if (vec_thr_loose[vector] != vec_thr[vector] || vec_time_loose[vector] != vec_time[vector] ||
+        vec_cd_loose[vector] != vec_cd[vector])
+      return;
+    index = (vector == 0 || vec_cd[vector] || vec_time[vector] == 0) ? 0 : vec_thr[vector];
+    if (vec_credit[vector].size() <= index) return;
+    due = credit_cycle(vec_credit[vector][index]);
+    if (due < msix_last[vector]) due = msix_last[vector];
+    if (cycle <= due) return;
+    if (!(valid_i && vector_i != vector)) due_wait[vector]++;
+    if (due_wait[vector] == DueBound + 1)
+      tb_error($sformatf({"no MSI-X on vector %0d %0d cycles after it became due, ",
+                          "%0d free cycles, T_due %0d"}, vector, cycle - due, due_wait[vector],
+                         DueBound));
+  endfunction
+
+  // HANDSHAKE
+
   function automatic void take(int unsigned vector);
-    int unsigned older, possible;
-    longint unsigned stamp;
-    possible = vec_grace[vector].size();
-    foreach (vec_credit[vector][i]) if (vec_credit[vector][i] < cycle) possible++;
-    check_coalescing(vector, possible);
-    older = 0;
-    while (vec_credit[vector].size() > 0 && vec_credit[vector][0] < cycle) begin
-      stamp = vec_credit[vector].pop_front();
-      older++;
-      if (stamp + CreditSlack >= cycle) vec_grace[vector].push_back(stamp);
+    int unsigned covered;
+    check_coalescing(vector);
+    covered = 0;
+    while (vec_credit[vector].size() > 0 && credit_cycle(vec_credit[vector][0]) < cycle) begin
+      void'(vec_credit[vector].pop_front());
+      covered++;
     end
-    if (older == 0) begin
-      if (vec_grace[vector].size() > 0) void'(vec_grace[vector].pop_front());
-      else tb_error($sformatf("MSI-X on vector %0d with no acknowledged CQE", vector));
-    end
-    while (vec_grace[vector].size() > 0 && vec_grace[vector][0] + CreditSlack < cycle)
-      void'(vec_grace[vector].pop_front());
-    tb_info($sformatf("MSI-X vector %0d covers %0d CQEs", vector, older));
+    if (covered == 0)
+      tb_error($sformatf("MSI-X on vector %0d with no CQE counted before it", vector));
+    tb_info($sformatf("MSI-X vector %0d covers %0d CQEs", vector, covered));
     msix_count[vector]++;
-    msix_covered[vector] += older;
+    msix_covered[vector] += covered;
     msix_last[vector] = cycle;
     time_high[vector] = vec_time[vector];
     valid_first[vector] = 0;
     late_reported[vector] = 0;
+    due_wait[vector] = 0;
     vec_thr_loose[vector] = vec_thr[vector];
     vec_time_loose[vector] = vec_time[vector];
     vec_cd_loose[vector] = vec_cd[vector];
@@ -123,21 +189,32 @@ module hnv_msix_sink
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_o <= 1'b0;
+      released = 0;
+      phase_known = 0;
       vec_settings_reset();
       foreach (time_high[v]) begin
         time_high[v] = 0;
         valid_first[v] = 0;
         valid_last[v] = 0;
         late_reported[v] = 0;
+        due_wait[v] = 0;
       end
     end else begin
+      if (released == 0) begin
+        released = cycle;
+        phase_known = 1;
+      end
+      if (disable_pending) phase_known = 0;
       if (valid_i && vector_i < HnvDefaultCfg.num_vectors) begin
         if (valid_first[vector_i] == 0) valid_first[vector_i] = cycle;
         valid_last[vector_i] = cycle;
       end
       foreach (time_high[v]) begin
         if (vec_time[v] > time_high[v]) time_high[v] = vec_time[v];
-        check_timer_late(v);
+        if (v < HnvDefaultCfg.num_vectors) begin
+          check_timer_late(v);
+          check_due(v);
+        end
       end
       if (valid_i && ready_o) begin
         if (vector_i >= HnvDefaultCfg.num_vectors)

@@ -711,11 +711,9 @@ package hnv_tb_pkg;
   endfunction
 
   // INTERRUPTS
-  // Per vector, the B cycles of CQEs not yet covered by an MSI-X, and of
-  // CQEs that an MSI-X may or may not have covered
+  // Per vector, the B cycles of CQEs not yet covered by an MSI-X
 
   longint unsigned vec_credit[NumQueuesMax][$];
-  longint unsigned vec_grace[NumQueuesMax][$];
   int unsigned     msix_count[NumQueuesMax];
   longint unsigned msix_last[NumQueuesMax];
 
@@ -992,7 +990,6 @@ package hnv_tb_pkg;
       sqs[q].slot_cmd.delete();
       cqs[q].valid = 0;
       vec_credit[q].delete();
-      vec_grace[q].delete();
       msix_count[q] = 0;
       msix_last[q] = 0;
       msix_covered[q] = 0;
@@ -1031,7 +1028,6 @@ package hnv_tb_pkg;
       sqs[q].slot_cmd.delete();
       cqs[q].valid = 0;
       vec_credit[q].delete();
-      vec_grace[q].delete();
     end
     pages_reset();
   endfunction

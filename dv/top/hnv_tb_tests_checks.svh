@@ -1,7 +1,7 @@
   // BOUND CHECKS
 
   localparam int unsigned TimerScanBound = 131;  // T_timer
-  localparam int unsigned TimerCreditSlack = 64; // B to credit, as in the MSI-X sink
+  localparam int unsigned TimerCreditSlack = 1;  // CQE B to its credit
   localparam int unsigned PhaseSlack = 3;        // stated cycle, and reset release seen here
 
   // Credits whose B lies in [from, to], on vectors 1 to 128

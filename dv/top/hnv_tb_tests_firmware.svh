@@ -605,7 +605,7 @@
   // and the model predicts the request count after every CQE.
 
   localparam int unsigned MsixSettle = 2000;  // cycles allowed for a due request
-  localparam int unsigned TimerSlack = 64;    // as the sink's credit slack
+  localparam int unsigned TimerSlack = 64;    // past TIME units from the first CQE B
 
   int unsigned credited[NumQueuesMax];  // CQEs of interrupt-enabled CQs, per vector
 
