@@ -973,6 +973,19 @@ them.
                               n + 1                 cycle.
    =========================  ====================  ==============================================
 
+At the ports, a CQ head doorbell that returns the only credit an SQ lacks is
+followed by that SQ's SQE read within 387 cycles, from the write handshake to
+the AR handshake, when no other SQ is eligible. We derive the figure from the
+urgent SQE target of 256 cycles, which runs from a tail doorbell handshake to
+the AR handshake and so covers the register target, the 3 cycles from the
+tail doorbell to the ready vector, and the arbiter and fetcher path to the AR
+with up to three grants ahead. The head doorbell takes the same register
+target path and then at most 134 cycles to the SQ flag, which the arbiter
+reads like the ready vector, so the bound is 256 - 3 + 134 = 387. When other
+SQs are eligible, every grant picked ahead of the SQ adds a fetcher turn and
+an SQE read slot that this specification does not bound, so no figure is
+given for that case.
+
 The admin SQ takes no CQ credit and the admin CQ keeps none. Reinit clears
 every flag, credit and copy in the cycle of the pulse, and an event
 registered in the cycle before the pulse is not sent.

@@ -3,6 +3,7 @@
   localparam int unsigned TimerScanBound = 131;  // T_timer
   localparam int unsigned TimerCreditSlack = 1;  // CQE B to its credit
   localparam int unsigned PhaseSlack = 3;        // stated cycle, and reset release seen here
+  localparam int unsigned CreditFetchBound = 256 - 3 + 134;  // head doorbell to SQE AR
 
   // Credits whose B lies in [from, to], on vectors 1 to 128
   function automatic int unsigned credits_between(longint unsigned from, longint unsigned to);
@@ -71,7 +72,10 @@
   // next SQE of each SQ waits for its CQ, and the host then releases all CQs
   // with back-to-back head doorbells. With only_last set, only the SQ of the
   // last CQ released has an SQE waiting, so no other grant goes before it and
-  // its fetch shows the delay of the credit flags alone.
+  // its fetch shows the delay of the credit flags alone, and it must come
+  // within CreditFetchBound of the head doorbell handshake. With all SQs
+  // waiting, the grants ahead of the last SQ have no stated bound, so that
+  // case is only reported.
 
   task automatic test_credit_flag_late(input bit only_last);
     localparam int unsigned Pairs = 128;
@@ -148,6 +152,9 @@
     $display("  %0d CQ head doorbells within %0d cycles", Pairs, spread_hi - spread_lo);
     $display("METRIC credit_flag_fetch_cycles%s %0d (SQ %0d, head doorbell to SQE fetch AR)",
              only_last ? "_last" : "", worst, worst_q);
+    if (only_last && worst > CreditFetchBound)
+      tb_error($sformatf("SQ %0d fetched %0d cycles after its CQ head doorbell, bound %0d",
+                         worst_q, worst, CreditFetchBound));
     foreach (second[q]) if (second[q] != null) host_wait(second[q]);
   endtask
 
