@@ -923,6 +923,19 @@ them.
                               n + 1                 cycle.
    =========================  ====================  ==============================================
 
+At the ports, a CQ head doorbell that returns the only credit an SQ lacks is
+followed by that SQ's SQE read within 387 cycles, from the write handshake to
+the AR handshake, when no other SQ is eligible. We derive the figure from the
+urgent SQE target of 256 cycles, which runs from a tail doorbell handshake to
+the AR handshake and so covers the register target, the 3 cycles from the
+tail doorbell to the ready vector, and the arbiter and fetcher path to the AR
+with up to three grants ahead. The head doorbell takes the same register
+target path and then at most 134 cycles to the SQ flag, which the arbiter
+reads like the ready vector, so the bound is 256 - 3 + 134 = 387. When other
+SQs are eligible, every grant picked ahead of the SQ adds a fetcher turn and
+an SQE read slot that this specification does not bound, so no figure is
+given for that case.
+
 The admin SQ takes no CQ credit and the admin CQ keeps none. Reinit clears
 every flag, credit and copy in the cycle of the pulse, and an event
 registered in the cycle before the pulse is not sent.
@@ -969,6 +982,9 @@ drains its list without a slot and without a CQE write.
                            request
    CQE done and credit     1 cycle after the B    The B handshake is registered once before it
                            handshake              reaches the context table and the coalescer.
+                                                  At the block's host port this is 2 cycles
+                                                  after the B handshake, because the host port
+                                                  passes B through its register slice.
    Last CQE AW after a     starts no later than   The AW and W register loads only in a cycle
    stop                    the first cycle with   without stop, so a CQE loaded in the cycle
                            stop                   before raises the last new AW.
