@@ -104,8 +104,9 @@ def top_test(netlist, cells, models, build):
     bench = [line.strip() for line in (ROOT / "dv" / "top" / "files.f").read_text().splitlines()
              if line.strip() and not line.startswith("-f ")]
     combinational = [path for path in sorted(cells.glob("*RVT*.v")) if "_SEQ_" not in path.name]
-    sources = ([str(ROOT / "rtl" / "hnv_pkg.sv")] + bench + [str(path) for path in models] +
-               [str(netlist)] + [str(path) for path in combinational] +
+    sources = ([str(GATE / "netlist.vlt"), str(ROOT / "rtl" / "hnv_pkg.sv")] + bench +
+               [str(path) for path in models] + [str(netlist)] +
+               [str(path) for path in combinational] +
                [str(GATE / "asap7_seq_verilator.v"), str(cells / "empty.v")])
     top_build = build / "tb_top"
     command = ["verilator", "--binary", "--timing", "--assert", "--x-initial", "unique",
