@@ -203,69 +203,65 @@ changed since is marked in the last column.
 Whole-block synthesis
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` on ``703f70f`` (``NUM_CORES=2``) finished in 102 minutes with a
-peak of 1.8 GB. ABC spent about 47 minutes on ``hnv_cpl_engine``.
+``make synth`` on ``2a31867`` (``NUM_CORES=2``) finished in 86 minutes with a
+largest process of 2.4 GB. This RTL is from before the queue status flags and
+the host-to-device request table in a macro, so ``hnv_queue_state``,
+``hnv_sq_arbiter``, ``hnv_cpl_engine`` and ``hnv_dma_h2c`` have changed since
+(see Units synthesized alone for those units as they ship).
 
 .. table::
 
    ==============  =====  =====
    Slack           WC     BC
    ==============  =====  =====
-   Setup           305.7  615.3
-   Hold            47.9   -1.9
+   Setup           216.7  630.1
+   Hold            47.8   -1.9
    ==============  =====  =====
 
 No setup path fails. The BC hold figure is before clock tree synthesis and
-hold repair, and does not fail the target. Its endpoints are the write data
-pins of ``u_dma_c2h.u_stage_ram``, driven straight from flops. The worst WC
-setup endpoints are the ``s1_q`` flops of ``u_cpl_engine`` (305.7 to 367.2)
-and read address pins of its ``u_entry_ram`` macros (431.8), reached from the
-pick index of ``u_pick`` through a buffer chain and an ``AO221x1`` with 25
-loads (805 ps), and ``be_req_o[2]`` (382.0), driven from ``be_rsp_i`` through
-``u_dispatch``. The 47 inferred memories are at most 3,264 bits, below
-``SYNTH_MEMORY_MAX_BITS``, and each is a FIFO, register array or RAM tile kept
-in flops by design.
+hold repair, with an ideal clock, and does not fail the target. The worst WC
+setup endpoints are ``s1_q[26]`` (216.7) and ``s1_q[21]`` (221.0) of
+``u_cpl_engine`` and the read address pins of its eight ``u_entry_ram``
+macros (342.8 each), reached from the pick index of ``u_pick`` through ten
+fanout buffers and an ``AO21x1`` with 25 loads (788 ps). The completion
+engine that ships reads its CQ tables in S1 instead of R0, and this path has
+not been timed in the whole block since.
 
 Per unit, the cells include flops and macros, and the area includes the
-macros. The generic cells and flop area come from ``make unit-stat`` on
-``2f621c7``, which is older than ``703f70f``.
+macros.
 
 .. table::
 
-   ====================  =======  ======  ======  =======  ========  =========  ===============
-   Unit                  Cells    Flops   Macros  Area     Generic   Flop area  RTL changed
-                                                           cells                since ``703f70f``
-   ====================  =======  ======  ======  =======  ========  =========  ===============
-   ``hnv_cmd_parser``    20,588   4,480   0       3,053    14,626    1,652      no
-   ``hnv_cpl_engine``    93,885   10,620  24      18,270   85,161    3,966      no
-   ``hnv_ctx_table``     31,207   3,523   28      21,629   31,711    1,307      yes
-   ``hnv_desc_fetch``    38,481   5,979   10      13,456   36,599    2,229      yes
-   ``hnv_dispatch``      16,460   2,878   0       2,235    11,217    1,050      yes
-   ``hnv_dma_c2h``       30,929   4,968   4       5,272    23,677    1,829      yes
-   ``hnv_dma_h2c``       59,208   10,447  4       19,216   44,085    3,841      no
-   ``hnv_fw_queue``      14,318   2,744   12      3,035    7,944     1,002      event type
-   ``hnv_host_port``     8,036    1,539   0       1,162    4,745     561        no
-   ``hnv_irq_coalesce``  28,372   5,040   0       4,052    49,007    1,911      yes
-   ``hnv_queue_state``   109,303  12,581  8       14,845   89,559    4,767      yes
-   ``hnv_recovery``      537      105     0       78       544       40         no
-   ``hnv_regs``          11,675   1,871   0       1,563    8,853     694        yes
-   ``hnv_seg_walk``      12,349   2,045   8       4,447    9,677     756        no
-   ``hnv_sq_arbiter``    39,069   2,809   0       4,710    63,419    1,065      no
-   ``hnv_sq_fetch``      22,704   4,144   1       5,943    19,334    1,523      no
-   ``hnv_top``           3        0       0       0        4         0
-   Total                 537,124  75,773  99      122,965  500,162   28,191
-   ====================  =======  ======  ======  =======  ========  =========  ===============
+   ====================  =======  ======  ======  =======  ===============
+   Unit                  Cells    Flops   Macros  Area     RTL changed
+                                                           since ``2a31867``
+   ====================  =======  ======  ======  =======  ===============
+   ``hnv_cmd_parser``    20,639   4,480   0       3,055    no
+   ``hnv_cpl_engine``    94,515   10,620  24      18,321   yes
+   ``hnv_ctx_table``     31,561   3,584   36      23,908   no
+   ``hnv_desc_fetch``    36,326   5,212   26      17,468   shared stage
+   ``hnv_dispatch``      16,761   2,940   0       2,273    no
+   ``hnv_dma_c2h``       41,825   7,035   4       6,774    no
+   ``hnv_dma_h2c``       59,930   10,447  4       19,316   yes
+   ``hnv_fw_queue``      14,320   2,744   12      3,018    no
+   ``hnv_host_port``     8,040    1,539   0       1,163    no
+   ``hnv_irq_coalesce``  7,609    1,319   1       1,374    no
+   ``hnv_queue_state``   104,046  12,581  8       14,226   yes
+   ``hnv_recovery``      537      105     0       78       no
+   ``hnv_regs``          12,002   1,905   0       1,607    no
+   ``hnv_seg_walk``      12,291   2,045   8       4,440    shared stage
+   ``hnv_sq_arbiter``    41,219   2,809   0       4,906    yes
+   ``hnv_sq_fetch``      22,741   4,144   1       5,951    no
+   ``hnv_top``           3        0       0       0
+   Total                 524,365  73,509  124     127,879
+   ====================  =======  ======  ======  =======  ===============
 
-The 99 macros are 11 ``fakeram7_256x256``, 18 ``fakeram7_256x32``, 6
-``fakeram7_64x28``, 52 ``fakeregfile_128x64`` and 12 ``fakeregfile_32x46``,
-with an area of 52,232. Since ``703f70f`` the coalescer moved its tables into
-one RAM, the queue state's ring pointers moved into ``hnv_queue_ptrs``
-without reset, the hardware command FIFO of ``hnv_ctx_table`` grew to 1,024
-places (eight more ``fakeregfile_128x64``, 28 to 36 macros by the wrapper's
-shape table), the descriptor prefetch gained a list queue (16
-``fakeregfile_128x64``) and ``hnv_dma_c2h`` a drain skid of eight 258-bit
-beats in flops. The context event type gained a firmware bit, which widens
-the event port of ``hnv_fw_queue`` from 104 to 105 bits.
+The 124 macros are 11 ``fakeram7_256x256``, 18 ``fakeram7_256x32``, 6
+``fakeram7_64x28``, 77 ``fakeregfile_128x64`` and 12 ``fakeregfile_32x46``.
+"Shared stage" marks the descriptor prefetch and the segment walker, whose
+context field request stage moved into ``hnv_fld_stage`` with the same logic,
+and the descriptor pool's translation register fix. The RAM wrapper gained a
+parameter whose default keeps every earlier shape.
 
 Units synthesized alone
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -344,23 +340,23 @@ on its 8 cores, so it is several times the tools' own time.
                                                  2,893
    ``hnv_regs``          ``2605c8a``  14,171     44 % of      14,242  0 (5)        355.8  37.5  623.7    37.4  166 min  4.4 GB  no
                                                  3,961
-   ``hnv_fw_queue``      ``703f70f``  18,397     44 % of      18,211  0 (7)        390.5  48.0  780.5    10.9  203 min  7.8 GB  event type
-                                                 8,108
-   ``hnv_seg_walk``      ``2c8793c``  14,408     41 % of      13,818  0 (5)        604.7  37.0  727.8    9.6   112 min  5.7 GB  no
+   ``hnv_seg_walk``      ``2c8793c``  14,408     41 % of      13,818  0 (5)        604.7  37.0  727.8    9.6   112 min  5.7 GB  shared stage
                                                  11,214
    ``hnv_dispatch``      ``2c8793c``  17,525     42 % of      16,939  0 (5)        274.9  46.0  576.2    38.8  113 min  5.3 GB  no
                                                  5,654
    ``hnv_irq_coalesce``  ``ae3ce7b``  9,878      43 % of      9,322   0 (5)        368.5  44.8  1,074.5  22.2  61 min   4.4 GB  no
                                                  3,567
-   ``hnv_cmd_parser``    not          24,233     44 % of      23,640  0 (4)        649.7  52.4  751.1    37.3  43 min   7.7 GB  yes
-                         recorded                7,530
+   ``hnv_cmd_parser``    ``2a31867``  24,421     44 % of      23,821  0 (7)        642.0  54.4  746.6    36.5  117 min  7.5 GB  no
+                                                 7,615
+   ``hnv_fw_queue``      ``2a31867``  18,235     43 % of      18,140  0 (4)        302.4  38.1  784.7    5.5   103 min  6.3 GB  no
+                                                 8,108
    ====================  ===========  =========  ===========  ======  ===========  =====  ====  =======  ====  =======  ======  ===========
 
 The slacks are from ``syn/final_timing.tcl`` on ``6_final.odb`` with the
 extracted ``6_final.spef``. The ``hnv_regs`` layout ran on ``3073f2e``. The
 ``hnv_fw_queue`` run time is the tools' own time, because its layout was
 resumed from the routed database for the finish step. The ``hnv_cmd_parser``
-row was made before ``71bd0b3`` with the macro Liberty refused at BC, on 3
+and ``hnv_fw_queue`` rows of ``2a31867`` ran at a load of 20 to 25 on the 8
 cores. The worst WC setup paths of ``hnv_recovery`` (``cc_i[0]`` into the
 ``qcmd_o`` register), ``hnv_host_port`` (``ar_valid_i`` to ``ar_ready_o``)
 and ``hnv_cmd_parser`` (``ctrl_i`` to ``tag_ready_o``) take both port
@@ -385,38 +381,56 @@ on ``2c8793c`` or ``8e6a69b``, whose sources of these units are the same.
    ``hnv_regs``          synthesized (11,833 cells)              ``2c8793c``  176    no
    ``hnv_regs``          routed                                  ``2605c8a``  176    no
    ``hnv_fw_queue``      synthesized (14,324 cells)              ``2c8793c``  130    no
-   ``hnv_fw_queue``      routed, testbench of ``04038d3``        ``703f70f``  130    event type
+   ``hnv_fw_queue``      routed                                  ``2a31867``  130    no
    ``hnv_irq_coalesce``  synthesized (8,263 cells)               ``859b586``  318    no
    ``hnv_irq_coalesce``  routed                                  ``ae3ce7b``  318    no
    ``hnv_recovery``      routed                                  ``703f70f``  99     no
-   ``hnv_seg_walk``      routed (eight ``fakeram7_256x32``)      ``2c8793c``  137    no
+   ``hnv_seg_walk``      routed (eight ``fakeram7_256x32``)      ``2c8793c``  137    shared stage
    ``hnv_dispatch``      routed                                  ``2c8793c``  107    no
    ====================  ======================================  ===========  =====  ===========
 
 Every run passed and ended on the same cycle as the RTL. ``hnv_regs`` has
-every register reset, so every output is known after reset. The routed
-``hnv_fw_queue`` netlist has a 104-bit ``ev_o`` against 105 now, so it was
-run outside the make target with the testbench of ``04038d3``, which expects
-104 bits, and the current models and shared tasks. The RTL of ``703f70f``
-was not run with that testbench. The macro model check passed with 1,036
+every register reset, so every output is known after reset. The macro model check passed with 1,036
 fakeregfile reads of written rows, 1,020 of blank rows and 31 of the row
 written at the same edge.
+
+Whole-block netlist
+~~~~~~~~~~~~~~~~~~~
+
+``make gate`` with ``SYN_TOP=hnv_top`` runs two cases on the netlist of the
+whole-block ``make synth``. ``dv/gate/tb_gate_top.sv`` starts every flop and
+macro at X in Icarus, with the ASAP7 cell models and the macro models. It
+fails on any valid or ready output that is high during reset, and on an X or
+Z on those outputs, ``abort_all`` or the firmware interrupt once reset ends.
+It then reads CAP (offered across the reset release), VS and CSTS and checks
+32 quiet cycles. The second case builds ``tb_top`` on the same netlist in
+Verilator and runs ``top_qd1_prp_list``, a 16 KiB Write and Read over a
+three-entry PRP list that chains at its page end. Icarus cannot take
+``tb_top``, which uses classes, virtual interfaces and the named pattern of
+``hnv_cfg_t``. The Verilator build uses function-only models of the ASAP7
+flops (``dv/gate/asap7_seq_verilator.v``), because the library's UDP flops
+make the generated C++ four times larger.
+
+On the netlist of ``2a31867`` the reset case passed at cycle 46, the same
+cycle as the RTL, in 80 s of compile and 65 s of run (5.9 GB). The
+Verilator build of ``tb_top`` did not finish: it was stopped after 41
+minutes with the units flattened and after 28 minutes with the units kept
+(``dv/gate/netlist.vlt``), both times inside Verilator's inlining step before
+any C++ was written. So the whole-block case of ``make gate`` fails today,
+and no top-level test has run on a netlist.
 
 Not run
 -------
 
-- Layout of ten units on current RTL: ``hnv_cmd_parser`` and
-  ``hnv_sq_fetch`` (``2c8793c``) were stopped in detail routing to free the
-  machine for the CI and acceptance runs, and ``hnv_fw_queue``,
-  ``hnv_ctx_table``, ``hnv_dma_c2h``, ``hnv_sq_arbiter``, ``hnv_desc_fetch``,
-  ``hnv_dma_h2c``, ``hnv_cpl_engine`` and ``hnv_queue_state`` were not
-  started. ``hnv_queue_state`` and ``hnv_cpl_engine`` (about 100,000 and
-  94,000 cells) may not fit one layout at full size in the memory of these
-  machines.
-- Whole-block ``make synth`` on the RTL that landed after ``703f70f``.
-- Synthesis of ``hnv_ctx_table`` with its 1,024-place command FIFO.
+- Layouts on the RTL that ships of ``hnv_queue_state`` and
+  ``hnv_cpl_engine`` (above the 60,000 cells one layout holds),
+  ``hnv_sq_arbiter``, ``hnv_dma_h2c``, ``hnv_desc_fetch``, ``hnv_seg_walk``
+  and ``hnv_sq_fetch``. ``hnv_dma_c2h`` and ``hnv_ctx_table`` were in the
+  flow on ``2a31867`` without a result.
+- Whole-block ``make synth`` on the RTL with the queue status flags.
+- A top-level test on a netlist (see Whole-block netlist).
 - A gate-level testbench of ``hnv_cmd_parser``, ``hnv_cpl_engine``,
   ``hnv_ctx_table``, ``hnv_desc_fetch``, ``hnv_dma_c2h``, ``hnv_dma_h2c``,
   ``hnv_queue_state``, ``hnv_sq_arbiter`` and ``hnv_sq_fetch``.
-- A top-level test on a netlist, and simulation with back-annotated delays.
+- Simulation with back-annotated delays.
 - A reduced-size ``hnv_top``, which we decided against (see Layout plan).
