@@ -425,8 +425,11 @@ Not run
 - Layouts on the RTL that ships of ``hnv_queue_state`` and
   ``hnv_cpl_engine`` (above the 60,000 cells one layout holds),
   ``hnv_sq_arbiter``, ``hnv_dma_h2c``, ``hnv_desc_fetch``, ``hnv_seg_walk``
-  and ``hnv_sq_fetch``. ``hnv_dma_c2h`` and ``hnv_ctx_table`` were in the
-  flow on ``2a31867`` without a result.
+  and ``hnv_sq_fetch``. ``hnv_dma_c2h`` was in detail routing on
+  ``2a31867`` without a result. The ``hnv_ctx_table`` layout of ``2a31867``
+  failed in clock tree synthesis, where the detailed placement of the hold
+  buffers found no room (DPL-0036) among its 36 macros. It has not been run
+  again with a lower utilization.
 - Whole-block ``make synth`` on the RTL with the queue status flags.
 - A top-level test on a netlist (see Whole-block netlist).
 - A gate-level testbench of ``hnv_cmd_parser``, ``hnv_cpl_engine``,
