@@ -508,6 +508,9 @@
     $display("  SQ %0d deleted with %0d SQEs never fetched", q, dropped);
 
     // a doorbell after the deletion names a queue that does not exist
+    // Events of storm doorbells rung after the delete may still be on their
+    // way to firmware, so they are let in before the count is taken.
+    repeat (300) @(posedge vif.clk);
     refused_before = fw_event_count(EvtDoorbellReg);
     ring_sq(q, sqs[q].tail, 0, stamp);
     repeat (300) @(posedge vif.clk);
