@@ -36,8 +36,9 @@ Targets not yet met
   transfer open in ``top_acceptance_a``, and it was taken back. Its stall was
   not analysed. The 22 to 25 cycles per transfer once seen in acceptance
   rounds were not reproduced.
-- An urgent SQ that shares its CQ with loaded normal SQs waits up to 3,186
-  cycles from doorbell to fetch (``top_urgent_shared_cq_s1`` to ``_s3``).
+- An urgent SQ that shares its CQ with loaded normal SQs waits up to 3,477
+  cycles from doorbell to fetch (``top_urgent_shared_cq_s1`` to ``_s3`` in
+  the CI coverage run).
   The 256-cycle bound applies only while the urgent SQ's CQ has an
   unreserved slot, so this is reported and not checked.
 

@@ -546,52 +546,55 @@ What these testbenches take from outside the documents:
 Results
 -------
 
-Each figure below names the make target and the commit that measured it, and
-the commit of the RTL it ran on. The RTL of ``2a31867`` differs from that of
-``772dcc9`` only in event types added to ``hnv_pkg`` that no unit uses.
+The simulation figures come from one ``.ci/run`` on a clean clone of
+``6796ce7``, whose RTL is the RTL of this release, and are printed by the
+coverage build that CI runs. Latencies are in cycles.
 
 .. table::
 
-   ==================================  =======  =====================  ===================================  ===========  ===========
-   Figure                              Target   Result                 Measured by                          Commit       RTL of
-   ==================================  =======  =====================  ===================================  ===========  ===========
-   Tests passed                        all      159 of 159             ``make test``                        ``772dcc9``  ``772dcc9``
-   QD1 4 KiB read, cycles added        <= 120   119 on each seed       ``make test``, ``top_latency_s*``    ``772dcc9``  ``772dcc9``
-   Urgent SQE doorbell to fetch        <= 256   24 (19 to 24)          ``make test``,                       ``772dcc9``  ``772dcc9``
-                                                                       ``top_urgent_latency_s*``
-   4 KiB random reads, M/s             >= 3.0   3.72                   ``make test``, ``top_perf_reads_s1`` to ``_s3``    ``772dcc9``  ``772dcc9``
-   128 KiB sequential reads, GB/s      >= 13.5  15.36                  ``make test``,                       ``772dcc9``  ``772dcc9``
-                                                                       ``top_perf_seq_read_s1`` to ``_s3``
-   128 KiB sequential writes, GB/s     >= 13.5  15.32                  ``make test``,                       ``772dcc9``  ``772dcc9``
-                                                                       ``top_perf_seq_write_s1`` to ``_s3``
-   Disable, last request start after   <= 2     0                      ``make test``, eight disable tests   ``772dcc9``  ``772dcc9``
-   the CC.EN = 0 B (``N_stop``)
-   Disable, last response owed to      <= 82    21                     ``make test``, eight disable tests   ``772dcc9``  ``772dcc9``
-   last RDY = 1 poll (``T_drain``)
-   4 KiB Read behind a 1 MiB Read of   <= 420   368                    ``make test``, ``top_hol_blocking``  ``772dcc9``  ``772dcc9``
-   512-byte transfers, added wait
-   Acceptance commands completed       200,000  200,000 in 16 of 16    ``make acceptance JOBS=8``           ``52efc84``  ``772dcc9``
-                                                jobs
-   RTL lines hit                       90 %     99.7 % (3,989 of       ``make coverage JOBS=2``             ``772dcc9``  ``772dcc9``
-                                                4,003)
-   RTL branch arms hit                 90 %     99.6 % (4,588 of       ``make coverage JOBS=2``             ``772dcc9``  ``772dcc9``
-                                                4,608)
-   Cover points hit                    all      40 of 40               ``make coverage JOBS=2``             ``772dcc9``  ``772dcc9``
-   ==================================  =======  =====================  ===================================  ===========  ===========
+   ===================================  =======  ==========================  =========================================
+   Figure                               Target   Result                      Test
+   ===================================  =======  ==========================  =========================================
+   Tests passed                         all      195 of 196                  every test of the ``tests.txt`` files
+   QD1 4 KiB read, cycles added         <= 120   118 on each seed            ``top_latency_s1`` to ``_s5``
+   Urgent SQE doorbell to fetch         <= 256   23 (18 to 23)               ``top_urgent_latency_s1`` to ``_s5``
+   4 KiB random reads, M/s              >= 3.0   3.72 (3.72 to 3.74)         ``top_perf_reads_s1`` to ``_s3``
+   128 KiB sequential reads, GB/s       >= 13.5  15.36 on each seed          ``top_perf_seq_read_s1`` to ``_s3``
+   128 KiB sequential writes, GB/s      >= 13.5  15.32 on each seed          ``top_perf_seq_write_s1`` to ``_s3``
+   ``N_stop``                           <= 2     1                           ten disable tests
+   ``T_drain``                          <= 82    62                          ``top_drain_worst``, the other nine 1 to 18
+   Added wait behind a 1 MiB Read       <= 420   368                         ``top_hol_blocking``
+   CQ head doorbell to SQE fetch of     <= 387   21                          ``top_credit_flag_last``
+   the last SQ waiting for credit
+   Same with 128 CQs regaining credit   none     529                         ``top_credit_flag_late``
+   Timer request after expiry inside    <= 169   69                          ``top_timer_in_credits``
+   a run of credits (131 + N, N = 38)
+   Urgent SQE on a CQ shared with       none     3,477 (1,761 to 3,477)      ``top_urgent_shared_cq_s1`` to ``_s3``
+   loaded normal SQs
+   Transfers of 4 to 100 bytes, data    <= 4     4.00                        ``top_small_xfers_read`` and ``_write``
+   in PRP1, cycles per transfer
+   RTL lines hit                        90 %     99.6 % (4,077 of 4,092)     all
+   RTL branch arms hit                  90 %     99.5 % (4,702 of 4,724)     all
+   Cover points hit                     all      41 of 41                    all
+   ===================================  =======  ==========================  =========================================
 
-Latencies are in cycles and are the worst over the five seeds of their test.
-All ``make test`` figures come from one ``.ci/run`` on a clean clone. The
-eight disable tests are ``top_disable``, its five port variants,
-``top_disable_full_cq`` and ``top_disable_routed_fifo``. The acceptance run
-used ``JOBS=8`` and took 53 minutes, and ``52efc84`` holds the same RTL as
-``772dcc9``. The coverage run used ``JOBS=2`` and took 35 minutes. Of its 14
-missed lines and 20 missed arms, 12 lines and 18 arms are the ``return`` arms
-named under Coverage, and the rest are two lines of ``hnv_cmd_parser`` that an
-earlier run hit and this one did not. ``make coverage`` runs outside CI
-because it takes 33 to 69 minutes on the shared machine.
+The one failing test of that run was ``top_delete_meets_traffic``, whose
+count of EvtDoorbellReg events took in a late event of a doorbell rung before
+its own. The testbench now waits for those events before it counts, and the
+test passes in the coverage build on the same seed. The two exclusions of
+``hnv_top`` named lines that had moved and were corrected. The ten disable
+tests are ``top_disable``, its five port variants, ``top_disable_full_cq``,
+``top_disable_routed_fifo``, ``top_disable_late_b`` and ``top_drain_worst``.
+Five lines and one branch arm are excluded with reasons.
+
+The acceptance run of 200,000 commands passed in 16 of 16 jobs with
+``make acceptance JOBS=8`` on ``52efc84``, whose RTL is from before the queue
+status flags, and took 53 minutes. It has not been repeated on this RTL.
 
 DMA throughput in data beats per cycle on the 256-bit path, from the unit
-testbenches in the same ``make test`` run:
+testbenches of ``make test`` on ``772dcc9``. The DMA units have not changed
+since, except the host-to-device request table, whose unit tests gave the
+same figures on ``11daf78``:
 
 .. table::
 
@@ -606,7 +609,7 @@ testbenches in the same ``make test`` run:
    Host to device, 128 KiB, host R after 1 us       0.984   ``dma_h2c_latency``
    ===============================================  ======  ===============================
 
-The acceptance jobs of that run printed these figures.
+The acceptance jobs of ``52efc84`` printed these figures.
 
 .. table::
 

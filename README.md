@@ -89,37 +89,44 @@ by unit at full size (`SYN_TOP` set to a unit of `hnv_top`).
 ## Measured results
 
 The methods are in `doc/verification.rst` and `doc/synthesis.rst`, and open
-items in `doc/known_issues.rst`.
+items in `doc/known_issues.rst`. The simulation figures come from one
+`.ci/run` on a clean clone of `6796ce7`, whose RTL is the RTL of this
+release, and are printed by the coverage build that CI runs.
 
 | Figure | Target | Result | Measured by | Commit |
 | --- | --- | --- | --- | --- |
-| Tests passing | all | 159 of 159 | `make test` | `772dcc9` |
-| QD1 4 KiB read, cycles added, worst of five seeds | at most 120 | 119 | `make test`, `top_latency_s1` to `_s5` | `772dcc9` |
-| Urgent SQE doorbell to fetch under full WRR load, worst of five seeds | at most 256 cycles | 24 cycles | `make test`, `top_urgent_latency_s1` to `_s5` | `772dcc9` |
-| 4 KiB random reads, 64 queues at QD 32, back end 60 us | 3.0 M/s | 3.72 M/s | `make test`, `top_perf_reads_s1` to `_s3` | `772dcc9` |
-| 128 KiB sequential reads, host latency 1 us | 13.5 GB/s | 15.36 GB/s | `make test`, `top_perf_seq_read_s1` to `_s3` | `772dcc9` |
-| 128 KiB sequential writes, host latency 1 us | 13.5 GB/s | 15.32 GB/s | `make test`, `top_perf_seq_write_s1` to `_s3` | `772dcc9` |
-| Disable, last request start after the CC.EN = 0 B (`N_stop`) | at most 2 cycles | 0 cycles | `make test`, eight disable tests | `772dcc9` |
-| Disable, last response owed to last CSTS poll with RDY = 1 (`T_drain`) | at most 82 cycles | 21 cycles | `make test`, eight disable tests | `772dcc9` |
-| Added wait of a 4 KiB Read behind a 1 MiB Read of 512-byte transfers | at most 420 cycles | 368 cycles | `make test`, `top_hol_blocking` | `772dcc9` |
-| Acceptance, random commands with every check passing | 200,000 | 200,000 in 16 of 16 jobs | `make acceptance JOBS=8` | `52efc84` |
-| RTL lines hit | 90 % | 99.7 % | `make coverage` | `772dcc9` |
-| RTL branch arms hit | 90 % | 99.6 % | `make coverage` | `772dcc9` |
-| Cover points of the test plan hit | all | 40 of 40 | `make coverage` | `772dcc9` |
-| Whole-block setup slack | 0 or more | +305.7 ps WC, +615.3 ps BC | `make synth` | `703f70f` |
-| Unit layouts with every net routed, no DRC, no negative slack at WC and BC | every unit | 6 of 16 on current RTL, and `hnv_fw_queue` on `703f70f` | `make pnr SYN_TOP=<unit>` | per unit |
-| Unit netlists from X, control outputs known after reset, same cycle as the RTL | every unit | 7 of 16 units | `make gate` | per unit |
+| QD1 4 KiB read, cycles added, worst of five seeds | at most 120 | 118 | `make coverage`, `top_latency_s1` to `_s5` | `6796ce7` |
+| Urgent SQE doorbell to fetch under full WRR load, worst of five seeds | at most 256 cycles | 23 cycles | `make coverage`, `top_urgent_latency_s1` to `_s5` | `6796ce7` |
+| 4 KiB random reads, 64 queues at QD 32, back end 60 us, worst of three seeds | 3.0 M/s | 3.72 M/s | `make coverage`, `top_perf_reads_s1` to `_s3` | `6796ce7` |
+| 128 KiB sequential reads, host latency 1 us, worst of three seeds | 13.5 GB/s | 15.36 GB/s | `make coverage`, `top_perf_seq_read_s1` to `_s3` | `6796ce7` |
+| 128 KiB sequential writes, host latency 1 us, worst of three seeds | 13.5 GB/s | 15.32 GB/s | `make coverage`, `top_perf_seq_write_s1` to `_s3` | `6796ce7` |
+| Disable, last request start after the CC.EN = 0 B (`N_stop`) | at most 2 cycles | 1 cycle, worst of ten disable tests | `make coverage` | `6796ce7` |
+| Disable, last response owed to last CSTS poll with RDY = 1 (`T_drain`) | at most 82 cycles | 62 cycles, `top_drain_worst` | `make coverage` | `6796ce7` |
+| Added wait of a 4 KiB Read behind a 1 MiB Read of 512-byte transfers | at most 420 cycles | 368 cycles | `make coverage`, `top_hol_blocking` | `6796ce7` |
+| CQ head doorbell to SQE fetch of the last SQ waiting for credit | at most 387 cycles | 21 cycles | `make coverage`, `top_credit_flag_last` | `6796ce7` |
+| Back-end transfers of 4 to 100 bytes with data in PRP1, cycles per transfer | at most 4 | 4.00 | `make coverage`, `top_small_xfers_read` and `_write` | `6796ce7` |
+| RTL lines hit | 90 % | 99.6 % (4,077 of 4,092) | `make coverage` | `6796ce7` |
+| RTL branch arms hit | 90 % | 99.5 % (4,702 of 4,724) | `make coverage` | `6796ce7` |
+| Cover points of the test plan hit | all | 41 of 41 | `make coverage` | `6796ce7` |
+| Mutants killed | 30, at most two waived | 30 of 30, none waived | `make mutants` | `6796ce7` |
+| Acceptance, random commands with every check passing | 200,000 | 200,000 in 16 of 16 jobs, on RTL before the queue status flags | `make acceptance JOBS=8` | `52efc84` |
+| Whole-block setup slack | 0 or more | +216.7 ps WC, +630.1 ps BC, on RTL before the queue status flags | `make synth` | `2a31867` |
+| Unit layouts with every net routed, no DRC, no negative slack at WC and BC | every unit | 7 of 16 on the RTL that ships | `make pnr SYN_TOP=<unit>` | per unit |
+| Whole-block netlist from X, control outputs known after reset | pass | pass, on RTL before the queue status flags | `make gate`, `tb_gate_top` | `2a31867` |
+| One top-level test on the whole-block netlist | pass | not finished (Verilator build stopped) | `make gate` | `2a31867` |
 
-`52efc84` has the same RTL as `772dcc9`. The whole-block synthesis predates
-several RTL changes.
+The seven laid-out units are `hnv_recovery`, `hnv_host_port`, `hnv_regs`,
+`hnv_dispatch`, `hnv_irq_coalesce`, `hnv_fw_queue` and `hnv_cmd_parser`. CI
+took 22 minutes for the whole `.ci/run` on the 8-core machine.
 
 ## Not run
 
-- Layout of `hnv_cmd_parser`, `hnv_sq_fetch`, `hnv_fw_queue`,
-  `hnv_ctx_table`, `hnv_dma_c2h`, `hnv_sq_arbiter`, `hnv_desc_fetch`,
-  `hnv_dma_h2c`, `hnv_cpl_engine` and `hnv_queue_state` on current RTL.
-- Whole-block synthesis of the RTL after `703f70f`.
-- A top-level test on a netlist, and gate-level tests of nine units.
-- Simulation with back-annotated delays.
-- `make coverage` in CI.
-- The throughput and disable tests on more than one seed.
+- Layouts of `hnv_queue_state` and `hnv_cpl_engine`, which are above the
+  60,000 cells that one layout holds (88,722 and 85,057 cells), and of
+  `hnv_sq_arbiter`, `hnv_dma_h2c`, `hnv_dma_c2h`, `hnv_ctx_table`,
+  `hnv_desc_fetch`, `hnv_seg_walk` and `hnv_sq_fetch` on the RTL that ships.
+- Whole-block synthesis, the acceptance run and the netlist cases on the RTL
+  with the queue status flags.
+- A top-level test on a netlist, gate-level tests of nine units, and
+  simulation with back-annotated delays.
+- The disable tests on more than one seed.
