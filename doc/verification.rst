@@ -430,11 +430,8 @@ branch arm as ``rtl/<file>:<line>:<arm>``, each with its reason.
    ===================================  ===================================================
    ``hnv_cmd_parser.sv:318``,           Default arm of a state case. The state register is
    ``hnv_desc_list.sv:315``,            reset and only ever assigned named states, each of
-   ``hnv_seg_walk.sv:441``,             which has an arm of its own.
+   ``hnv_seg_walk.sv:418``,             which has an arm of its own.
    ``hnv_sq_fetch.sv:204``
-   ``hnv_top.sv:834`` (``if`` arm),     Taken only when a CQE issues while a data write of
-   ``hnv_top.sv:835``                   its tag is open, which ``a_cqe_after_data_b``
-                                        forbids
    ===================================  ===================================================
 
 Verilator 5.052 never counts a branch arm whose statement is a ``return``, as
@@ -582,10 +579,16 @@ The one failing test of that run was ``top_delete_meets_traffic``, whose
 count of EvtDoorbellReg events took in a late event of a doorbell rung before
 its own. The testbench now waits for those events before it counts, and the
 test passes in the coverage build on the same seed. The two exclusions of
-``hnv_top`` named lines that had moved and were corrected. The ten disable
+``hnv_top`` had lost their lines. Moved to the new lines, they were hit in a
+second ``.ci/run`` on ``466fe95``, because the completion engine now keeps
+the tag of its oldest waiting CQE visible in cycles without an issue, so the
+check's compare runs in those cycles. They were dropped, and the assertion
+``a_cqe_after_data_b`` is unchanged. With the coverage data of that run and
+the four remaining exclusions, the report gives 99.6 % of lines (4,078 of
+4,093) and 99.5 % of branch arms (4,702 of 4,724). The ten disable
 tests are ``top_disable``, its five port variants, ``top_disable_full_cq``,
 ``top_disable_routed_fifo``, ``top_disable_late_b`` and ``top_drain_worst``.
-Five lines and one branch arm are excluded with reasons.
+Four lines are now excluded, each with its reason.
 
 The acceptance run of 200,000 commands passed in 16 of 16 jobs with
 ``make acceptance JOBS=8`` on ``52efc84``, whose RTL is from before the queue
