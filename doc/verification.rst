@@ -552,7 +552,7 @@ coverage build that CI runs. Latencies are in cycles.
    ===================================  =======  ==========================  =========================================
    Figure                               Target   Result                      Test
    ===================================  =======  ==========================  =========================================
-   Tests passed                         all      195 of 196                  every test of the ``tests.txt`` files
+   Tests passed                         all      196 of 196 on ``466fe95``   every test of the ``tests.txt`` files
    QD1 4 KiB read, cycles added         <= 120   118 on each seed            ``top_latency_s1`` to ``_s5``
    Urgent SQE doorbell to fetch         <= 256   23 (18 to 23)               ``top_urgent_latency_s1`` to ``_s5``
    4 KiB random reads, M/s              >= 3.0   3.72 (3.72 to 3.74)         ``top_perf_reads_s1`` to ``_s3``
@@ -570,8 +570,8 @@ coverage build that CI runs. Latencies are in cycles.
    loaded normal SQs
    Transfers of 4 to 100 bytes, data    <= 4     4.00                        ``top_small_xfers_read`` and ``_write``
    in PRP1, cycles per transfer
-   RTL lines hit                        90 %     99.6 % (4,077 of 4,092)     all
-   RTL branch arms hit                  90 %     99.5 % (4,702 of 4,724)     all
+   RTL lines hit                        90 %     99.6 % (4,078 of 4,093)     all, on ``466fe95``
+   RTL branch arms hit                  90 %     99.5 % (4,702 of 4,724)     all, on ``466fe95``
    Cover points hit                     all      41 of 41                    all
    ===================================  =======  ==========================  =========================================
 

@@ -105,8 +105,8 @@ release, and are printed by the coverage build that CI runs.
 | Added wait of a 4 KiB Read behind a 1 MiB Read of 512-byte transfers | at most 420 cycles | 368 cycles | `make coverage`, `top_hol_blocking` | `6796ce7` |
 | CQ head doorbell to SQE fetch of the last SQ waiting for credit | at most 387 cycles | 21 cycles | `make coverage`, `top_credit_flag_last` | `6796ce7` |
 | Back-end transfers of 4 to 100 bytes with data in PRP1, cycles per transfer | at most 4 | 4.00 | `make coverage`, `top_small_xfers_read` and `_write` | `6796ce7` |
-| RTL lines hit | 90 % | 99.6 % (4,077 of 4,092) | `make coverage` | `6796ce7` |
-| RTL branch arms hit | 90 % | 99.5 % (4,702 of 4,724) | `make coverage` | `6796ce7` |
+| RTL lines hit | 90 % | 99.6 % (4,078 of 4,093) | `make coverage` | `466fe95` |
+| RTL branch arms hit | 90 % | 99.5 % (4,702 of 4,724) | `make coverage` | `466fe95` |
 | Cover points of the test plan hit | all | 41 of 41 | `make coverage` | `6796ce7` |
 | Mutants killed | 30, at most two waived | 30 of 30, none waived | `make mutants` | `6796ce7` |
 | Acceptance, random commands with every check passing | 200,000 | 200,000 in 16 of 16 jobs, on RTL before the queue status flags | `make acceptance JOBS=8` | `52efc84` |
