@@ -215,26 +215,7 @@ module tb_gate_regs;
     end
   endtask
 
-  // The address is already offered when this is called after a reset.
-  task automatic read_response(input [31:0] data, input [1:0] resp);
-    begin
-      ar_valid = 1'b1;
-      repeat (Wait) if (ar_ready !== 1'b1) step;
-      check(ar_ready === 1'b1, "read address not taken");
-      step;
-      ar_valid = 1'b0;
-      r_ready  = 1'b1;
-      repeat (Wait) if (r_valid !== 1'b1) step;
-      check(r_valid === 1'b1 && r_resp === resp, "read response missing or differs");
-      if (r_data !== data) begin
-        $display("ERROR cycle %0d: read of %h returned %h, expected %h", cycle, ar_addr, r_data,
-                 data);
-        errors = errors + 1;
-      end
-      step;
-      r_ready = 1'b0;
-    end
-  endtask
+  `include "gate_lite_read.svh"
 
   task automatic read(input [31:0] address, input [31:0] data, input [1:0] resp);
     begin

@@ -100,31 +100,12 @@ module tb_gate_top;
   end
 
   // STIMULUS TASKS
-  // The address is already offered when this is called after a reset.
-  task automatic read_response(input [31:0] data);
-    begin
-      ar_valid = 1'b1;
-      repeat (Wait) if (ar_ready !== 1'b1) step;
-      check(ar_ready === 1'b1, "read address not taken");
-      step;
-      ar_valid = 1'b0;
-      r_ready  = 1'b1;
-      repeat (Wait) if (r_valid !== 1'b1) step;
-      check(r_valid === 1'b1 && r_resp === RespOkay, "read response missing or differs");
-      if (r_data !== data) begin
-        $display("ERROR cycle %0d: read of %h returned %h, expected %h", cycle, ar_addr, r_data,
-                 data);
-        errors = errors + 1;
-      end
-      step;
-      r_ready = 1'b0;
-    end
-  endtask
+  `include "gate_lite_read.svh"
 
   task automatic read(input [31:0] address, input [31:0] data);
     begin
       ar_addr = address;
-      read_response(data);
+      read_response(data, RespOkay);
     end
   endtask
 
@@ -148,7 +129,7 @@ module tb_gate_top;
     ar_addr                                         = 32'h0000_0000;
     ar_valid                                        = 1'b1;
     apply_reset;
-    read_response(32'h1403_0fff);
+    read_response(32'h1403_0fff, RespOkay);
 
     // IDENTIFICATION AND STATUS
     read(32'h0000_0008, 32'h0001_0400);
