@@ -932,9 +932,53 @@ tail doorbell to the ready vector, and the arbiter and fetcher path to the AR
 with up to three grants ahead. The head doorbell takes the same register
 target path and then at most 134 cycles to the SQ flag, which the arbiter
 reads like the ready vector, so the bound is 256 - 3 + 134 = 387. When other
-SQs are eligible, every grant picked ahead of the SQ adds a fetcher turn and
-an SQE read slot that this specification does not bound, so no figure is
-given for that case.
+SQs are eligible, every grant picked ahead of the SQ adds a fetcher turn.
+
+When many CQs regain credit together, each SQ's SQE read follows the head
+doorbell of its own CQ within 1,038 cycles, from the write handshake to the
+AR handshake. This bound holds under these conditions:
+
+* Round robin, or every I/O SQ in one weighted class.
+* 128 I/O SQs, each with a CQ of its own and at most one SQE to fetch, and
+  no other SQE posted in the meantime, admin SQEs included.
+* Each register access starts after the previous one is answered.
+* SQE reads are the only host reads, and the host takes every AR at once.
+* The normal pool keeps a free context and a free staging slot.
+* The host answers an SQE read with its last R beat within R = 27 cycles of
+  its AR handshake.
+
+.. table::
+
+   ===================  ===========  ============================================================
+   Term                 Cycles       Derivation
+   ===================  ===========  ============================================================
+   Register target      2            The target, idle by the access rule above, starts the
+                                     write in the cycle after the handshake and hands the
+                                     doorbell to the queue state in the next.
+   Queue state to the   134          Head event in n + 3 with the credit written in the same
+   SQ flag                           cycle, then at most 130 cycles while up to 128 other CQs
+                                     are broadcast first.
+   SQ flag to the       6            Five pick stages (eligible set, class, group, combine,
+   fetcher                           candidate lookups) and the grant register. If the fetcher
+                                     is busy when the flag rises, the grant it holds is one of
+                                     those ahead and the wait is at most 7.
+   Grants ahead         127 x 7      Every other SQ is granted at most once. The fetcher takes
+                                     a grant every 7 cycles (handshake, SQ lookup, two cycles to
+                                     the queue state's answer, sizing, decision, AR). The pick
+                                     pipeline refills within 6 cycles of a load, so the next
+                                     grant is waiting when the fetcher is free.
+   Own SQE read         7            Six cycles in the fetcher and one in the AR register slice
+                                     of the host port.
+   Total                1,038        2 + 134 + 6 + 127 x 7 + 7
+   ===================  ===========  ============================================================
+
+The host latency is not a term as long as R is at most 27 cycles. It enters
+only through the SQE read slots, of which the normal pool may hold six,
+counting the grant in the fetcher. Because the fetcher issues reads at least
+7 cycles apart and a read leaves its slot 2 cycles after its last R beat at
+the port (the R register slice and the fetcher), no more than four reads are
+open while the fetcher holds a grant, so no grant waits for a slot. With a
+longer R a grant can wait for a read to return, and no figure is given.
 
 The admin SQ takes no CQ credit and the admin CQ keeps none. Reinit clears
 every flag, credit and copy in the cycle of the pulse, and an event
