@@ -62,10 +62,6 @@ Not yet run
 Weaknesses found by reasoning or review
 ---------------------------------------
 
-- The SQ credit flags are updated by a broadcast of one changed CQ per cycle,
-  so an SQ can become eligible up to 130 cycles after its CQ regains credit.
-  ``top_credit_flag_late`` reports the doorbell-to-fetch figure when 128 CQs
-  regain credit at once, and no bound is stated for it.
 - A doorbell error event is dropped when the queue state's four-entry event
   queue is full, which can happen only while the firmware event queue is
   full. FwStatus bit 5 records that a drop happened, not which doorbell was
@@ -129,7 +125,6 @@ belongs to RTL that was taken back and is not in the block.
    Disable tests over several seeds                  one seed per test
    Fetcher test of a read error per grant stage      not written
    Assertion of no SQE read of a halted SQ           not written
-   SQ credit broadcast with 128 CQs at once          reported only, no bound stated
    Doorbell error event dropped on a full queue      FwStatus bit 5 only
    Back-end twins that move no host data             bench fails rather than guess
    Transfer response check of firmware transfers     not covered

@@ -563,7 +563,7 @@ coverage build that CI runs. Latencies are in cycles.
    Added wait behind a 1 MiB Read       <= 420   368                         ``top_hol_blocking``
    CQ head doorbell to SQE fetch of     <= 387   21                          ``top_credit_flag_last``
    the last SQ waiting for credit
-   Same with 128 CQs regaining credit   none     529                         ``top_credit_flag_late``
+   Same with 128 CQs regaining credit   <= 1038  529                         ``top_credit_flag_late``
    Timer request after expiry inside    <= 169   69                          ``top_timer_in_credits``
    a run of credits (131 + N, N = 38)
    Urgent SQE on a CQ shared with       none     3,477 (1,761 to 3,477)      ``top_urgent_shared_cq_s1`` to ``_s3``

@@ -4,6 +4,7 @@
   localparam int unsigned TimerCreditSlack = 1;  // CQE B to its credit
   localparam int unsigned PhaseSlack = 3;        // stated cycle, and reset release seen here
   localparam int unsigned CreditFetchBound = 256 - 3 + 134;  // head doorbell to SQE AR
+  localparam int unsigned CreditLateBound = 2 + 134 + 6 + 127 * 7 + 7;  // same, 128 CQs at once
 
   // Credits whose B lies in [from, to], on vectors 1 to 128
   function automatic int unsigned credits_between(longint unsigned from, longint unsigned to);
@@ -74,15 +75,16 @@
   // last CQ released has an SQE waiting, so no other grant goes before it and
   // its fetch shows the delay of the credit flags alone, and it must come
   // within CreditFetchBound of the head doorbell handshake. With all SQs
-  // waiting, the grants ahead of the last SQ have no stated bound, so that
-  // case is only reported.
+  // waiting, every SQ's fetch must come within CreditLateBound of its own
+  // CQ's head doorbell. Host reads answer after one cycle, well inside the
+  // round trip that bound assumes.
 
   task automatic test_credit_flag_late(input bit only_last);
     localparam int unsigned Pairs = 128;
     tb_cmd first[Pairs+1], second[Pairs+1];
     longint unsigned stamp_was[Pairs+1], released[Pairs+1];
     longint unsigned worst, spread_lo, spread_hi, delay;
-    int unsigned worst_q, pending;
+    int unsigned worst_q, pending, bound;
     knobs_fast();
     bring_up();
     for (int unsigned q = 1; q <= Pairs; q++) begin
@@ -152,9 +154,10 @@
     $display("  %0d CQ head doorbells within %0d cycles", Pairs, spread_hi - spread_lo);
     $display("METRIC credit_flag_fetch_cycles%s %0d (SQ %0d, head doorbell to SQE fetch AR)",
              only_last ? "_last" : "", worst, worst_q);
-    if (only_last && worst > CreditFetchBound)
+    bound = only_last ? CreditFetchBound : CreditLateBound;
+    if (worst > bound)
       tb_error($sformatf("SQ %0d fetched %0d cycles after its CQ head doorbell, bound %0d",
-                         worst_q, worst, CreditFetchBound));
+                         worst_q, worst, bound));
     foreach (second[q]) if (second[q] != null) host_wait(second[q]);
   endtask
 

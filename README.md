@@ -104,6 +104,7 @@ release, and are printed by the coverage build that CI runs.
 | Disable, last response owed to last CSTS poll with RDY = 1 (`T_drain`) | at most 82 cycles | 62 cycles, `top_drain_worst` | `make coverage` | `6796ce7` |
 | Added wait of a 4 KiB Read behind a 1 MiB Read of 512-byte transfers | at most 420 cycles | 368 cycles | `make coverage`, `top_hol_blocking` | `6796ce7` |
 | CQ head doorbell to SQE fetch of the last SQ waiting for credit | at most 387 cycles | 21 cycles | `make coverage`, `top_credit_flag_last` | `6796ce7` |
+| Same with 128 CQs regaining credit together, worst SQ | at most 1,038 cycles | 529 cycles | `make coverage`, `top_credit_flag_late` | `6796ce7` |
 | Back-end transfers of 4 to 100 bytes with data in PRP1, cycles per transfer | at most 4 | 4.00 | `make coverage`, `top_small_xfers_read` and `_write` | `6796ce7` |
 | RTL lines hit | 90 % | 99.6 % (4,078 of 4,093) | `make coverage` | `466fe95` |
 | RTL branch arms hit | 90 % | 99.5 % (4,702 of 4,724) | `make coverage` | `466fe95` |
