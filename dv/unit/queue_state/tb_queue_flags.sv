@@ -8,7 +8,7 @@ module tb_queue_flags;
   localparam int SqEntries = 64;
   localparam int Rounds = 12;
   localparam int DrainBound = 100000;  // cycles from the last doorbell until every SQE is fetched
-  localparam int Watchdog = 300000;
+  localparam int WatchdogCycles = 300_000;
 
   // FETCHER MODEL STATES
   typedef enum int {
@@ -170,27 +170,11 @@ module tb_queue_flags;
   read_t reads[$];
   int last_fetch_cycle;
 
-  function automatic void fail(input string message);
-    errors++;
-    if (errors < 20) $display("ERROR at cycle %0d: %s", cycle, message);
-  endfunction
+  `include "tb_watchdog.svh"
 
   function automatic int ring(input int value);
     return ((value % SqEntries) + SqEntries) % SqEntries;
   endfunction
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > Watchdog) begin
-      $display("TEST FAILED: watchdog at cycle %0d", cycle);
-      $finish;
-    end
-  end
 
   // FETCHER
   // Same cycles as hnv_sq_fetch: lookup in the cycle after the grant, sizing
@@ -426,9 +410,7 @@ module tb_queue_flags;
     // A grant sized to zero means the arbiter picked an SQ again before its
     // fetch advance reached the ready vector.
     if (empty_grants != 0) fail("grants of SQs whose SQEs were all fetched");
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -172,25 +172,9 @@ module tb_queue_state;
       .evt_lost_o        (evt_lost)
   );
 
-  // CLOCK, WATCHDOG AND HELPERS
+  `include "tb_watchdog.svh"
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $display("TEST FAILED: watchdog at cycle %0d", cycle);
-      $finish;
-    end
-  end
-
-  function automatic void fail(input string message);
-    errors++;
-    if (errors < 20) $display("ERROR at cycle %0d: %s", cycle, message);
-  endfunction
+  // HELPERS
 
   function automatic int ring(input int value, input int size);
     return ((value % (size + 1)) + (size + 1)) % (size + 1);
@@ -1382,9 +1366,7 @@ module tb_queue_state;
       $display("%0d collision cases, %0d exact flag checks, %0d wraps", scenarios, exact_checks,
                wraps);
       if (scenarios < 58 || wraps == 0) fail("collision cases missing");
-      if (errors == 0) $display("TEST PASSED");
-      else $display("TEST FAILED: %0d errors", errors);
-      $finish;
+      finish_test();
     end
 
     directed_wrap();
@@ -1445,12 +1427,7 @@ module tb_queue_state;
         head_reads_checked < 1000) begin
       fail("random traffic missed a case");
     end
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule
