@@ -117,6 +117,10 @@ only.
   ``hnv_regs``, ``hnv_seg_walk`` and ``hnv_dispatch`` fail when an input
   handshake is high in reset or at the first edge after the release, and
   offer a request across the release to check it.
+- The ``hnv_sq_fetch`` and ``hnv_ctx_table`` testbenches fail when a valid
+  output of the unit is high in reset. They offer a grant and a tag request
+  across the release, which the unit may take at the first edge after it,
+  and fail unless it is taken exactly once.
 - Each test then runs a directed sequence whose expected values come from
   the interface specification and the unit descriptions of the architecture,
   and passes only on ``TEST PASSED`` with no ``ERROR`` line.
@@ -158,13 +162,46 @@ PRP2 is the page asked for) from the unit's source.
    ``hnv_dispatch``      A zero-length transfer across the release, a Read command request,
                          a transfer with its events, SCT 2 SC 81h, EvtDescNotReady, a
                          firmware transfer, and a disable with ``abort_all``
+   ``hnv_sq_fetch``      A grant across the release, SQE reads cut by the posted SQEs, by a
+                         4 KiB page end and by the queue end, SLVERR on a read (halt,
+                         EvtSqeFetchError, SQEs dropped and their reservations returned), a
+                         grant with nothing posted, and the sums of every return
+   ``hnv_ctx_table``     A tag across the release, a hardware Read with its prefetch command
+                         and field read, transfer starts refused before the descriptors,
+                         before the command request, out of order and past the data
+                         length, a command response held while a transfer is open, an
+                         error completion, a routed completion with DW0 and a second one
+                         ignored, context frees and SQ idle flags
    ====================  ====================================================================
 
 Each testbench was shown to fail on scratch copies with one expected value
 changed (the port of the ID 65 beat or the W order of ``hnv_host_port``, AMS
 of ``hnv_regs``, a host address of the ``hnv_seg_walk`` cursor read, the NSID
-of ``hnv_dispatch``), and the first-cycle check fails when given the walker's
-``xfer_valid_i``, which the testbench holds high across the release.
+of ``hnv_dispatch``, the address of the first SQE read of ``hnv_sq_fetch``,
+the CID of the first completion of ``hnv_ctx_table``), and the first-cycle
+check fails when given the walker's ``xfer_valid_i``, which the testbench
+holds high across the release.
+
+The documents leave some behaviour of the fetcher and the context table
+open. Their testbenches treat it as follows.
+
+- Which fields a context field read returns is not written down. The field
+  RAM holds 247 of the 274 bits of ``hnv_ctx_fields_t``, and the RTL returns
+  0 in SQID, CID, pool and the routed flag, so the ``hnv_ctx_table``
+  testbench leaves these four out of its compare.
+- Whether an error or routed command ends a data phase is not written down,
+  so the ``hnv_ctx_table`` testbench keeps ``data_done_ready_i`` high for
+  them and checks nothing there.
+- When a staging slot returns is not written down. The ``hnv_sq_fetch``
+  testbench checks the unused part of a grant once the read is sized, and at
+  the end that every staging slot granted has returned, because the fetcher
+  holds the staging ring. A dropped read must return its contexts and
+  decrement the SQ count, which runs from the sizing to the CQE's B. The
+  port on which its CQ slots return is not written down, so that return is
+  not checked.
+- ``grant_ready_o`` of ``hnv_sq_fetch`` and ``tag_valid_o`` of
+  ``hnv_ctx_table`` are high in reset. The reset rule of the architecture is
+  written for the block's ports, so these two are not checked in reset.
 
 Macro models
 ~~~~~~~~~~~~
@@ -366,9 +403,11 @@ Gate-level runs
 ~~~~~~~~~~~~~~~
 
 ``make gate`` on the synthesized netlists of ``make synth SYN_TOP=<unit>
-SYN_F=rtl/hnv.f`` (RTL of ``2c8793c``, or of ``859b586`` for the coalescer)
-and on the routed ``6_final.v`` of the unit layouts above. The RTL runs are
-on ``2c8793c`` or ``8e6a69b``, whose sources of these units are the same.
+SYN_F=rtl/hnv.f`` (RTL of ``2c8793c``, of ``859b586`` for the coalescer, or
+of ``a85605a`` for the fetcher and the context table) and on the routed
+``6_final.v`` of the unit layouts above. The RTL runs are on ``2c8793c`` or
+``8e6a69b``, whose sources of these units are the same, and on ``a85605a``
+for the fetcher and the context table.
 
 .. table::
 
@@ -387,9 +426,19 @@ on ``2c8793c`` or ``8e6a69b``, whose sources of these units are the same.
    ``hnv_recovery``      routed                                  ``703f70f``  99     no
    ``hnv_seg_walk``      routed (eight ``fakeram7_256x32``)      ``2c8793c``  137    shared stage
    ``hnv_dispatch``      routed                                  ``2c8793c``  107    no
+   ``hnv_sq_fetch``      synthesized (22,728 cells, one macro)   ``a85605a``  113    no
+   ``hnv_ctx_table``     synthesized (31,654 cells, 36 macros)   ``a85605a``  101    no
    ====================  ======================================  ===========  =====  ===========
 
-Every run passed and ended on the same cycle as the RTL. ``hnv_regs`` has
+Every run passed and ended on the same cycle as the RTL, except that of
+``hnv_sq_fetch``. There bit 3 of the urgent pool's count in ``ctx_ret_o``
+and ``stage_ret_o`` is X while a grant is in progress, from the first grant
+on, so the X check and the sums of those returns fail (see
+``doc/known_issues.rst``). Every handshake of that run came on the same
+cycle as on the RTL, where the testbench passes at cycle 113 (run by hand,
+because ``scripts/gate_sim.py`` stops at the netlist failure). The Icarus
+runs took 3 s (``hnv_sq_fetch``) and 4 s (``hnv_ctx_table``), and each
+``make synth`` about 1 and 2 minutes. ``hnv_regs`` has
 every register reset, so every output is known after reset. The macro model check passed with 1,036
 fakeregfile reads of written rows, 1,020 of blank rows and 31 of the row
 written at the same edge.
@@ -433,7 +482,9 @@ Not run
 - Whole-block ``make synth`` on the RTL with the queue status flags.
 - A top-level test on a netlist (see Whole-block netlist).
 - A gate-level testbench of ``hnv_cmd_parser``, ``hnv_cpl_engine``,
-  ``hnv_ctx_table``, ``hnv_desc_fetch``, ``hnv_dma_c2h``, ``hnv_dma_h2c``,
-  ``hnv_queue_state``, ``hnv_sq_arbiter`` and ``hnv_sq_fetch``.
+  ``hnv_desc_fetch``, ``hnv_dma_c2h``, ``hnv_dma_h2c``, ``hnv_queue_state``
+  and ``hnv_sq_arbiter``.
+- The ``hnv_sq_fetch`` and ``hnv_ctx_table`` testbenches on routed
+  netlists.
 - Simulation with back-annotated delays.
 - A reduced-size ``hnv_top``, which we decided against (see Layout plan).
