@@ -117,10 +117,10 @@ only.
   ``hnv_regs``, ``hnv_seg_walk`` and ``hnv_dispatch`` fail when an input
   handshake is high in reset or at the first edge after the release, and
   offer a request across the release to check it.
-- The ``hnv_sq_fetch`` and ``hnv_ctx_table`` testbenches fail when a valid
-  output of the unit is high in reset. They offer a grant and a tag request
-  across the release, which the unit may take at the first edge after it,
-  and fail unless it is taken exactly once.
+- The ``hnv_sq_fetch``, ``hnv_ctx_table`` and ``hnv_dma_c2h`` testbenches
+  fail when a valid output of the unit is high in reset. They offer a grant,
+  a tag request and a segment across the release, which the unit may take at
+  the first edge after it, and fail unless it is taken exactly once.
 - Each test then runs a directed sequence whose expected values come from
   the interface specification and the unit descriptions of the architecture,
   and passes only on ``TEST PASSED`` with no ``ERROR`` line.
@@ -172,18 +172,23 @@ PRP2 is the page asked for) from the unit's source.
                          length, a command response held while a transfer is open, an
                          error completion, a routed completion with DW0 and a second one
                          ignored, context frees and SQ idle flags
+   ``hnv_dma_c2h``       A segment across the release cut at a 512-byte host block, a Bit
+                         Bucket, a segment cut at a 4 KiB buffer boundary, lane shift and
+                         strobes of each write, write IDs 0 to 3 with B in reverse order,
+                         a buffer SLVERR on a firmware transfer, and a host SLVERR
    ====================  ====================================================================
 
 Each testbench was shown to fail on scratch copies with one expected value
 changed (the port of the ID 65 beat or the W order of ``hnv_host_port``, AMS
 of ``hnv_regs``, a host address of the ``hnv_seg_walk`` cursor read, the NSID
 of ``hnv_dispatch``, the address of the first SQE read of ``hnv_sq_fetch``,
-the CID of the first completion of ``hnv_ctx_table``), and the first-cycle
-check fails when given the walker's ``xfer_valid_i``, which the testbench
-holds high across the release.
+the CID of the first completion of ``hnv_ctx_table``, the buffer address of
+the second write of ``hnv_dma_c2h``), and the first-cycle check fails when
+given the walker's ``xfer_valid_i``, which the testbench holds high across
+the release.
 
-The documents leave some behaviour of the fetcher and the context table
-open. Their testbenches treat it as follows.
+The documents leave some behaviour of the fetcher, the context table and
+the device-to-host DMA open. Their testbenches treat it as follows.
 
 - Which fields a context field read returns is not written down. The field
   RAM holds 247 of the 274 bits of ``hnv_ctx_fields_t``, and the RTL returns
@@ -202,6 +207,10 @@ open. Their testbenches treat it as follows.
 - ``grant_ready_o`` of ``hnv_sq_fetch`` and ``tag_valid_o`` of
   ``hnv_ctx_table`` are high in reset. The reset rule of the architecture is
   written for the block's ports, so these two are not checked in reset.
+- The order of AW and W at the ``hnv_dma_c2h`` ports is not written down,
+  so its testbench takes them in parallel. One buffer burst per host write
+  and the lowest free write ID follow from Data buffer port in the
+  interface specification and from ``hnv_slot_pool``.
 
 Macro models
 ~~~~~~~~~~~~
@@ -403,11 +412,11 @@ Gate-level runs
 ~~~~~~~~~~~~~~~
 
 ``make gate`` on the synthesized netlists of ``make synth SYN_TOP=<unit>
-SYN_F=rtl/hnv.f`` (RTL of ``2c8793c``, of ``859b586`` for the coalescer, or
-of ``a85605a`` for the fetcher and the context table) and on the routed
-``6_final.v`` of the unit layouts above. The RTL runs are on ``2c8793c`` or
-``8e6a69b``, whose sources of these units are the same, and on ``a85605a``
-for the fetcher and the context table.
+SYN_F=rtl/hnv.f`` and on the routed ``6_final.v`` of the unit layouts above.
+The synthesized netlists are of ``2c8793c``, of ``859b586`` for the
+coalescer, and of ``a85605a`` for the fetcher, the context table and the
+device-to-host DMA. The RTL runs are on ``2c8793c`` or ``8e6a69b``, whose
+sources of these units are the same, and on ``a85605a`` for the last three.
 
 .. table::
 
@@ -428,20 +437,21 @@ for the fetcher and the context table.
    ``hnv_dispatch``      routed                                  ``2c8793c``  107    no
    ``hnv_sq_fetch``      synthesized (22,728 cells, one macro)   ``a85605a``  113    no
    ``hnv_ctx_table``     synthesized (31,654 cells, 36 macros)   ``a85605a``  101    no
+   ``hnv_dma_c2h``       synthesized (42,169 cells, 4 macros)    ``a85605a``  114    no
    ====================  ======================================  ===========  =====  ===========
 
-Every run passed and ended on the same cycle as the RTL, except that of
-``hnv_sq_fetch``. There bit 3 of the urgent pool's count in ``ctx_ret_o``
+Every run ended on the same cycle as the RTL, and every run passed except
+that of ``hnv_sq_fetch``. There bit 3 of the urgent pool's count in ``ctx_ret_o``
 and ``stage_ret_o`` is X while a grant is in progress, from the first grant
 on, so the X check and the sums of those returns fail (see
 ``doc/known_issues.rst``). Every handshake of that run came on the same
 cycle as on the RTL, where the testbench passes at cycle 113 (run by hand,
 because ``scripts/gate_sim.py`` stops at the netlist failure). The Icarus
-runs took 3 s (``hnv_sq_fetch``) and 4 s (``hnv_ctx_table``), and each
-``make synth`` about 1 and 2 minutes. ``hnv_regs`` has
-every register reset, so every output is known after reset. The macro model check passed with 1,036
-fakeregfile reads of written rows, 1,020 of blank rows and 31 of the row
-written at the same edge.
+runs took 3 s (``hnv_sq_fetch``), 4 s (``hnv_ctx_table``) and 3 s
+(``hnv_dma_c2h``), and each ``make synth`` 1 to 2 minutes. ``hnv_regs`` has
+every register reset, so every output is known after reset. The macro model
+check passed with 1,036 fakeregfile reads of written rows, 1,020 of blank
+rows and 31 of the row written at the same edge.
 
 Whole-block netlist
 ~~~~~~~~~~~~~~~~~~~
@@ -482,9 +492,9 @@ Not run
 - Whole-block ``make synth`` on the RTL with the queue status flags.
 - A top-level test on a netlist (see Whole-block netlist).
 - A gate-level testbench of ``hnv_cmd_parser``, ``hnv_cpl_engine``,
-  ``hnv_desc_fetch``, ``hnv_dma_c2h``, ``hnv_dma_h2c``, ``hnv_queue_state``
-  and ``hnv_sq_arbiter``.
-- The ``hnv_sq_fetch`` and ``hnv_ctx_table`` testbenches on routed
-  netlists.
+  ``hnv_desc_fetch``, ``hnv_dma_h2c``, ``hnv_queue_state`` and
+  ``hnv_sq_arbiter``.
+- The ``hnv_sq_fetch``, ``hnv_ctx_table`` and ``hnv_dma_c2h`` testbenches
+  on routed netlists.
 - Simulation with back-annotated delays.
 - A reduced-size ``hnv_top``, which we decided against (see Layout plan).
