@@ -143,6 +143,10 @@ formal:
 # SYNTHESIS AND LAYOUT
 # SYN_TOP and SYN_F select a block, for example SYN_TOP=hnv_fifo_ram
 # SYN_F=rtl/hnv_common.f. SYN_PARAMS sets top parameters as name value pairs.
+# The queue state and the completion engine are laid out with fewer queues,
+# from the wrappers of syn/hnv_reduced.f (SYN_TOP=hnv_queue_state_reduced or
+# hnv_cpl_engine_reduced), because SYN_PARAMS cannot carry a struct literal
+# into the flow.
 SYN_TOP ?= $(TOP)
 SYN_F ?= $(DESIGN_F)
 SYN_PARAMS ?=

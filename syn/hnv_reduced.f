@@ -1,0 +1,3 @@
+-f rtl/hnv.f
+syn/hnv_queue_state_reduced.sv
+syn/hnv_cpl_engine_reduced.sv
