@@ -69,8 +69,8 @@ and do not move a macro slack, because the tables are the same.
 Layout plan
 -----------
 
-We lay out unit by unit at full size, with ``SYN_TOP`` set to one unit of
-``hnv_top`` and the default ``hnv_cfg_t``, for these reasons:
+We lay out unit by unit, with ``SYN_TOP`` set to one unit of ``hnv_top`` and
+the default ``hnv_cfg_t`` except in the two units below, for these reasons:
 
 - The whole block is about nine times the 60,000 cells that one layout can
   hold in the memory of these machines.
@@ -82,6 +82,42 @@ We lay out unit by unit at full size, with ``SYN_TOP`` set to one unit of
 A unit alone sees the port budgets at its own ports, which is tighter than
 inside ``hnv_top`` for a path that crosses units. Paths between units are
 timed only in the whole-block ``make synth``.
+
+At full size, ``hnv_queue_state`` (88,722 cells) and ``hnv_cpl_engine``
+(85,057) are above the 60,000 cells that one layout holds. We lay them out
+with ``num_queues`` of 33 (the admin pair and 32 I/O pairs) and every other
+field of ``hnv_cfg_t`` at its default. Their size follows the queue count,
+because their per-queue pointers, flags and list heads are flops. At 33
+queues both are below 45,000 cells, so each layout can run beside another in
+the memory of these machines (60,000 cells take about 18 GB). Neither unit reads ``num_vectors``, and ``num_ctx`` stays at 1,024, so
+the entry and link RAMs of the completion engine keep their 24
+``fakeregfile_128x64``. The flow cannot take a struct literal in
+``SYN_PARAMS``, so ``syn/hnv_reduced.f`` adds a wrapper for each unit
+(``hnv_queue_state_reduced`` and ``hnv_cpl_engine_reduced``). The wrapper
+sets ``num_queues`` from its ``NumQueues`` parameter and passes every port
+straight through. The ports keep their full-size widths, because the package
+sizes them from the default configuration. A layout is run with, for
+example::
+
+   make pnr SYN_TOP=hnv_queue_state_reduced SYN_F=syn/hnv_reduced.f NUM_CORES=2
+
+The reduced units keep every table, stage and FIFO with fewer entries. They
+differ from the netlist that is taped out in two ways:
+
+- The queue index is 6 bits instead of 8, so each per-queue select and read
+  multiplexer has a quarter of its full-size inputs. The worst WC setup path
+  of the completion engine (the ``u_pick`` index to ``s1_tag_q``) has
+  363.2 ps of slack at 33 queues and 113.8 ps at full size.
+- The SQ and CQ configuration RAMs of the queue state (33 by 64 and 33 by 61
+  bits) are under the 4,096 bits that the RAM wrappers keep in flops. The
+  reduced unit therefore has no macro where the full-size unit has four
+  ``fakeram7_256x32``. At 65 queues the SQ RAM is one ``fakeram7_128x64``
+  and the CQ RAM is still in flops, but the unit has 64,660 cells.
+
+Full-size timing of these two units comes only from ``make synth`` of each
+unit and of the whole block. A reduced layout shows that the structure of
+the unit routes and meets timing at 480 MHz at both corners, not that the
+full-size unit does.
 
 Units are laid out from the smallest to the largest, each in a clean clone
 of its commit with ``NUM_CORES=2``. A run starts only when 10 GB of memory is
@@ -272,28 +308,30 @@ setup slack of the older rows is from OpenSTA with the flow's corners, before
 
 .. table::
 
-   ====================  ===========  ===========  =================  =======  ======  ======  ======  =====  =======  ==============
-   Unit                  Target       Commit       RTL of             Cells    Flops   Macros  Area    WC     BC       RTL changed
-                                                                                                       setup  setup    since
-   ====================  ===========  ===========  =================  =======  ======  ======  ======  =====  =======  ==============
-   ``hnv_recovery``      ``pnr``      ``703f70f``  ``703f70f``        537      105     0       78                      no
-   ``hnv_host_port``     ``pnr``      ``703f70f``  ``703f70f``        8,042    1,539   0       1,163                   no
-   ``hnv_fw_queue``      ``pnr``      ``703f70f``  ``703f70f``        14,323   2,744   12      3,018                   event type
-   ``hnv_fw_queue``      ``synth``    ``76ce8cc``  ``5690fe3``        14,324           12      3,018   596.3  804.1    no
-   ``hnv_regs``          ``pnr``      ``3073f2e``  ``2605c8a``        11,833   1,905   0       1,589                   no
-   ``hnv_irq_coalesce``  ``synth``    ``859b586``  ``859b586``        8,263    1,319   1       1,426   688.8  1,089.2  no
-   ``hnv_queue_state``   ``synth``    ``769c330``  ``769c330``        99,851   12,581  8       13,942  546.8  729.8    yes
-   ``hnv_queue_state``   ``synth``    ``7ce6fcc``  ``7ce6fcc``        88,722   12,652  4       12,836  346.2  600.5    no
-   ``hnv_sq_arbiter``    ``synth``    ``90d9cb8``  ``90d9cb8``        44,421   2,795   0       5,381   54.1   780.0    no
-   ``hnv_cpl_engine``    ``synth``    ``98b767b``  ``98b767b``        85,057   12,795  24      17,730  113.8  806.7    no
-   ``hnv_dma_h2c``       ``synth``    ``11daf78``  ``11daf78``        42,460   7,132   5       17,095  326.5  655.2    no
-   ``hnv_cmd_parser``    ``synth``    not          not recorded       20,372                   3,024   755    795      yes
-                                      recorded
-   ``hnv_dispatch``      ``synth``    not          not recorded       16,431                   2,220   412    628      yes
-                                      recorded
-   ``hnv_sq_arbiter``    ``synth``    not          not recorded       90,298                   9,487   207    858      yes
-                                      recorded
-   ====================  ===========  ===========  =================  =======  ======  ======  ======  =====  =======  ==============
+   ===========================  ===========  ===========  =================  =======  ======  ======  ======  =====  =======  ==============
+   Unit                         Target       Commit       RTL of             Cells    Flops   Macros  Area    WC     BC       RTL changed
+                                                                                                              setup  setup    since
+   ===========================  ===========  ===========  =================  =======  ======  ======  ======  =====  =======  ==============
+   ``hnv_recovery``             ``pnr``      ``703f70f``  ``703f70f``        537      105     0       78                      no
+   ``hnv_host_port``            ``pnr``      ``703f70f``  ``703f70f``        8,042    1,539   0       1,163                   no
+   ``hnv_fw_queue``             ``pnr``      ``703f70f``  ``703f70f``        14,323   2,744   12      3,018                   event type
+   ``hnv_fw_queue``             ``synth``    ``76ce8cc``  ``5690fe3``        14,324           12      3,018   596.3  804.1    no
+   ``hnv_regs``                 ``pnr``      ``3073f2e``  ``2605c8a``        11,833   1,905   0       1,589                   no
+   ``hnv_irq_coalesce``         ``synth``    ``859b586``  ``859b586``        8,263    1,319   1       1,426   688.8  1,089.2  no
+   ``hnv_queue_state``          ``synth``    ``769c330``  ``769c330``        99,851   12,581  8       13,942  546.8  729.8    yes
+   ``hnv_queue_state``          ``synth``    ``7ce6fcc``  ``7ce6fcc``        88,722   12,652  4       12,836  346.2  600.5    no
+   ``hnv_sq_arbiter``           ``synth``    ``90d9cb8``  ``90d9cb8``        44,421   2,795   0       5,381   54.1   780.0    no
+   ``hnv_cpl_engine``           ``synth``    ``98b767b``  ``98b767b``        85,057   12,795  24      17,730  113.8  806.7    no
+   ``hnv_dma_h2c``              ``synth``    ``11daf78``  ``11daf78``        42,460   7,132   5       17,095  326.5  655.2    no
+   ``hnv_cmd_parser``           ``synth``    not          not recorded       20,372                   3,024   755    795      yes
+                                             recorded
+   ``hnv_dispatch``             ``synth``    not          not recorded       16,431                   2,220   412    628      yes
+                                             recorded
+   ``hnv_sq_arbiter``           ``synth``    not          not recorded       90,298                   9,487   207    858      yes
+                                             recorded
+   ``hnv_queue_state_reduced``  ``synth``    ``0a54ab5``  ``0a54ab5``        43,468   7,972   0       6,172   396.8  624.9    no
+   ``hnv_cpl_engine_reduced``   ``synth``    ``0a54ab5``  ``0a54ab5``        39,298   6,299   24      11,778  363.2  800.1    no
+   ===========================  ===========  ===========  =================  =======  ======  ======  ======  =====  =======  ==============
 
 The rows without a commit were made before ``71bd0b3`` recorded them. No
 setup path fails in these units. The worst WC endpoints are ``ctrl_i`` to
@@ -318,6 +356,31 @@ and stages, 17,900 in the pending lists and 17,500 in the CQE-B FIFO and the
 issue FIFO. The same RTL mapped with ``ABC_AREA=1`` gives 76,720 cells, which
 is not the flow setting. The BC hold slack of ``hnv_dma_h2c`` is 2.3 ps
 before clock tree synthesis.
+
+The two ``_reduced`` rows are the configuration that is laid out (see Layout
+plan), at the wrappers' default of 33 queues. Their worst WC paths are those
+of the full-size units: ``db_i`` to the CQ tail read outputs in the queue
+state and the ``u_pick`` index to ``s1_tag_q`` in the completion engine. The
+same wrappers were also run at other queue counts with ``SYN_PARAMS``, on
+``0a54ab5``:
+
+.. table::
+
+   ===========================  ======  =======  ======  ===========================  ======  =====  =====
+   Wrapper                      Queues  Cells    Flops   Macros                       Area    WC     BC
+                                                                                              setup  setup
+   ===========================  ======  =======  ======  ===========================  ======  =====  =====
+   ``hnv_queue_state_reduced``  65      64,660   10,725  1 ``fakeram7_128x64``        9,144   429.4  641.1
+   ``hnv_queue_state_reduced``  129     88,454   12,652  4 ``fakeram7_256x32``        12,888  345.6  600.9
+   ``hnv_cpl_engine_reduced``   65      55,035   8,491   24 ``fakeregfile_128x64``    13,791  310.1  798.9
+   ``hnv_cpl_engine_reduced``   129     85,320   12,795  24 ``fakeregfile_128x64``    17,722  168.5  799.0
+   ===========================  ======  =======  ======  ===========================  ======  =====  =====
+
+At 129 queues each wrapper has the flops and macros of its unit run alone,
+and before mapping the two have the same generic cells by type. The mapped
+cells still differ by 0.3 % and the WC setup slack of the completion engine
+by 55 ps, which we put down to the mapping of the same logic under other
+instance names. Each wrapper holds one instance and no logic of its own.
 
 Unit layouts
 ~~~~~~~~~~~~
@@ -422,10 +485,10 @@ and no top-level test has run on a netlist.
 Not run
 -------
 
-- Layouts on the RTL that ships of ``hnv_queue_state`` and
-  ``hnv_cpl_engine`` (above the 60,000 cells one layout holds),
-  ``hnv_sq_arbiter``, ``hnv_dma_h2c``, ``hnv_desc_fetch``, ``hnv_seg_walk``
-  and ``hnv_sq_fetch``. ``hnv_dma_c2h`` was in detail routing on
+- Layouts of ``hnv_queue_state_reduced`` and ``hnv_cpl_engine_reduced``
+  (see Layout plan), and on the RTL that ships of ``hnv_sq_arbiter``,
+  ``hnv_dma_h2c``, ``hnv_desc_fetch``, ``hnv_seg_walk`` and
+  ``hnv_sq_fetch``. ``hnv_dma_c2h`` was in detail routing on
   ``2a31867`` without a result. The ``hnv_ctx_table`` layout of ``2a31867``
   failed in clock tree synthesis, where the detailed placement of the hold
   buffers found no room (DPL-0036) among its 36 macros. It has not been run

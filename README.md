@@ -84,7 +84,11 @@ another is missing. `make synth` and `make pnr` take the whole design by
 default, and `SYN_TOP`, `SYN_F` and `SYN_PARAMS` select another block, file
 list or parameter set from the same configuration and SDC. The whole block is
 far above 40,000 cells, so it is synthesized and timed whole and laid out unit
-by unit at full size (`SYN_TOP` set to a unit of `hnv_top`).
+by unit (`SYN_TOP` set to a unit of `hnv_top`). Every unit is laid out at full
+size except `hnv_queue_state` and `hnv_cpl_engine`, which are laid out with 33
+queues instead of 129 through the wrappers of `syn/hnv_reduced.f`
+(`SYN_TOP=hnv_queue_state_reduced` or `hnv_cpl_engine_reduced`). Their
+full-size timing comes from `make synth` alone.
 
 ## Measured results
 
@@ -121,10 +125,11 @@ took 22 minutes for the whole `.ci/run` on the 8-core machine.
 
 ## Not run
 
-- Layouts of `hnv_queue_state` and `hnv_cpl_engine`, which are above the
-  60,000 cells that one layout holds (88,722 and 85,057 cells), and of
-  `hnv_sq_arbiter`, `hnv_dma_h2c`, `hnv_dma_c2h`, `hnv_ctx_table`,
-  `hnv_desc_fetch`, `hnv_seg_walk` and `hnv_sq_fetch` on the RTL that ships.
+- Layouts of `hnv_queue_state` and `hnv_cpl_engine` at 33 queues (their
+  full size, 88,722 and 85,057 cells, is above the 60,000 cells that one
+  layout holds), and of `hnv_sq_arbiter`, `hnv_dma_h2c`, `hnv_dma_c2h`,
+  `hnv_ctx_table`, `hnv_desc_fetch`, `hnv_seg_walk` and `hnv_sq_fetch` on the
+  RTL that ships.
 - Whole-block synthesis, the acceptance run and the netlist cases on the RTL
   with the queue status flags.
 - A top-level test on a netlist, gate-level tests of nine units, and
