@@ -105,6 +105,7 @@ module hnv_sq_fetch
   logic rd_push;
   logic rd_pop;
   read_t rd_in;
+  read_t rd_fifo_out;  // X while the FIFO is empty
   read_t rd_head;
   logic rd_head_valid;
   logic rd_in_ready;
@@ -133,6 +134,7 @@ module hnv_sq_fetch
   // STAGING
   logic stage_idle;
   logic sqe_take;
+  hnv_pool_e sqe_pool;
 
   // EVENTS
   logic evt_push;
@@ -219,6 +221,29 @@ module hnv_sq_fetch
     end
 
     if (state_q == FsSize) begin
+      addr_mid_q <= 21'(base_q[31:12]) + 21'(slot_q[QPtrW-1:PageOffW-$clog2(SqeBytes)]);
+    end
+
+    if (state_q == FsDecide) begin
+      count_q <= decide_count;
+      addr_q <= {
+        base_q[63:32] + 32'(addr_mid_q[20]),
+        addr_mid_q[19:0],
+        slot_q[PageOffW-$clog2(SqeBytes)-1:0],
+        6'b0
+      };
+    end
+  end
+
+  // The caps are reset, unlike the rest of the sizing state, because they
+  // reach the unused count and skip_grant, which a netlist started from X
+  // would otherwise carry into the returns before the first grant is sized.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      avail_cap_q <= '0;
+      end_cap_q   <= '0;
+      page_cap_q  <= '0;
+    end else if (state_q == FsSize) begin
       logic [SizeW-1:0] avail;
       logic [SizeW-1:0] to_end;
       logic [SizeW-1:0] to_page;
@@ -232,17 +257,6 @@ module hnv_sq_fetch
       avail_cap_q <= cap_burst(avail);
       end_cap_q   <= cap_burst(to_end);
       page_cap_q  <= cap_burst(to_page);
-      addr_mid_q  <= 21'(base_q[31:12]) + 21'(slot_q[QPtrW-1:PageOffW-$clog2(SqeBytes)]);
-    end
-
-    if (state_q == FsDecide) begin
-      count_q <= decide_count;
-      addr_q <= {
-        base_q[63:32] + 32'(addr_mid_q[20]),
-        addr_mid_q[19:0],
-        slot_q[PageOffW-$clog2(SqeBytes)-1:0],
-        6'b0
-      };
     end
   end
 
@@ -281,9 +295,14 @@ module hnv_sq_fetch
       .in_data_i  (rd_in),
       .out_valid_o(rd_head_valid),
       .out_ready_i(rd_pop),
-      .out_data_o (rd_head),
+      .out_data_o (rd_fifo_out),
       .count_o    (rd_fifo_count)
   );
+
+  // The head is zeroed while the FIFO is empty, because its unwritten entries
+  // are X in a netlist started from X and synthesis folds them into the
+  // return sums and counts ahead of the pop condition.
+  assign rd_head = rd_head_valid ? rd_fifo_out : '0;
 
   // READ COUNTS
 
@@ -476,6 +495,10 @@ module hnv_sq_fetch
 
   assign sqe_take = sqe_valid_o && sqe_ready_i;
 
+  // Qualified at the source for the same reason, as the staging output FIFO
+  // is not reset either.
+  assign sqe_pool = sqe_valid_o ? sqe_o.pool : PoolAdmin;
+
   // RESERVATIONS RETURNED
   // Unused grant SQEs, dropped reads and SQEs taken by the parser can meet in
   // one cycle, so each pool gets the sum.
@@ -494,7 +517,7 @@ module hnv_sq_fetch
         ctx_ret_d[p]   = ctx_ret_d[p] + CreditW'(rd_head.count);
         stage_ret_d[p] = stage_ret_d[p] + CreditW'(rd_head.count);
       end
-      if (sqe_take && sqe_o.pool == hnv_pool_e'(p)) begin
+      if (sqe_take && sqe_pool == hnv_pool_e'(p)) begin
         stage_ret_d[p] = stage_ret_d[p] + 1'b1;
       end
     end
