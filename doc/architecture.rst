@@ -237,6 +237,18 @@ are listed below.
    Host port            One register slice on each of AR, R, AW, W and B.
    ===================  ==========================================================
 
+A context field read returns the fields that the parser wrote for the tag,
+except SQID, CID, pool and the routed flag, which read as 0. The update
+pipeline keeps those four in the state RAM, so the fields RAM holds only 247
+of the 274 bits of ``hnv_ctx_fields_t``.
+
+The context table raises ``data_done_valid_o`` once for each context whose
+descriptor fetch succeeded, when its data phase ends, so that the prefetch
+frees the context's pool chunks. This covers hardware commands and routed
+commands for which firmware had the descriptors fetched. A command that the
+parser completes with an error, a command whose descriptor check fails and a
+routed command without a successful descriptor fetch never raise it.
+
 Queue state
 -----------
 
@@ -333,14 +345,16 @@ released) and a credit flag, and for each SQ a copy of its CQ's flag.
    Dropped read                   plus its SQEs, as its last beat drains
    =============================  =======================================================
 
-The grant, the head events and the returns have one port each, and the
-returns by SQ find their CQ in one cycle. Each port reads the credit of its
-own CQ and adds the deltas of every port naming the same CQ, so ports that
-meet write one sum. The credit flag is written with the credit. A size return
-and a drop return can arrive in one cycle, and the drop waits one cycle in a
-holding register. Neither comes twice in two cycles, so nothing else waits.
-An assertion per CQ checks that the credit plus what the unit has charged and
-not seen returned or released equals the CQ size.
+The grant, the head events and the returns have one port each, and the returns
+by SQ find their CQ in one cycle. The fetcher sends the unused part of a grant
+on ``size_ret_o`` and the SQEs of a dropped read on ``sq_count_dec_o``, the
+port that also lowers the SQ's command count in the context table. Each port
+reads the credit of its own CQ and adds the deltas of every port naming the
+same CQ, so ports that meet write one sum. The credit flag is written with the
+credit. A size return and a drop return can arrive in one cycle, and the drop
+waits one cycle in a holding register. Neither comes twice in two cycles, so
+nothing else waits. An assertion per CQ checks that the credit plus what the
+unit has charged and not seen returned or released equals the CQ size.
 
 A CQ whose flag changed is queued, and one queued CQ per cycle is broadcast in
 round-robin order to every SQ, which compares it with its own CQID. A
@@ -576,6 +590,12 @@ by a command that has not started.
 * Contexts and staging slots are taken at the grant, before the SQE read
   issues. Eight of each are kept for the admin queue and 16 for the urgent
   class.
+* A staging slot returns when the parser takes its SQE, and a context when
+  the CQE's B frees it. The unused part of a grant returns both at the
+  sizing, and a dropped read returns both for its SQEs as its last beat
+  drains. The fetcher adds up the returns of one cycle per pool, and the
+  arbiter gets the sums on ``ctx_ret_o`` and ``stage_ret_o`` in the next
+  cycle.
 * Each grant of an I/O SQ reserves one slot of the SQ's CQ per SQE, so a CQ
   that the host does not service holds at most its own size in contexts (see
   SQ arbiter for the credit and its flags). The admin SQ takes no slot.
@@ -596,6 +616,10 @@ by a command that has not started.
 * The DMA issues a host write only when its whole payload is staged. The host
   W channel then does not wait on the data buffer. A staging slot is freed at
   WLAST, and the 64 write IDs are tracked in flops until their B.
+* The device-to-host DMA offers a write's AW at least three cycles before the
+  write's first W beat, and its W beats follow AW order. Neither handshake
+  waits for the other, so AW and W may be taken in any order at its port.
+  The host port takes a source's W only after its AW.
 * The routed-command FIFO stalls the parser when it is full, and event sources
   other than the doorbell checks wait for room in the event queue. Firmware
   must drain both without waiting on I/O progress.
@@ -677,6 +701,14 @@ ready outputs low for one more cycle after it rises. Control state is reset,
 RAM contents are not, and nothing reads a RAM word not written since reset.
 After reset the controller is disabled (CC.EN = 0, CSTS.RDY = 0) and all
 queues are deleted.
+
+The rule for ready and valid outputs in reset holds at the ports of
+``hnv_top``. The units inside share ``rst_ni``, so a unit output that is high
+in reset meets a unit that is held in reset too, and the handshake has no
+effect. ``grant_ready_o`` of ``hnv_sq_fetch`` and ``tag_valid_o`` of
+``hnv_ctx_table`` are high in reset. The tag allocator offers tag 0 from the
+first cycle after reset or reinit, with no wait. It hands out tags 0 to 1,023
+in order and then the returned tags in the order they were freed.
 
 The AXI interconnects on our ports must be reset with us, because a response
 to a request from before the reset must not arrive after it. The back end and

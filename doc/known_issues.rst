@@ -8,15 +8,7 @@ fail CI while it stays open. A release has no data corruption or hang entry.
 Failing tests
 -------------
 
-- ``make gate GATE_UNITS=hnv_sq_fetch`` fails on the synthesized netlist.
-  Bit 3 of the urgent pool's count in ``ctx_ret_o`` and ``stage_ret_o`` is
-  X in every cycle in which a grant is in progress, from the first grant
-  after reset. The X comes from the entries of the fetcher's read FIFO that
-  have not been written since reset. The RTL passes the same testbench and
-  gives the same returns from random initial values in Verilator (40
-  seeds), and the netlist answers every handshake on the same cycle, so we
-  take the X for simulation pessimism in the netlist. This is not proven, and the fix (masking or resetting those
-  entries) is an RTL change. ``make gate`` is not part of CI.
+No test fails.
 
 Targets not yet met
 -------------------
@@ -145,5 +137,4 @@ belongs to RTL that was taken back and is not in the block.
    Pool wait of list commands                        no bound stated
    Firmware transfer past its fetch length           outcome not specified
    Queue pointers without reset                      no gate-level run of the queue state
-   Fetcher netlist X on the urgent pool returns      gate run fails, RTL frozen
    ================================================  ===================================================

@@ -187,30 +187,28 @@ the second write of ``hnv_dma_c2h``), and the first-cycle check fails when
 given the walker's ``xfer_valid_i``, which the testbench holds high across
 the release.
 
-The documents leave some behaviour of the fetcher, the context table and
-the device-to-host DMA open. Their testbenches treat it as follows.
+The fetcher, context table and device-to-host DMA testbenches were written
+before the architecture stated some of the behaviour they meet. They treat
+it as follows.
 
-- Which fields a context field read returns is not written down. The field
-  RAM holds 247 of the 274 bits of ``hnv_ctx_fields_t``, and the RTL returns
-  0 in SQID, CID, pool and the routed flag, so the ``hnv_ctx_table``
-  testbench leaves these four out of its compare.
-- Whether an error or routed command ends a data phase is not written down,
-  so the ``hnv_ctx_table`` testbench keeps ``data_done_ready_i`` high for
-  them and checks nothing there.
-- When a staging slot returns is not written down. The ``hnv_sq_fetch``
-  testbench checks the unused part of a grant once the read is sized, and at
-  the end that every staging slot granted has returned, because the fetcher
-  holds the staging ring. A dropped read must return its contexts and
-  decrement the SQ count, which runs from the sizing to the CQE's B. The
-  port on which its CQ slots return is not written down, so that return is
-  not checked.
+- The ``hnv_ctx_table`` testbench leaves SQID, CID, pool and the routed flag
+  out of its field read compare. These read as 0 (see Pipelines in the
+  architecture).
+- It keeps ``data_done_ready_i`` high for error and routed commands and
+  checks nothing there. Neither an error command nor a routed command
+  without a descriptor fetch raises ``data_done_valid_o``.
+- The ``hnv_sq_fetch`` testbench checks the unused part of a grant once the
+  read is sized, the SQEs of a dropped read on ``ctx_ret_o`` and
+  ``sq_count_dec_o``, and at the end that every staging slot granted has
+  returned. ``sq_count_dec_o`` is also the port on which a dropped read's CQ
+  slots return (see SQ arbiter in the architecture).
 - ``grant_ready_o`` of ``hnv_sq_fetch`` and ``tag_valid_o`` of
-  ``hnv_ctx_table`` are high in reset. The reset rule of the architecture is
-  written for the block's ports, so these two are not checked in reset.
-- The order of AW and W at the ``hnv_dma_c2h`` ports is not written down,
-  so its testbench takes them in parallel. One buffer burst per host write
-  and the lowest free write ID follow from Data buffer port in the
-  interface specification and from ``hnv_slot_pool``.
+  ``hnv_ctx_table`` are high in reset, which the architecture allows inside
+  the block, so these two are not checked in reset.
+- The ``hnv_dma_c2h`` testbench takes AW and W in parallel, which the free
+  order at that port allows. One buffer burst per host write and the lowest
+  free write ID follow from Data buffer port in the interface specification
+  and from ``hnv_slot_pool``.
 
 Macro models
 ~~~~~~~~~~~~
@@ -297,7 +295,7 @@ macros.
    ``hnv_regs``          12,002   1,905   0       1,607    no
    ``hnv_seg_walk``      12,291   2,045   8       4,440    shared stage
    ``hnv_sq_arbiter``    41,219   2,809   0       4,906    yes
-   ``hnv_sq_fetch``      22,741   4,144   1       5,951    no
+   ``hnv_sq_fetch``      22,741   4,144   1       5,951    yes
    ``hnv_top``           3        0       0       0
    Total                 524,365  73,509  124     127,879
    ====================  =======  ======  ======  =======  ===============
@@ -333,6 +331,7 @@ setup slack of the older rows is from OpenSTA with the flow's corners, before
    ``hnv_sq_arbiter``    ``synth``    ``90d9cb8``  ``90d9cb8``        44,421   2,795   0       5,381   54.1   780.0    no
    ``hnv_cpl_engine``    ``synth``    ``98b767b``  ``98b767b``        85,057   12,795  24      17,730  113.8  806.7    no
    ``hnv_dma_h2c``       ``synth``    ``11daf78``  ``11daf78``        42,460   7,132   5       17,095  326.5  655.2    no
+   ``hnv_sq_fetch``      ``synth``    ``f6e5b87``  ``f6e5b87``        22,589   4,144   1       5,937   665.7  755.4    no
    ``hnv_cmd_parser``    ``synth``    not          not recorded       20,372                   3,024   755    795      yes
                                       recorded
    ``hnv_dispatch``      ``synth``    not          not recorded       16,431                   2,220   412    628      yes
@@ -344,10 +343,11 @@ setup slack of the older rows is from OpenSTA with the flow's corners, before
 The rows without a commit were made before ``71bd0b3`` recorded them. No
 setup path fails in these units. The worst WC endpoints are ``ctrl_i`` to
 ``u_fifo.ram_count`` in ``hnv_fw_queue``, ``ctrl_i`` to ``tag_ready_o`` in
-``hnv_cmd_parser``, ``ctrl_i`` to ``fw_xfer_ready_o`` in ``hnv_dispatch`` and
-``sq_prio_i`` to ``cq_credit_q`` in ``hnv_sq_arbiter``. The ``hnv_fw_queue``
-area includes twelve ``fakeregfile_32x46`` (989), and 2,650 of its flops are
-``DFFHQx4`` without reset. The ``hnv_irq_coalesce`` macro is one
+``hnv_cmd_parser``, ``ctrl_i`` to ``fw_xfer_ready_o`` in ``hnv_dispatch``,
+``sq_prio_i`` to ``cq_credit_q`` in ``hnv_sq_arbiter`` and ``grant_i`` to
+``grant_ready_o`` in ``hnv_sq_fetch``. The ``hnv_fw_queue`` area includes
+twelve ``fakeregfile_32x46`` (989), and 2,650 of its flops are ``DFFHQx4``
+without reset. The ``hnv_irq_coalesce`` macro is one
 ``fakeregfile_128x64`` (275 of its area). 7,909 of the ``hnv_queue_state``
 flops have no reset.
 
@@ -414,9 +414,10 @@ Gate-level runs
 ``make gate`` on the synthesized netlists of ``make synth SYN_TOP=<unit>
 SYN_F=rtl/hnv.f`` and on the routed ``6_final.v`` of the unit layouts above.
 The synthesized netlists are of ``2c8793c``, of ``859b586`` for the
-coalescer, and of ``a85605a`` for the fetcher, the context table and the
-device-to-host DMA. The RTL runs are on ``2c8793c`` or ``8e6a69b``, whose
-sources of these units are the same, and on ``a85605a`` for the last three.
+coalescer, of ``f6e5b87`` for the fetcher, and of ``a85605a`` for the context
+table and the device-to-host DMA. The RTL runs are on ``2c8793c`` or
+``8e6a69b``, whose sources of these units are the same, and on the netlist's
+commit for the last three.
 
 .. table::
 
@@ -435,23 +436,25 @@ sources of these units are the same, and on ``a85605a`` for the last three.
    ``hnv_recovery``      routed                                  ``703f70f``  99     no
    ``hnv_seg_walk``      routed (eight ``fakeram7_256x32``)      ``2c8793c``  137    shared stage
    ``hnv_dispatch``      routed                                  ``2c8793c``  107    no
-   ``hnv_sq_fetch``      synthesized (22,728 cells, one macro)   ``a85605a``  113    no
+   ``hnv_sq_fetch``      synthesized (22,589 cells, one macro)   ``f6e5b87``  113    no
    ``hnv_ctx_table``     synthesized (31,654 cells, 36 macros)   ``a85605a``  101    no
    ``hnv_dma_c2h``       synthesized (42,169 cells, 4 macros)    ``a85605a``  114    no
    ====================  ======================================  ===========  =====  ===========
 
-Every run ended on the same cycle as the RTL, and every run passed except
-that of ``hnv_sq_fetch``. There bit 3 of the urgent pool's count in ``ctx_ret_o``
-and ``stage_ret_o`` is X while a grant is in progress, from the first grant
-on, so the X check and the sums of those returns fail (see
-``doc/known_issues.rst``). Every handshake of that run came on the same
-cycle as on the RTL, where the testbench passes at cycle 113 (run by hand,
-because ``scripts/gate_sim.py`` stops at the netlist failure). The Icarus
-runs took 3 s (``hnv_sq_fetch``), 4 s (``hnv_ctx_table``) and 3 s
-(``hnv_dma_c2h``), and each ``make synth`` 1 to 2 minutes. ``hnv_regs`` has
-every register reset, so every output is known after reset. The macro model
-check passed with 1,036 fakeregfile reads of written rows, 1,020 of blank
-rows and 31 of the row written at the same edge.
+Every run passed and ended on the same cycle as the RTL. On the fetcher's
+RTL of ``a85605a``, bit 3 of the urgent pool's count in ``ctx_ret_o`` and
+``stage_ret_o`` was X while a grant was in progress. The X came from the
+unwritten entry at the head of the empty read FIFO, through the read
+multiplexer of the head count into an AND-OR term of the urgent sum that the
+pop condition masked only after the term reconverged. The fetcher now zeroes
+the head while the FIFO is empty. It also qualifies the pool of the staging
+output with its valid and resets its three sizing caps, because both reach
+the same sums. The Icarus runs took 3 s (``hnv_sq_fetch``), 4 s
+(``hnv_ctx_table``) and 3 s (``hnv_dma_c2h``), and each ``make synth`` 1 to
+2 minutes. ``hnv_regs`` has every register reset, so every output is known
+after reset. The macro model check passed with 1,036 fakeregfile reads of
+written rows, 1,020 of blank rows and 31 of the row written at the same
+edge.
 
 Whole-block netlist
 ~~~~~~~~~~~~~~~~~~~
