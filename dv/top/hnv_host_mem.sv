@@ -17,6 +17,7 @@ module hnv_host_mem
   tb_burst     r_current;
   bit [63:0]   rd_id_busy;
   bit [63:0]   wr_id_busy;
+  bit          sqe_ar_busy;
 
   // REQUEST CHECKS
 
@@ -37,20 +38,27 @@ module hnv_host_mem
                          ax.id, ax.addr, ax.len));
   endfunction
 
-  function automatic void check_sqe_read(hnv_host_ax_t ax);
+  // Returns 1 for a read of a halted SQ, whose data the block drops
+  function automatic bit check_sqe_read(hnv_host_ax_t ax);
     int q;
     int unsigned slot, count, avail;
     if (!sq_by_page.exists(ax.addr >> 12)) begin
       tb_error($sformatf("SQE read at %h outside every SQ", ax.addr));
-      return;
+      return 0;
     end
     q = sq_by_page[ax.addr>>12];
     if (ax.addr[5:0] != 0 || ax.len[0] != 1'b1) begin
       tb_error($sformatf("SQE read of SQ %0d at %h len %0d is not whole SQEs", q, ax.addr, ax.len));
-      return;
+      return 0;
     end
     slot = int'((ax.addr - sqs[q].base) / SqeBytes);
     count = (ax.len + 1) / 2;
+    check_sqe_read_stopped(q, slot);
+    if (slot + count > sqs[q].entries)
+      tb_error($sformatf("SQE read of SQ %0d crosses the queue end", q));
+    if (count > HnvDefaultCfg.sqe_per_fetch)
+      tb_error($sformatf("SQE read of SQ %0d takes %0d SQEs", q, count));
+    if (sqe_read_dropped(q, slot, count)) return 1;
     avail = ring_dist(sqs[q].next_fetch, sq_db_tail(q), sqs[q].entries);
     if (slot != sqs[q].next_fetch)
       tb_error($sformatf("SQE read of SQ %0d starts at slot %0d, expected %0d", q, slot,
@@ -58,10 +66,6 @@ module hnv_host_mem
     else if (count > avail)
       tb_error($sformatf("SQE read of SQ %0d slot %0d takes %0d SQEs, only %0d posted", q, slot,
                          count, avail));
-    if (slot + count > sqs[q].entries)
-      tb_error($sformatf("SQE read of SQ %0d crosses the queue end", q));
-    if (count > HnvDefaultCfg.sqe_per_fetch)
-      tb_error($sformatf("SQE read of SQ %0d takes %0d SQEs", q, count));
     for (int unsigned i = 0; i < count; i++) begin
       int unsigned s;
       s = (slot + i) % sqs[q].entries;
@@ -77,6 +81,7 @@ module hnv_host_mem
     sqe_fetched[q] += count;
     sqe_reads[q]++;
     tb_info($sformatf("SQE read of SQ %0d slots %0d+%0d, tail %0d", q, slot, count, sq_db_tail(q)));
+    return 0;
   endfunction
 
   function automatic void check_desc_read(hnv_host_ax_t ax);
@@ -124,8 +129,10 @@ module hnv_host_mem
   function automatic void accept_ar(hnv_host_ax_t ax);
     tb_burst burst;
     longint unsigned last;
+    bit dropped;
     check_shape("read", ax);
-    if (ax.id == HostIdSqe) check_sqe_read(ax);
+    dropped = 0;
+    if (ax.id == HostIdSqe) dropped = check_sqe_read(ax);
     else if (ax.id == HostIdDesc) check_desc_read(ax);
     else if (ax.id < HostIdSqe) begin
       check_data_read(ax);
@@ -144,12 +151,15 @@ module hnv_host_mem
     if (ax.id == HostIdSqe && sq_by_page.exists(ax.addr >> 12)) begin
       burst.cq = sq_by_page[ax.addr>>12];
       burst.slot = int'((ax.addr - sqs[burst.cq].base) / SqeBytes);
+      burst.sq_known = 1;
+      burst.sq_dropped = dropped;
       if (host_sqe_slow_sq < 0 || host_sqe_slow_sq == int'(burst.cq))
         burst.due += host_sqe_rd_lat_extra;
-      if (check_resume_order && sqe_resume_armed[burst.cq] && sqe_reads_open_sq[burst.cq] != 0)
+      if (check_resume_order && !dropped && sqe_resume_armed[burst.cq] &&
+          sqe_reads_open_sq[burst.cq] != 0)
         tb_error($sformatf("SQE read of SQ %0d after its resume with %0d older reads open",
                            burst.cq, sqe_reads_open_sq[burst.cq]));
-      sqe_resume_armed[burst.cq] = 0;
+      if (!dropped) sqe_resume_armed[burst.cq] = 0;
       sqe_reads_open_sq[burst.cq]++;
     end
     if (ax.id == HostIdSqe) sqe_reads_open++;
@@ -308,6 +318,15 @@ module hnv_host_mem
 
   // RESPONSES
 
+  // The failed read halts its SQ, and the later reads of the SQ are dropped
+  function automatic void sqe_error_seen(tb_burst burst);
+    if (!burst.sq_known || burst.sq_dropped || sq_halted[burst.cq]) return;
+    sq_halt_begin(burst.cq, burst.slot);
+    foreach (reads[i])
+      if (reads[i] != burst && reads[i].sq_known && reads[i].cq == burst.cq)
+        reads[i].sq_dropped = 1;
+  endfunction
+
   function automatic void sqe_data_seen(tb_burst burst);
     int unsigned slot;
     if (!sqs[burst.cq].valid) return;
@@ -353,6 +372,7 @@ module hnv_host_mem
       bresps.delete();
       wbeats.delete();
       r_current = null;
+      sqe_ar_busy = 0;
       rd_id_busy = '0;
       wr_id_busy = '0;
       sqe_reads_open = 0;
@@ -371,6 +391,10 @@ module hnv_host_mem
                                  bresps.size(), host_reads_open, rsp_o.r_valid, rsp_o.r.id,
                                  req_i.r_ready, rsp_o.b_valid, req_i.b_ready));
 
+      if (sqe_ar_log && req_i.ar_valid && req_i.ar.id == HostIdSqe && !sqe_ar_busy)
+        sqe_ar_rises.push_back('{stamp: cycle, addr: req_i.ar.addr});
+      sqe_ar_busy = req_i.ar_valid && !rsp_o.ar_ready;
+
       // handshakes of the cycle that ends now
       if (req_i.ar_valid && rsp_o.ar_ready) accept_ar(req_i.ar);
       if (req_i.aw_valid && rsp_o.aw_ready) accept_aw(req_i.aw);
@@ -382,6 +406,9 @@ module hnv_host_mem
       if (rsp_o.r_valid && req_i.r_ready || rsp_o.b_valid && req_i.b_ready) last_host_rsp = cycle;
       if (rsp_o.r_valid && req_i.r_ready && rsp_o.r.id == HostIdDesc) last_desc_rsp = cycle;
       if (rsp_o.r_valid && req_i.r_ready) begin
+        if (r_current.id == HostIdSqe && r_current.beat == 0 && rsp_o.r.resp[1])
+          sqe_error_seen(r_current);
+        if (r_current.id == HostIdSqe && rsp_o.r.last && rsp_o.r.resp[1]) sqe_error_last = cycle;
         r_current.beat++;
         if (r_current.beat > r_current.len) begin
           if (r_current.id == HostIdDesc) tb_info($sformatf("descriptor data at %h", r_current.addr));
@@ -423,12 +450,20 @@ module hnv_host_mem
       foreach (writes[i]) if (writes[i].is_cqe) host_cqe_b_owed++;
       foreach (bresps[i]) if (bresps[i].is_cqe) host_cqe_b_owed++;
 
-      rsp_o.ar_ready <= chance(host_ready_pct);
+      rsp_o.ar_ready <= chance(host_ready_pct) && !host_ar_hold;
       rsp_o.aw_ready <= chance(host_ready_pct);
       rsp_o.w_ready <= (writes.size() > 0 || host_w_before_aw) && wbeats.size() < 32 &&
           chance(host_ready_pct);
     end
   end
+
+  final
+    $display("%s", $sformatf({"SQE read stop check: %0d reads checked, %0d halts, %0d reads ",
+                              "dropped after them (latest %0d cycles after the error beat), %0d ",
+                              "SQ deletions, %0d reads after a Delete SQ write (latest %0d ",
+                              "cycles after its B)"}, stop_reads_checked, stop_halts,
+                             stop_dropped_reads, stop_dropped_latest, stop_deletes,
+                             stop_deleting_reads, stop_deleting_latest));
 
   function automatic int unsigned outstanding();
     return reads.size() + writes.size() + bresps.size();

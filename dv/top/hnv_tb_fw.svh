@@ -54,6 +54,12 @@
     qcmd.qid = qid[7:0];
     qcmd.op = op;
     fw_write(FwQueueCmd, qcmd);
+    if (op == QopResumeSq) sq_halted[qid] = 0;
+    if (op == QopDeleteSq) begin
+      sq_deleting[qid] = 1;
+      sq_delete_b[qid] = lite_b_cycle;
+      stop_deletes++;
+    end
   endtask
 
   task automatic fw_program_namespaces();
@@ -373,6 +379,10 @@
     tb_info($sformatf("firmware event %s arg %h", event_word.code.name(), event_word.arg));
     case (event_word.code)
       EvtSqDeleted, EvtCqDeleted: begin
+        if (event_word.code == EvtSqDeleted) begin
+          sq_gone[event_word.arg[7:0]] = 1;
+          sq_gone_stamp[event_word.arg[7:0]] = cycle;
+        end
         foreach (fw_deletes[i]) begin
           if (fw_deletes[i].qid == event_word.arg[7:0] &&
               fw_deletes[i].is_cq == (event_word.code == EvtCqDeleted)) begin

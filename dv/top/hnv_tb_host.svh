@@ -213,6 +213,7 @@
     sqs[q].slot_cmd.delete();
     unrung[q].delete();
     next_cid[q] = $urandom & 16'hffff;
+    sq_stop_clear(q);
     queue_register(0, q, base, entries * SqeBytes);
   endfunction
 

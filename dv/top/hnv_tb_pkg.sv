@@ -46,6 +46,7 @@ package hnv_tb_pkg;
   bit          host_reorder = 0;       // answer ready bursts in random order
   bit          host_interleave = 0;    // interleave R beats of different IDs
   bit          host_w_before_aw = 0;   // accept W beats ahead of their AW
+  bit          host_ar_hold = 0;       // AR ready held low
 
   int unsigned buf_rd_lat_min = 1;
   int unsigned buf_rd_lat_max = 1;
@@ -525,6 +526,8 @@ package hnv_tb_pkg;
     int unsigned     slot;
     bit              phase;
     longint unsigned aw_cycle;
+    bit              sq_known;   // an SQE read inside a live SQ, which cq names
+    bit              sq_dropped; // read of a halted SQ, whose data the block drops
   endclass
 
   // Bursts of one ID are answered in their order. Across IDs any burst that
@@ -944,6 +947,96 @@ package hnv_tb_pkg;
   int unsigned     be_open_xfers = 0;    // transfers the back-end model holds open
   int unsigned     fw_resume_reads_open; // SQE reads open when the latest resume was written
 
+  // SQE READS OF HALTED AND DELETED SQS
+  // A halt runs from the first error beat of an SQE read to the B of the
+  // Resume SQ write. The reads that start inside it were sized before the
+  // halt, so they lie past the failed read and none starts at its first slot.
+  // Such a read may wait at the port until after the firmware has seen the
+  // error, even after the resume, so every read of the SQ up to the refetch
+  // of the failed slot is taken as dropped.
+
+  bit              sq_halted[NumQueuesMax];
+  int unsigned     sq_halt_slot[NumQueuesMax];   // first slot of the failed read
+  longint unsigned sq_halt_stamp[NumQueuesMax];  // its first error beat
+  bit              sq_dropping[NumQueuesMax];    // no refetch of the failed slot yet
+  int unsigned     sq_drop_next[NumQueuesMax];   // where the next dropped read starts
+  bit              sq_deleting[NumQueuesMax];    // Delete SQ written, not created since
+  longint unsigned sq_delete_b[NumQueuesMax];    // B of that write
+  bit              sq_gone[NumQueuesMax];        // EvtSqDeleted read, not created since
+  longint unsigned sq_gone_stamp[NumQueuesMax];
+
+  // Every SQE AR valid rise and the last failed SQE beat, for the tests that
+  // place a read error against a waiting read
+  typedef struct {
+    longint unsigned stamp;
+    longint unsigned addr;
+  } ar_rise_t;
+
+  bit              sqe_ar_log = 0;
+  ar_rise_t        sqe_ar_rises[$];
+  longint unsigned sqe_error_last = 0;
+
+  // Figures of the end-of-test line
+  int unsigned     stop_reads_checked = 0;
+  int unsigned     stop_halts = 0;
+  int unsigned     stop_dropped_reads = 0;       // reads started after a halt, before the refetch
+  longint unsigned stop_dropped_latest = 0;      // cycles after the error beat
+  int unsigned     stop_deletes = 0;
+  int unsigned     stop_deleting_reads = 0;      // reads started after a Delete SQ B
+  longint unsigned stop_deleting_latest = 0;     // cycles after that B
+
+  function automatic void sq_stop_clear(int unsigned q);
+    sq_halted[q] = 0;
+    sq_dropping[q] = 0;
+    sq_deleting[q] = 0;
+    sq_gone[q] = 0;
+  endfunction
+
+  function automatic void sq_halt_begin(int unsigned q, int unsigned slot);
+    sq_halted[q] = 1;
+    sq_halt_slot[q] = slot;
+    sq_halt_stamp[q] = cycle;
+    sq_dropping[q] = 1;
+    sq_drop_next[q] = sqs[q].next_fetch;
+    stop_halts++;
+    tb_info($sformatf("SQ %0d halts at slot %0d", q, slot));
+  endfunction
+
+  // Returns 1 for a read whose data the block drops, which leaves the
+  // fetch model alone
+  function automatic bit sqe_read_dropped(int unsigned q, int unsigned slot,
+                                          int unsigned count);
+    if (!sq_dropping[q] || slot == sq_halt_slot[q]) begin
+      sq_dropping[q] = 0;
+      return 0;
+    end
+    if (slot != sq_drop_next[q])
+      tb_error($sformatf("SQE read of halted SQ %0d starts at slot %0d, expected %0d", q, slot,
+                         sq_drop_next[q]));
+    sq_drop_next[q] = (slot + count) % sqs[q].entries;
+    stop_dropped_reads++;
+    if (cycle - sq_halt_stamp[q] > stop_dropped_latest)
+      stop_dropped_latest = cycle - sq_halt_stamp[q];
+    tb_info($sformatf("SQE read of halted SQ %0d slots %0d+%0d, dropped", q, slot, count));
+    return 1;
+  endfunction
+
+  // Called at the AR handshake of every SQE read inside a live SQ
+  function automatic void check_sqe_read_stopped(int unsigned q, int unsigned slot);
+    stop_reads_checked++;
+    if (sq_gone[q])
+      tb_error($sformatf("SQE read of SQ %0d at slot %0d after firmware read EvtSqDeleted at %0d",
+                         q, slot, sq_gone_stamp[q]));
+    if (sq_halted[q] && slot == sq_halt_slot[q])
+      tb_error($sformatf("SQE read of SQ %0d at slot %0d, halted there at %0d, before Resume SQ",
+                         q, slot, sq_halt_stamp[q]));
+    if (sq_deleting[q] && !sq_gone[q]) begin
+      stop_deleting_reads++;
+      if (cycle - sq_delete_b[q] > stop_deleting_latest)
+        stop_deleting_latest = cycle - sq_delete_b[q];
+    end
+  endfunction
+
   // BACK-END COMMAND RESPONSES
   // Handshake cycles by back-end key. A CQE of a command that reached the
   // back end must start after one of them, the oldest, since twins with
@@ -997,6 +1090,7 @@ package hnv_tb_pkg;
       sqe_reads[q] = 0;
       sqe_reads_open_sq[q] = 0;
       sqe_resume_armed[q] = 0;
+      sq_stop_clear(q);
       cqe_error_stamp[q] = 0;
     end
     vec_settings_reset();
@@ -1028,6 +1122,7 @@ package hnv_tb_pkg;
       sqs[q].slot_cmd.delete();
       cqs[q].valid = 0;
       vec_credit[q].delete();
+      sq_stop_clear(q);
     end
     pages_reset();
   endfunction

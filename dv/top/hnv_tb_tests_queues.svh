@@ -673,6 +673,106 @@
     host_sqe_slow_sq = -1;
   endtask
 
+  // SQE READ ERROR MEETING A SECOND GRANT
+  // SQ 1 fetches two SQEs per read. Once its first read is taken the host
+  // shuts AR, so the next read waits in the host port and the one after it
+  // in the fetcher. The last beat of the failing first read is swept from
+  // before the next read is sized to after AR opens. Every SQE must run once
+  // after the resume, so the halt leaves the fetch pointer at the failed slot.
+
+  localparam int unsigned GrantMeetSteps = 64;
+  localparam int unsigned GrantMeetHold = 40;  // cycles the host AR channel stays shut
+
+  task automatic test_halt_meets_grant();
+    int unsigned slot, errors_before, resumes_before, cancelled, index, dropped, both_dropped;
+    int offsets[int];
+    tb_cmd cmds[$];
+    longint unsigned base, start, second_addr, failed_ar, rise;
+    string line;
+    knobs_fast();
+    fw_auto_resume = 1;
+    check_resume_order = 1;
+    host_sqe_slow_sq = 1;
+    fw_sq_burst = 1;
+    bring_up();
+    host_create_pair(1, 64, 1);
+    fw_sq_burst = 3;
+    sqe_ar_log = 1;
+    cancelled = 0;
+    both_dropped = 0;
+    for (int unsigned step = 0; step < GrantMeetSteps; step++) begin
+      host_sqe_rd_lat_extra = step;
+      slot = sqs[1].tail;
+      base = sqs[1].base + slot * SqeBytes;
+      second_addr = sqs[1].base + ((slot + 2) % 64) * SqeBytes;
+      host_errs.push_back('{lo: base, hi: base + SqeBytes, resp: step[0] ? AxiRespDecerr :
+                            AxiRespSlverr, on_read: 1, on_write: 0});
+      errors_before = fw_event_count(EvtSqeFetchError);
+      resumes_before = fw_event_count(EvtSqResumed);
+      sqe_ar_rises.delete();
+      sqe_error_last = 0;
+      dropped = stop_dropped_reads;
+      cmds.delete();
+      for (int unsigned i = 0; i < 6; i++) begin
+        cmds.push_back(meet_cmd(1));
+        host_place(cmds[i]);
+      end
+      host_ring(1);
+
+      // shut AR once the failing read is taken
+      wait_fetched(cmds[0]);
+      host_ar_hold = 1;
+      failed_ar = cmds[0].fetch_cycle;
+      while (cycle < failed_ar + GrantMeetHold) @(posedge vif.clk);
+      host_ar_hold = 0;
+
+      start = cycle;
+      while (fw_event_count(EvtSqResumed) == resumes_before && cycle - start < MeetLimit)
+        @(posedge vif.clk);
+      if (fw_event_count(EvtSqeFetchError) != errors_before + 1)
+        tb_error($sformatf("%0d EvtSqeFetchError for one failed read",
+                           fw_event_count(EvtSqeFetchError) - errors_before));
+      else if (fw_events[last_event(EvtSqeFetchError)].event_word.arg != {8'd1, 4'd0, 12'(slot)})
+        tb_error($sformatf("EvtSqeFetchError argument %h, expected SQ 1 slot %0d",
+                           fw_events[last_event(EvtSqeFetchError)].event_word.arg, slot));
+      if (fw_event_count(EvtSqResumed) == resumes_before) tb_error("no EvtSqResumed");
+      wait_sq_idle(1);
+      if (stop_dropped_reads - dropped >= 2) both_dropped++;
+
+      // the last failed beat against the AR rise of the read after it,
+      // which a grant cancelled at its sizing never raises
+      rise = 0;
+      foreach (sqe_ar_rises[i])
+        if (sqe_ar_rises[i].addr == second_addr && sqe_ar_rises[i].stamp > failed_ar &&
+            sqe_ar_rises[i].stamp <= sqe_error_last + 4 && rise == 0)
+          rise = sqe_ar_rises[i].stamp;
+      if (sqe_error_last == 0) tb_error("no failed SQE beat seen");
+      else if (rise == 0) cancelled++;
+      else begin
+        index = int'(longint'(sqe_error_last) - longint'(rise));
+        if (!offsets.exists(index)) offsets[index] = 0;
+        offsets[index]++;
+      end
+    end
+    sqe_ar_log = 0;
+    host_sqe_rd_lat_extra = 0;
+    host_sqe_slow_sq = -1;
+    fw_auto_resume = 0;
+
+    line = "";
+    foreach (offsets[o]) line = {line, $sformatf(" %0d:%0d", o, offsets[o])};
+    $display("  failed last beats by cycle from the AR rise of the next read:%s, %0d before it",
+             line, cancelled);
+    $display("  %0d halts with the read at the port and the one behind it in the fetcher dropped",
+             both_dropped);
+    if (cancelled == 0) tb_error("no failed read before the next one was sized");
+    if (both_dropped == 0) tb_error("no halt met a read waiting in the fetcher");
+    for (int o = 0; o < int'(GrantMeetHold) / 2; o++)
+      if (!offsets.exists(o))
+        tb_error($sformatf("no failed last beat %0d cycles into the AR wait", o));
+    check_full_credit(1);
+  endtask
+
   // TAIL DOORBELL WRAPPING PAST THE QUEUE SIZE
 
   task automatic wrap_to_end(input int unsigned q);
@@ -1196,6 +1296,7 @@
       "cq_doorbell_meets_cqe": test_cq_doorbell_meets_cqe();
       "delete_meets_traffic": test_delete_meets_traffic();
       "halt_meets_doorbell": test_halt_meets_doorbell();
+      "halt_meets_grant": test_halt_meets_grant();
       "doorbell_wrap_sizes": test_doorbell_wrap_sizes();
       "cq_full_1024": test_cq_full_1024();
       "doorbells_all_queues": test_doorbells_all_queues();
