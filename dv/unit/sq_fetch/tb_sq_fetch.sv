@@ -8,6 +8,7 @@ module tb_sq_fetch;
   localparam int ErrorPct = 3;
   localparam int Watchdog = 400000;
   localparam int GrantWaitLimit = 40;  // longest wait without a host read return
+  localparam longint Forever = 64'h7fff_ffff_ffff_ffff;
 
   typedef struct {
     int qid;
@@ -16,12 +17,41 @@ module tb_sq_fetch;
     int err_beat;
     logic [1:0] err_resp;
     longint ready_cycle;
+    longint err_cycle;  // the failing beat is not sent before this cycle
   } host_read_t;
 
   typedef struct {
     int slot;
     int gen;
   } posted_t;
+
+  // Port events of the second grant of one SQ, in cycles, -1 until seen
+  typedef struct {
+    longint grant;
+    longint lookup;
+    longint info;
+    longint sized;
+    longint ar_valid;
+    longint ar_taken;
+    longint advance;
+    longint halt;
+    longint error;  // first error beat of the read before it
+    int read_count;
+    int returned;
+  } trace_t;
+
+  // Where the error beat lands, by the last event of the grant before it
+  typedef enum int {
+    LandBefore,
+    LandGrant,
+    LandLookup,
+    LandInfo,
+    LandSized,
+    LandArWait,
+    LandArTaken,
+    LandAdvance,
+    LandCount
+  } landing_e;
 
   logic clk;
   logic rst_n;
@@ -91,6 +121,7 @@ module tb_sq_fetch;
   longint stage_back[NumPools];
   longint delivered_pool[NumPools];
   int halts_seen;
+  int stale_advances;
   int events_seen;
   int events_expected[$];
   int reads_issued;
@@ -103,11 +134,22 @@ module tb_sq_fetch;
   int errors;
 
   // knobs
+  string test_name;
   bit posting;
   bit granting;
   int stall_pct;
   int max_latency;
   int error_pct;
+  bit hold_reads;  // host reads wait until the test releases them
+  bit ar_hold;
+
+  // directed grants and their trace
+  bit grant_request;
+  int request_qid;
+  int request_count;
+  bit trace_on;
+  int trace_qid;
+  trace_t trace;
 
   // grant bookkeeping
   int grant_qid_busy;
@@ -331,7 +373,9 @@ module tb_sq_fetch;
         end
       end
 
-      // Queue state: lookups answered two cycles later
+      // Queue state: lookups answered two cycles later. A halted queue is
+      // answered as empty, so the sizing of a grant that meets the halt
+      // finds no SQE.
       sq_info_valid <= 1'b0;
       if (lookup_delay.size() != 0 && lookup_delay[0] == 1) begin
         int q;
@@ -344,10 +388,10 @@ module tb_sq_fetch;
             qid: QidW'(q),
             base: base_of(q),
             size: QPtrW'(size[q]),
-            tail: QPtrW'(tail[q]),
+            tail: QPtrW'(halted[q] ? fetch_ptr[q] : tail[q]),
             fetch_ptr: QPtrW'(fetch_ptr[q])
         };
-        avail = ring(tail[q] - fetch_ptr[q] + size[q] + 1, q);
+        avail = halted[q] ? 0 : ring(tail[q] - fetch_ptr[q] + size[q] + 1, q);
         count = min2(grant_count_busy, avail);
         if (size[q] + 1 - fetch_ptr[q] < count) end_limited++;
         count = min2(count, size[q] + 1 - fetch_ptr[q]);
@@ -369,10 +413,14 @@ module tb_sq_fetch;
 
       if (exp_ar && (sq_drop_busy[exp_qid] || ctrl.stop)) exp_drop_seen = 1;
 
+      // The advance of a read sized before the halt of its queue may come
+      // after the halt. No later read moves the pointer of a halted queue, so
+      // it is dropped.
       if (fetch_adv_valid) begin
         int q;
         q = int'(fetch_adv.qid);
-        fetch_ptr[q] = ring(fetch_ptr[q] + int'(fetch_adv.count), q);
+        if (halted[q]) stale_advances++;
+        else fetch_ptr[q] = ring(fetch_ptr[q] + int'(fetch_adv.count), q);
       end
       if (head_adv_valid) begin
         int q;
@@ -395,7 +443,12 @@ module tb_sq_fetch;
         if (halted[q] && !sq_drop_busy[q]) begin
           if (resume_wait[q] == 0) begin
             halted[q] = 0;
-            fetch_ptr[q] = head[q];
+            // reported, then set to the head so that later cases still run
+            if (fetch_ptr[q] != head[q]) begin
+              fail($sformatf("queue %0d resumed with fetch pointer %0d and head %0d", q,
+                             fetch_ptr[q], head[q]));
+              fetch_ptr[q] = head[q];
+            end
           end else begin
             resume_wait[q]--;
           end
@@ -461,6 +514,15 @@ module tb_sq_fetch;
         if (exp_ar && !exp_drop_seen) fail("grant taken while a read was still expected");
         exp_ar = 0;
         grant_valid <= 1'b0;
+      end else if (!grant_valid && grant_request) begin
+        grant_request = 0;
+        stage_free[pool_of[request_qid]] -= request_count;
+        grant_valid <= 1'b1;
+        grant <= '{
+            qid: QidW'(request_qid),
+            pool: pool_of[request_qid],
+            count: SqeBurstW'(request_count)
+        };
       end else if (!grant_valid && granting && $urandom_range(99) >= stall_pct) begin
         int q;
         q = active_qids[$urandom_range(NumActive-1)];
@@ -498,7 +560,8 @@ module tb_sq_fetch;
         hr.count = (int'(ar.len) + 1) / 2;
         hr.err_beat = ($urandom_range(99) < error_pct) ? $urandom_range(2 * hr.count - 1) : -1;
         hr.err_resp = ($urandom_range(1) == 1) ? 2'b10 : 2'b11;
-        hr.ready_cycle = cycle + longint'($urandom_range(max_latency));
+        hr.ready_cycle = hold_reads ? Forever : cycle + longint'($urandom_range(max_latency));
+        hr.err_cycle = 0;
         if (host_reads.size() != 0 && host_reads[$].ready_cycle > hr.ready_cycle) begin
           hr.ready_cycle = host_reads[$].ready_cycle;
         end
@@ -510,7 +573,7 @@ module tb_sq_fetch;
         reads_issued++;
         if (host_reads.size() > max_outstanding) max_outstanding = host_reads.size();
       end
-      ar_ready <= $urandom_range(99) >= stall_pct;
+      ar_ready <= $urandom_range(99) >= stall_pct && !ar_hold;
 
       // Host R, in issue order, with gaps between beats
       if (r_valid && r_ready) begin
@@ -521,9 +584,9 @@ module tb_sq_fetch;
         end
       end
       if (!r_valid || r_ready) begin
-        if (host_reads.size() != 0 && host_reads[0].ready_cycle <= cycle && $urandom_range(
-                99
-            ) >= stall_pct / 2) begin
+        if (host_reads.size() != 0 && host_reads[0].ready_cycle <= cycle &&
+            !(beat == host_reads[0].err_beat && cycle < host_reads[0].err_cycle) &&
+            $urandom_range(99) >= stall_pct / 2) begin
           host_read_t         hr;
           logic       [511:0] c;
           int                 s;
@@ -588,6 +651,26 @@ module tb_sq_fetch;
         end
       end
       evt_ready <= $urandom_range(99) >= stall_pct;
+
+      // Trace of a directed second grant
+      if (trace_on) begin
+        if (grant_valid && grant_ready && trace.grant < 0) trace.grant = cycle;
+        if (r_valid && r_ready && r.resp[1] && trace.error < 0) trace.error = cycle;
+        if (sq_halt_valid && int'(sq_halt.qid) == trace_qid && trace.halt < 0) trace.halt = cycle;
+        if (trace.grant >= 0 && trace.grant < cycle) begin
+          if (sq_lookup_valid && trace.lookup < 0) trace.lookup = cycle;
+          if (sq_info_valid && trace.info < 0) trace.info = cycle;
+          if ((sq_count_inc_valid || size_ret_valid) && trace.sized < 0) begin
+            trace.sized = cycle;
+            trace.read_count = sq_count_inc_valid ? int'(sq_count_inc.count) : 0;
+            trace.returned = size_ret_valid ? int'(size_ret.count) : 0;
+          end
+          if (ar_valid && trace.ar_valid < 0) trace.ar_valid = cycle;
+          if (ar_valid && ar_ready && trace.ar_taken < 0) trace.ar_taken = cycle;
+          if (fetch_adv_valid && int'(fetch_adv.qid) == trace_qid && trace.advance < 0)
+            trace.advance = cycle;
+        end
+      end
     end
   end
 
@@ -666,35 +749,7 @@ module tb_sq_fetch;
     repeat (cycles) @(posedge clk);
   endtask
 
-  initial begin
-    errors = 0;
-    cycle = 0;
-    halts_seen = 0;
-    events_seen = 0;
-    reads_issued = 0;
-    max_outstanding = 0;
-    double_drops = 0;
-    errors_injected = 0;
-    zero_grants = 0;
-    size_returns = 0;
-    end_limited = 0;
-    page_limited = 0;
-    posting = 0;
-    granting = 0;
-    stall_pct = 20;
-    max_latency = 300;
-    error_pct = ErrorPct;
-    ctrl = '0;
-    grant = '0;
-    r = '0;
-    sq_info = '0;
-    foreach (gen[q, s]) gen[q][s] = 0;
-    reset_model();
-    rst_n = 1'b0;
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
-    ctrl.enabled <= 1'b1;
-
+  task automatic run_random();
     // Random traffic, long host latency so reads of one SQ pile up
     traffic(30000);
     drain("random");
@@ -761,6 +816,255 @@ module tb_sq_fetch;
     if (double_drops == 0) fail("no error with a later read of the same SQ outstanding");
     if (end_limited == 0 || page_limited == 0 || zero_grants == 0) fail("sizing cases not hit");
     if (size_returns == 0) fail("no unused SQEs returned");
+  endtask
+
+  // SECOND GRANT MEETING AN SQE READ ERROR
+  // The first read of a queue fails while a second grant of the same queue
+  // goes through the fetcher. The failing beat is swept across every stage of
+  // that grant, on the first or the last beat of the read, with the second
+  // read's AR taken at once, held for a few cycles or held past any resume.
+  // Whichever stage the error meets, the grant is either cancelled at its
+  // sizing with every SQE returned, or read whole and dropped. The halt names
+  // the head, and after the resume every SQE runs once, in order.
+
+  localparam int HaltQid = 17;
+  localparam int HaltSqes = 24;
+  localparam longint FirstOffset = -6;
+  localparam longint LastOffset = 26;
+  localparam longint ShortHold = 10;
+  localparam longint LongHold = 400;  // past the longest resume wait of the model
+  localparam longint CaseLimit = 5000;
+
+  task automatic post(input int q, input int n);
+    for (int i = 0; i < n; i++) begin
+      gen[q][tail[q]]++;
+      posted[q].push_back('{slot: tail[q], gen: gen[q][tail[q]]});
+      tail[q] = ring(tail[q] + 1, q);
+    end
+  endtask
+
+  task automatic request_grant(input int q, input int count);
+    request_qid = q;
+    request_count = count;
+    grant_request = 1;
+  endtask
+
+  function automatic landing_e landing(input trace_t t);
+    if (t.error < t.grant) return LandBefore;
+    if (t.advance >= 0 && t.error >= t.advance) return LandAdvance;
+    if (t.ar_taken >= 0 && t.error >= t.ar_taken) return LandArTaken;
+    if (t.ar_valid >= 0 && t.error >= t.ar_valid) return LandArWait;
+    if (t.sized >= 0 && t.error >= t.sized) return LandSized;
+    if (t.info >= 0 && t.error >= t.info) return LandInfo;
+    if (t.lookup >= 0 && t.error >= t.lookup) return LandLookup;
+    return LandGrant;
+  endfunction
+
+  function automatic longint since(input longint stamp, input longint origin);
+    return stamp < 0 ? -1 : stamp - origin;
+  endfunction
+
+  // Returns the trace of the second grant
+  task automatic halt_case(input int offset, input bit error_last, input longint hold,
+                           output trace_t result);
+    longint planned;
+    longint start;
+    int q;
+    q = HaltQid;
+
+    rst_n <= 1'b0;
+    posting = 0;
+    granting = 0;
+    grant_request = 0;
+    trace_on = 0;
+    hold_reads = 1;
+    ar_hold = 0;
+    repeat (2) @(posedge clk);
+    reset_model();
+    halts_seen  = 0;
+    events_seen = 0;
+    trace = '{grant: -1, lookup: -1, info: -1, sized: -1, ar_valid: -1, ar_taken: -1,
+              advance: -1, halt: -1, error: -1, read_count: 0, returned: 0};
+    trace_qid = q;
+    rst_n <= 1'b1;
+    repeat (3) @(negedge clk);
+
+    // first grant, its read held at the host
+    post(q, HaltSqes);
+    request_grant(q, 8);
+    start = cycle;
+    while (!(host_reads.size() == 1 && fetch_ptr[q] == 8 && grant_ready) &&
+           cycle - start < CaseLimit)
+      @(negedge clk);
+    if (host_reads.size() != 1) fail("first read not issued");
+    repeat (4) @(negedge clk);
+
+    // The failing beat is placed at the planned cycle plus the offset. Beats
+    // ahead of a failing last beat arrive before the second grant.
+    planned = cycle + 32;
+    trace_on = 1;
+    host_reads[0].err_beat = error_last ? 15 : 0;
+    host_reads[0].err_resp = 2'b10;
+    host_reads[0].err_cycle = planned + longint'(offset);
+    host_reads[0].ready_cycle = error_last ? cycle + 1 : planned + longint'(offset);
+    while (cycle < planned - 1) @(negedge clk);
+    ar_hold = hold != 0;
+    request_grant(q, 8);
+
+    start = cycle;
+    while (trace.grant < 0 && cycle - start < CaseLimit) @(negedge clk);
+    if (trace.grant < 0) fail("second grant not taken");
+    while (cycle < trace.grant + hold) @(negedge clk);
+    ar_hold = 0;
+    while ((trace.halt < 0 || trace.sized < 0) && cycle - start < CaseLimit) @(negedge clk);
+    repeat (20) @(negedge clk);
+    trace_on = 0;
+    result = trace;
+
+    // release the dropped read, resume, and fetch the rest
+    hold_reads = 0;
+    foreach (host_reads[i])
+      if (host_reads[i].ready_cycle == Forever) host_reads[i].ready_cycle = cycle;
+    granting = 1;
+    drain($sformatf("offset %0d", offset));
+    check_accounts($sformatf("offset %0d", offset));
+    if (delivered[q] != HaltSqes)
+      fail($sformatf("offset %0d: %0d of %0d SQEs delivered", offset, delivered[q], HaltSqes));
+    if (halts_seen != 1) fail($sformatf("offset %0d: %0d halts", offset, halts_seen));
+  endtask
+
+  task automatic run_halt_meets_grant();
+    string land_names[LandCount] = '{"before the grant", "grant taken", "lookup sent",
+                                     "lookup answered", "sized", "AR waiting", "AR taken",
+                                     "fetch advance"};
+    bit variant_last[5] = '{0, 1, 0, 1, 1};
+    longint variant_hold[5] = '{0, 0, ShortHold, ShortHold, LongHold};
+    stall_pct   = 0;
+    max_latency = 20;
+    error_pct   = 0;
+    foreach (variant_last[v]) begin
+      bit error_last;
+      longint hold;
+      string name;
+      int landed[LandCount];
+      bit reachable[LandCount];
+      int last_cancel;
+      int first_issue;
+      int stale;
+      trace_t t;
+      error_last = variant_last[v];
+      hold = variant_hold[v];
+      name = $sformatf("error on beat %0d, AR held %0d cycles", error_last ? 15 : 0, hold);
+      last_cancel = -1000;
+      first_issue = 1000;
+      stale = 0;
+      foreach (landed[i]) begin
+        landed[i] = 0;
+        reachable[i] = 0;
+      end
+      for (int offset = int'(FirstOffset); offset <= int'(LastOffset); offset++) begin
+        int at;
+        bit issued;
+        landing_e where;
+        halt_case(offset, error_last, hold, t);
+        if (t.grant < 0 || t.error < 0 || t.halt < 0 || t.sized < 0) begin
+          fail($sformatf("%s, offset %0d: grant %0d, error %0d, halt %0d, sizing %0d", name,
+                         offset, t.grant, t.error, t.halt, t.sized));
+          continue;
+        end
+        at = int'(t.error - t.grant);
+        where = landing(t);
+        landed[where]++;
+        issued = t.ar_taken >= 0;
+
+        // stages of this grant that last a cycle or more and start inside the sweep
+        reachable[LandBefore] = 1;
+        reachable[LandGrant] = 1;
+        if (t.info > t.lookup) reachable[LandLookup] = 1;
+        if (t.sized > t.info) reachable[LandInfo] = 1;
+        if (issued && t.ar_valid > t.sized) reachable[LandSized] = 1;
+        if (issued && t.ar_taken > t.ar_valid) reachable[LandArWait] = 1;
+        if (issued && t.advance > t.ar_taken && t.ar_taken - t.grant <= LastOffset)
+          reachable[LandArTaken] = 1;
+        if (issued && t.advance - t.grant <= LastOffset) reachable[LandAdvance] = 1;
+
+        // a grant is cancelled whole at its sizing or read whole
+        if (issued && (t.read_count != 8 || t.returned != 0))
+          fail($sformatf("%s, offset %0d: issued read of %0d with %0d returned", name, at,
+                         t.read_count, t.returned));
+        if (!issued && (t.read_count != 0 || t.returned != 8))
+          fail($sformatf("%s, offset %0d: cancelled grant read %0d and returned %0d", name, at,
+                         t.read_count, t.returned));
+
+        // a lookup answered after the halt finds no SQE
+        if (t.halt < t.info && issued)
+          fail($sformatf("%s, offset %0d: read issued for a lookup answered after the halt",
+                         name, at));
+
+        if (issued && t.advance > t.halt) stale++;
+        if (issued && at < first_issue) first_issue = at;
+        if (!issued && at > last_cancel) last_cancel = at;
+        $display("  %s, offset %0d (%s): %s", name, at, land_names[where],
+                 issued ? "read issued and dropped" : "grant cancelled");
+        $display("    lookup %0d, answer %0d, sized %0d, AR %0d to %0d, advance %0d, halt %0d",
+                 since(t.lookup, t.grant), since(t.info, t.grant), since(t.sized, t.grant),
+                 since(t.ar_valid, t.grant), since(t.ar_taken, t.grant),
+                 since(t.advance, t.grant), since(t.halt, t.grant));
+      end
+
+      // The later the error, the later the fetcher learns of the halt, so
+      // the cancelled grants come first.
+      if (last_cancel >= first_issue)
+        fail($sformatf("%s: cancelled at offset %0d after a read issued at offset %0d", name,
+                       last_cancel, first_issue));
+      for (int i = 0; i < LandCount; i++)
+        if (reachable[i] && landed[i] == 0)
+          fail($sformatf("%s: no error landed at %s", name, land_names[i]));
+      $display("%s: cancelled up to offset %0d, read from %0d, %0d advances after the halt",
+               name, last_cancel, first_issue, stale);
+    end
+    if (stale_advances == 0) fail("no fetch advance met a halted queue");
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    halts_seen = 0;
+    stale_advances = 0;
+    events_seen = 0;
+    reads_issued = 0;
+    max_outstanding = 0;
+    double_drops = 0;
+    errors_injected = 0;
+    zero_grants = 0;
+    size_returns = 0;
+    end_limited = 0;
+    page_limited = 0;
+    posting = 0;
+    granting = 0;
+    grant_request = 0;
+    trace_on = 0;
+    hold_reads = 0;
+    ar_hold = 0;
+    stall_pct = 20;
+    max_latency = 300;
+    error_pct = ErrorPct;
+    ctrl = '0;
+    grant = '0;
+    r = '0;
+    sq_info = '0;
+    foreach (gen[q, s]) gen[q][s] = 0;
+    reset_model();
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    ctrl.enabled <= 1'b1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    case (test_name)
+      "random": run_random();
+      "halt_meets_grant": run_halt_meets_grant();
+      default: fail({"unknown test ", test_name});
+    endcase
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
