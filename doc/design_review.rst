@@ -295,8 +295,9 @@ rows 27 to 32 from the second.
        waits one cycle, and resume writes no pointer because the halt leaves
        the fetch pointer at the head (assertion).
      - ``queue_state_collide``, ``top_halt_meets_doorbell``,
-       ``top_sqe_fetch_error``. A fetcher unit test with the error at each
-       stage of a second grant is not written (known issue).
+       ``top_sqe_fetch_error``, ``sq_fetch_halt_meets_grant`` (the error at
+       each stage of a second grant) and ``top_halt_meets_grant`` (the next
+       two reads waiting at the host port and in the fetcher)
    * - 29
      - Two-entry admin CQ. Sizing still cuts admin reads to the unreserved CQ
        slots, which are 0, so row 24's fix fails.

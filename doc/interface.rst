@@ -732,13 +732,22 @@ Queue delete
    all commands of the SQ have their CQEs acknowledged. Delete CQ takes effect
    at once and raises EvtCqDeleted, and firmware issues it only after all SQs
    on that CQ are deleted. After a Delete SQ the next queue command waits 32
-   cycles.
+   cycles. Every SQE read counts among the SQ's commands from its sizing, so
+   no SQE read of the SQ starts at the host port once EvtSqDeleted is raised,
+   until the SQ is created again.
 
 SQ resume
    After EvtSqeFetchError firmware either sets CSTS.CFS or writes Resume SQ.
    The resume takes effect once all reads of that SQ issued before the halt
    have returned, and then the SQ refetches from its head and EvtSqResumed is
    raised. A resume of an SQ that is being deleted is ignored.
+
+   A read of the SQ sized before the halt can still start at the host port
+   after the error, even after the Resume SQ write, while it waits behind
+   other requests. It continues past the failed read and its data is
+   dropped. No SQE read of the SQ starts at the failed read's first slot
+   from the first error beat of that read until Resume SQ is written, so
+   the refetch is the first read there.
 
 Routed commands
    On ``fw_irq_o`` or FwIrqStatus bit 1, firmware reads FwRcmdHeader and the

@@ -52,16 +52,23 @@ Not yet run
   on RTL from before the queue status flags (see ``doc/synthesis.rst``).
 - The disable tests run on one fixed seed each. ``top_drain_worst`` forces
   the case that sets ``T_drain``.
-- A fetcher unit test with an SQE read error at each stage of a second grant
-  of the same SQ (design review row 28) is not written. The case is covered
-  at the top level by ``top_sqe_fetch_error`` and ``top_halt_meets_doorbell``
-  only at the timings they reach.
-- No assertion checks that no SQE read of an SQ issues while it is halted or
-  being deleted.
 
 Weaknesses found by reasoning or review
 ---------------------------------------
 
+- No cycle is stated after a Delete SQ write, or after the error beat of a
+  failed SQE read, from which no SQE read of that SQ starts at the host port,
+  because a read sized before either can wait behind other requests. The
+  check of every top-level test covers reads after EvtSqDeleted and reads of
+  the failed slot before the Resume SQ write, and reports the latest read it
+  sees after a Delete SQ write.
+- The row of Requests that meet on an SQE read error and a grant of the same
+  SQ says that the grant's fetch advance and the halt are written in order.
+  When the failed read ends after the grant's lookup is answered and before
+  its fetch advance, the fetcher sends the halt first and the advance once
+  the grant's AR is taken, which a held AR delays without limit. The queue
+  state must then leave the fetch pointer at the head. ``top_halt_meets_grant``
+  shows that it does, but no interface section states the rule.
 - The SQ credit flags are updated by a broadcast of one changed CQ per cycle,
   so an SQ can become eligible up to 130 cycles after its CQ regains credit.
   ``top_credit_flag_late`` reports the doorbell-to-fetch figure when 128 CQs
@@ -82,8 +89,9 @@ Weaknesses found by reasoning or review
 - The descriptor walk testbench checks that the pool is whole by reading its
   free count inside the prefetch. The context table, firmware queue and
   recovery testbenches check a few timings of their units that no interface
-  section states, and the register testbench takes reset values from the
-  package rather than from the register tables.
+  section states, the register testbench takes reset values from the
+  package rather than from the register tables, and the fetcher testbench
+  models two queue state rules that no interface section states.
 - Verilator 5.052 does not count a branch arm that begins with a ``return``,
   so about 18 arms in ``hnv_sq_arbiter``, ``hnv_desc_fill`` and
   ``hnv_seg_walk`` stay misses in ``make coverage``. Two lines of
@@ -127,14 +135,14 @@ belongs to RTL that was taken back and is not in the block.
    Layouts on the RTL that ships                     not run for most units
    Whole-block synthesis and netlist test            on RTL from before the queue status flags
    Disable tests over several seeds                  one seed per test
-   Fetcher test of a read error per grant stage      not written
-   Assertion of no SQE read of a halted SQ           not written
    SQ credit broadcast with 128 CQs at once          reported only, no bound stated
    Doorbell error event dropped on a full queue      FwStatus bit 5 only
+   SQE read stop cycle after a delete or halt        no cycle stated, reported only
+   Late fetch advance of a halted SQ                 rule not stated, shown at top level
    Back-end twins that move no host data             bench fails rather than guess
    Transfer response check of firmware transfers     not covered
    Coverage-build METRIC figures                     random order differs from the plain build
-   Internal probes and unstated timings in benches   four unit testbenches
+   Internal probes and unstated timings in benches   five unit testbenches
    Return arms and two parser lines                  Verilator limitation, not traced
    Formal gaps                                       bounded credit proof, no DMA or arbiter proof
    Credit meeting a waiting FwVectorCtrl write       unit test only

@@ -156,6 +156,15 @@ Every check fails the test at once with a line that names the command.
   of that pass, into a slot freed by a head doorbell taken before its AW.
 * SQE reads start at the next unfetched slot, take at most eight SQEs, stay
   inside the queue and the page, and never go past the tail doorbell.
+* SQE reads of halted and deleted SQs. No SQE read starts at the failed slot
+  between the first error beat of a failed read and the B of the Resume SQ
+  write, and none starts after the firmware model has read the SQ's
+  EvtSqDeleted until the SQ is created again. A read of a halted SQ that
+  starts before the refetch of the failed slot must begin where the reads
+  before it ended, and is not counted as a fetch. Every test ends with a line
+  that gives the reads checked, the halts and deletions seen, the latest
+  dropped read after its error beat and the latest read after a Delete SQ
+  write. No bound covers those two figures (see Known issues).
 * Host data reads and writes touch only pages of a command in flight that
   has reached the back end, and writes only the bytes of its segments.
   Descriptor reads touch only list and segment pages of a command being
@@ -306,6 +315,9 @@ seeds of one test.
    delete_sq_in_flight                     Delete SQ with SQEs at every stage, re-create, admin delete
    cqe_write_error_delete                  SLVERR on a CQE write, the CQ halt, then deletion
    sqe_fetch_error                         SLVERR and DECERR on one of several SQE reads, resume at once
+   halt_meets_grant                        A failing SQE read whose last beat is swept across the next two
+                                           reads of its SQ, one held at the host port and one in the
+                                           fetcher, then resume
    fw_routed_list, fw_xfer_errors          Firmware data movement after a descriptor fetch, and bad
                                            firmware transfers and fetches
    fw_routing, fw_ns_route                 Routed opcodes, fused and broadcast commands, a full routed
@@ -527,6 +539,15 @@ from a design signal. The exceptions are listed below and in
    other units             A model of the unit's contract written in the testbench
    ======================  ====================================================================
 
+The fetcher testbench adds ``sq_fetch_halt_meets_grant``. The first read of
+a queue fails while a second grant of the same queue passes the fetcher. The
+failing beat moves one cycle at a time from 6 cycles before the grant to 26
+after it, on the read's first or last beat, with the second AR taken at once
+or held for 10 or 400 cycles. Each case must cancel the grant whole at its
+sizing or read it whole and drop it, with every cancelled case ahead of every
+read one, and must halt at the head and deliver every SQE once after the
+resume. Every stage of the grant that lasts a cycle must meet some error.
+
 What these testbenches take from outside the documents:
 
 * ``tb_desc_walk`` reads the pool's free count and map inside the prefetch to
@@ -537,6 +558,11 @@ What these testbenches take from outside the documents:
   section states these timings.
 * ``tb_regs`` takes the register reset values from ``hnv_pkg`` and not from
   the register tables of the interface specification.
+* ``tb_sq_fetch`` answers a lookup of a halted SQ as empty and drops a fetch
+  advance that arrives after the halt of its SQ, as ``tb_queue_state`` does.
+  The architecture implies both (the sizing of a grant cancelled by a halt
+  finds no SQE, and no later read moves the fetch pointer of a halted SQ),
+  but no interface section states them.
 * ``tb_dma_h2c`` lets a request whose valid rises in the first cycle of a
   stop pass, which the documents do not state.
 
