@@ -445,8 +445,9 @@ module tb_sq_fetch;
             halted[q] = 0;
             // reported, then set to the head so that later cases still run
             if (fetch_ptr[q] != head[q]) begin
-              fail($sformatf("queue %0d resumed with fetch pointer %0d and head %0d", q,
-                             fetch_ptr[q], head[q]));
+              fail($sformatf(
+                   "queue %0d resumed with fetch pointer %0d and head %0d", q, fetch_ptr[q], head[q]
+                   ));
               fetch_ptr[q] = head[q];
             end
           end else begin
@@ -586,7 +587,9 @@ module tb_sq_fetch;
       if (!r_valid || r_ready) begin
         if (host_reads.size() != 0 && host_reads[0].ready_cycle <= cycle &&
             !(beat == host_reads[0].err_beat && cycle < host_reads[0].err_cycle) &&
-            $urandom_range(99) >= stall_pct / 2) begin
+            $urandom_range(
+                99
+            ) >= stall_pct / 2) begin
           host_read_t         hr;
           logic       [511:0] c;
           int                 s;
@@ -844,7 +847,7 @@ module tb_sq_fetch;
   endtask
 
   task automatic request_grant(input int q, input int count);
-    request_qid = q;
+    request_qid   = q;
     request_count = count;
     grant_request = 1;
   endtask
@@ -881,10 +884,21 @@ module tb_sq_fetch;
     ar_hold = 0;
     repeat (2) @(posedge clk);
     reset_model();
-    halts_seen  = 0;
+    halts_seen = 0;
     events_seen = 0;
-    trace = '{grant: -1, lookup: -1, info: -1, sized: -1, ar_valid: -1, ar_taken: -1,
-              advance: -1, halt: -1, error: -1, read_count: 0, returned: 0};
+    trace = '{
+        grant: -1,
+        lookup: -1,
+        info: -1,
+        sized: -1,
+        ar_valid: -1,
+        ar_taken: -1,
+        advance: -1,
+        halt: -1,
+        error: -1,
+        read_count: 0,
+        returned: 0
+    };
     trace_qid = q;
     rst_n <= 1'b1;
     repeat (3) @(negedge clk);
@@ -934,9 +948,16 @@ module tb_sq_fetch;
   endtask
 
   task automatic run_halt_meets_grant();
-    string land_names[LandCount] = '{"before the grant", "grant taken", "lookup sent",
-                                     "lookup answered", "sized", "AR waiting", "AR taken",
-                                     "fetch advance"};
+    string land_names[LandCount] = '{
+        "before the grant",
+        "grant taken",
+        "lookup sent",
+        "lookup answered",
+        "sized",
+        "AR waiting",
+        "AR taken",
+        "fetch advance"
+    };
     bit variant_last[5] = '{0, 1, 0, 1, 1};
     longint variant_hold[5] = '{0, 0, ShortHold, ShortHold, LongHold};
     stall_pct   = 0;
@@ -968,8 +989,15 @@ module tb_sq_fetch;
         landing_e where;
         halt_case(offset, error_last, hold, t);
         if (t.grant < 0 || t.error < 0 || t.halt < 0 || t.sized < 0) begin
-          fail($sformatf("%s, offset %0d: grant %0d, error %0d, halt %0d, sizing %0d", name,
-                         offset, t.grant, t.error, t.halt, t.sized));
+          fail($sformatf(
+               "%s, offset %0d: grant %0d, error %0d, halt %0d, sizing %0d",
+               name,
+               offset,
+               t.grant,
+               t.error,
+               t.halt,
+               t.sized
+               ));
           continue;
         end
         at = int'(t.error - t.grant);
@@ -990,16 +1018,26 @@ module tb_sq_fetch;
 
         // a grant is cancelled whole at its sizing or read whole
         if (issued && (t.read_count != 8 || t.returned != 0))
-          fail($sformatf("%s, offset %0d: issued read of %0d with %0d returned", name, at,
-                         t.read_count, t.returned));
+          fail($sformatf(
+               "%s, offset %0d: issued read of %0d with %0d returned",
+               name,
+               at,
+               t.read_count,
+               t.returned
+               ));
         if (!issued && (t.read_count != 0 || t.returned != 8))
-          fail($sformatf("%s, offset %0d: cancelled grant read %0d and returned %0d", name, at,
-                         t.read_count, t.returned));
+          fail($sformatf(
+               "%s, offset %0d: cancelled grant read %0d and returned %0d",
+               name,
+               at,
+               t.read_count,
+               t.returned
+               ));
 
         // a lookup answered after the halt finds no SQE
         if (t.halt < t.info && issued)
-          fail($sformatf("%s, offset %0d: read issued for a lookup answered after the halt",
-                         name, at));
+          fail($sformatf(
+               "%s, offset %0d: read issued for a lookup answered after the halt", name, at));
 
         if (issued && t.advance > t.halt) stale++;
         if (issued && at < first_issue) first_issue = at;
@@ -1007,21 +1045,25 @@ module tb_sq_fetch;
         $display("  %s, offset %0d (%s): %s", name, at, land_names[where],
                  issued ? "read issued and dropped" : "grant cancelled");
         $display("    lookup %0d, answer %0d, sized %0d, AR %0d to %0d, advance %0d, halt %0d",
-                 since(t.lookup, t.grant), since(t.info, t.grant), since(t.sized, t.grant),
-                 since(t.ar_valid, t.grant), since(t.ar_taken, t.grant),
-                 since(t.advance, t.grant), since(t.halt, t.grant));
+                 since(t.lookup, t.grant), since(t.info, t.grant), since(t.sized, t.grant), since(
+                 t.ar_valid, t.grant), since(t.ar_taken, t.grant), since(t.advance, t.grant),
+                 since(t.halt, t.grant));
       end
 
       // The later the error, the later the fetcher learns of the halt, so
       // the cancelled grants come first.
       if (last_cancel >= first_issue)
-        fail($sformatf("%s: cancelled at offset %0d after a read issued at offset %0d", name,
-                       last_cancel, first_issue));
+        fail($sformatf(
+             "%s: cancelled at offset %0d after a read issued at offset %0d",
+             name,
+             last_cancel,
+             first_issue
+             ));
       for (int i = 0; i < LandCount; i++)
-        if (reachable[i] && landed[i] == 0)
-          fail($sformatf("%s: no error landed at %s", name, land_names[i]));
-      $display("%s: cancelled up to offset %0d, read from %0d, %0d advances after the halt",
-               name, last_cancel, first_issue, stale);
+      if (reachable[i] && landed[i] == 0)
+        fail($sformatf("%s: no error landed at %s", name, land_names[i]));
+      $display("%s: cancelled up to offset %0d, read from %0d, %0d advances after the halt", name,
+               last_cancel, first_issue, stale);
     end
     if (stale_advances == 0) fail("no fetch advance met a halted queue");
   endtask
