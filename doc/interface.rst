@@ -732,9 +732,12 @@ Queue delete
    all commands of the SQ have their CQEs acknowledged. Delete CQ takes effect
    at once and raises EvtCqDeleted, and firmware issues it only after all SQs
    on that CQ are deleted. After a Delete SQ the next queue command waits 32
-   cycles. Every SQE read counts among the SQ's commands from its sizing, so
-   no SQE read of the SQ starts at the host port once EvtSqDeleted is raised,
-   until the SQ is created again.
+   cycles. A lookup of an SQ being deleted answers empty, so only reads sized
+   before the delete still go to the host, within the bounds ``N_delete`` and
+   ``K_delete`` (SQE reads after a delete or halt). Every SQE read counts
+   among the SQ's commands from its sizing, so no SQE read of the SQ starts
+   at the host port once EvtSqDeleted is raised, until the SQ is created
+   again.
 
 SQ resume
    After EvtSqeFetchError firmware either sets CSTS.CFS or writes Resume SQ.
@@ -742,12 +745,23 @@ SQ resume
    have returned, and then the SQ refetches from its head and EvtSqResumed is
    raised. A resume of an SQ that is being deleted is ignored.
 
-   A read of the SQ sized before the halt can still start at the host port
-   after the error, even after the Resume SQ write, while it waits behind
-   other requests. It continues past the failed read and its data is
-   dropped. No SQE read of the SQ starts at the failed read's first slot
-   from the first error beat of that read until Resume SQ is written, so
-   the refetch is the first read there.
+   The halt writes the failed read's first slot, which is the head, into the
+   fetch pointer and marks the SQ halted. Two rules of the queue state keep
+   the pointer there until the resume:
+
+   * A lookup of a halted SQ answers empty, so a grant sized after the halt
+     reads nothing.
+   * A fetch advance that reaches the queue state after the halt of its SQ
+     is dropped. It belongs to a read sized before the halt whose AR the
+     host port took only after the fetcher took the failed read's last
+     beat, which a held AR can delay without limit.
+
+   Reads of the SQ sized before the halt can still start at the host port,
+   even after the Resume SQ write, within the bounds ``N_halt`` and
+   ``K_halt`` (SQE reads after a delete or halt). They continue past the
+   failed read and their data is dropped. No SQE read of the SQ starts at
+   the failed read's first slot from the first error beat of that read until
+   Resume SQ is written, so the refetch is the first read there.
 
 Routed commands
    On ``fw_irq_o`` or FwIrqStatus bit 1, firmware reads FwRcmdHeader and the
@@ -1076,10 +1090,15 @@ Requests that meet
    delete of that CQ           its head event reaches the completion engine and the CQ credit
                                after the delete event, so both ignore it. A create of the same
                                CQ comes at least one cycle after that head event.
-   SQE read error and a grant  The fetch advance of the grant and the halt are written in
-   of the same SQ              order, so the fetch pointer ends at the failed read's first
-                               slot. The read of the grant is dropped like every later read of
-                               the SQ.
+   SQE read error and a grant  A grant sized after the cycle in which the fetcher takes the
+   of the same SQ              first error beat reads nothing. A grant sized in that cycle or
+                               earlier keeps its read, whose data is dropped like that of every
+                               later read of the SQ. When the host port takes the grant's AR no
+                               later than the fetcher takes the failed read's last beat, the
+                               fetch advance is written before the halt. When it takes the AR
+                               later, which a held AR delays without limit, the halt is written
+                               first and the advance is dropped (SQ resume). Either way the
+                               fetch pointer ends at the failed read's first slot.
    Two completions to one CQ   The completion pipeline serializes them. Their order in the CQ
                                is free, each takes a slot of its own, and the phase tag flips at
                                each wrap.
@@ -1216,3 +1235,112 @@ After the drain the block is in its reset state, except that the register
 target, the firmware window, the namespace table, the arbitration weights and
 the vector settings keep their values, and the tags-clear rule of a reset does
 not apply.
+
+SQE reads after a delete or halt
+--------------------------------
+
+A Delete SQ and a failed SQE read both stop the fetching of an SQ, but a read
+that the fetcher sized before the stop still goes to the host, and it can wait
+at the host port behind other requests. We therefore bound these reads by
+their number and by a start cycle that moves on with each cycle in which the
+host holds an AR. A read starts as defined under Controller disable, and an
+SQE read belongs to the SQ whose queue memory holds its address. ``H`` is the
+number of cycles after cycle 0 and before the read starts in which ARVALID is
+high and ARREADY is low, whatever the read.
+
+.. table::
+
+   ==========  =====  ==========================================================
+   Bound       Value  Rule
+   ==========  =====  ==========================================================
+   N_delete    7      Cycle 0 is the cycle in which BVALID of the FwQueueCmd
+                      write of a Delete SQ rises. Every SQE read of that SQ
+                      that starts after cycle 0, until the SQ is created
+                      again, starts no later than cycle N_delete + H.
+   K_delete    2      At most K_delete SQE reads of that SQ start after cycle
+                      0 until the SQ is created again.
+   N_halt      5      Cycle 0 is the cycle of the R handshake of the last beat
+                      of the failed read, the read that EvtSqeFetchError names.
+                      When RREADY is low in the cycle after that handshake,
+                      cycle 0 is instead the last cycle of that run of low
+                      RREADY. Every SQE read of the SQ that starts after cycle
+                      0 and before the refetch starts no later than cycle
+                      N_halt + H. The refetch is the first SQE read of the SQ
+                      at the failed read's first slot after cycle 0. When the
+                      SQ is deleted instead of resumed, both halt rules run
+                      until the SQ is created again.
+   K_halt      2      At most K_halt SQE reads of the SQ start after cycle 0
+                      and before the refetch.
+   ==========  =====  ==========================================================
+
+The reads that can start after cycle 0 are those sized before the stop
+reached the fetcher and not yet offered to the host by cycle 0: at most one
+in the skid entry of the AR register slice of the host port, and one in the
+fetcher, which handles one grant at a time. A read that the fetcher hands to
+the slice in cycle 0 is the fetcher's read, and it finds the skid entry
+empty. None of these reads is at the failed read's first slot, because they
+follow the failed read in the ring and the head does not pass that slot while
+the SQ is halted.
+
+A held AR delays a waiting read by at most one cycle per cycle counted in
+``H``. The AR register slice refuses a request only in a cycle after one in
+which the host held its output, and a read in the skid entry moves to the
+port in the cycle after the host takes the read ahead of it. Without held
+cycles the round robin among SQE, descriptor and data reads lets at most two
+other reads go ahead of the fetcher's.
+
+A delete stops the sizing through the lookup. The queue state takes the
+command in the cycle before BVALID rises and applies it in cycle 0, so the SQ
+shows as being deleted from cycle 1. A lookup reads that flag one cycle after
+it is asked, so the last lookup that can find posted SQEs is asked in cycle
+-1.
+
+.. table::
+
+   ======================  ======  ===============================================
+   Term                    Cycles  Derivation
+   ======================  ======  ===============================================
+   Lookup answer           1       The lookup asked in cycle -1 is answered in
+                                   cycle 1.
+   Sizing and decision     2       Cycles 2 and 3.
+   Fetcher AR              1       The fetcher's AR is valid from cycle 4.
+   AR round robin          2       A descriptor read and a data read go first, in
+                                   cycles 4 and 5, and the SQE read enters the AR
+                                   register slice in cycle 6.
+   AR register slice       1       The read is valid at the port in cycle 7.
+   Total                   7       1 + 2 + 1 + 2 + 1
+   ======================  ======  ===============================================
+
+A halt stops the sizing through the fetcher's drop flag, which the fetcher
+sets for the SQ at the end of the cycle in which it takes the first error beat
+of the failed read. A grant sized from the next cycle on reads nothing. The
+flag stays set for at least five cycles, and until every read of the SQ has
+returned and no grant of it is in the fetcher or offered to it. By then the
+halt has reached the queue state, so a grant taken after the flag clears
+finds the SQ halted at its lookup.
+
+The failed read's last beat reaches the fetcher through the R register slice
+of the host port. When a beat of another read ahead of it is not taken, the
+last beat waits in the skid entry and RREADY is low from the next cycle until
+the slice moves on, which is why cycle 0 moves with that run. The fetcher
+takes the last beat in cycle 1, and the first error beat no later.
+
+.. table::
+
+   ======================  ======  ===============================================
+   Term                    Cycles  Derivation
+   ======================  ======  ===============================================
+   R register slice        1       The fetcher takes the last beat in cycle 1.
+   Drop flag               1       A grant sized in cycle 1 does not yet see the
+                                   flag, and its AR is valid from cycle 2.
+   AR round robin          2       Two other reads go first, in cycles 2 and 3,
+                                   and the SQE read enters the slice in cycle 4.
+   AR register slice       1       The read is valid at the port in cycle 5.
+   Total                   5       1 + 1 + 2 + 1
+   ======================  ======  ===============================================
+
+The halt bounds assume that the fetcher has room for the failed read's event
+when the read's beats reach it. Its event queue holds four EvtSqeFetchError
+events, and while it is full the fetcher takes no SQE read beat, which the
+ports do not show. It has room while fewer than four other failed SQE reads
+have an event that firmware has not yet removed with FwEvtPop.

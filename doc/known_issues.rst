@@ -56,19 +56,12 @@ Not yet run
 Weaknesses found by reasoning or review
 ---------------------------------------
 
-- No cycle is stated after a Delete SQ write, or after the error beat of a
-  failed SQE read, from which no SQE read of that SQ starts at the host port,
-  because a read sized before either can wait behind other requests. The
-  check of every top-level test covers reads after EvtSqDeleted and reads of
-  the failed slot before the Resume SQ write, and reports the latest read it
-  sees after a Delete SQ write.
-- The row of Requests that meet on an SQE read error and a grant of the same
-  SQ says that the grant's fetch advance and the halt are written in order.
-  When the failed read ends after the grant's lookup is answered and before
-  its fetch advance, the fetcher sends the halt first and the advance once
-  the grant's AR is taken, which a held AR delays without limit. The queue
-  state must then leave the fetch pointer at the head. ``top_halt_meets_grant``
-  shows that it does, but no interface section states the rule.
+- The top-level check of SQE reads after a Delete SQ write or a failed SQE
+  read is still the coarse one. It fails a read after EvtSqDeleted or at the
+  failed slot before the Resume SQ write, and reports the latest read after
+  a Delete SQ write, but it does not yet check ``N_delete``, ``K_delete``,
+  ``N_halt`` and ``K_halt`` (SQE reads after a delete or halt in
+  ``doc/interface.rst``).
 - A doorbell error event is dropped when the queue state's four-entry event
   queue is full, which can happen only while the firmware event queue is
   full. FwStatus bit 5 records that a drop happened, not which doorbell was
@@ -86,8 +79,7 @@ Weaknesses found by reasoning or review
   free count inside the prefetch. The context table, firmware queue and
   recovery testbenches check a few timings of their units that no interface
   section states, the register testbench takes reset values from the
-  package rather than from the register tables, and the fetcher testbench
-  models two queue state rules that no interface section states.
+  package rather than from the register tables.
 - Verilator 5.052 does not count a branch arm that begins with a ``return``,
   so about 18 arms in ``hnv_sq_arbiter``, ``hnv_desc_fill`` and
   ``hnv_seg_walk`` stay misses in ``make coverage``. Two lines of
@@ -132,8 +124,7 @@ belongs to RTL that was taken back and is not in the block.
    Whole-block synthesis and netlist test            on RTL from before the queue status flags
    Disable tests over several seeds                  one seed per test
    Doorbell error event dropped on a full queue      FwStatus bit 5 only
-   SQE read stop cycle after a delete or halt        no cycle stated, reported only
-   Late fetch advance of a halted SQ                 rule not stated, shown at top level
+   SQE read bounds after a delete or halt            stated, top-level check still coarse
    Back-end twins that move no host data             bench fails rather than guess
    Transfer response check of firmware transfers     not covered
    Coverage-build METRIC figures                     random order differs from the plain build

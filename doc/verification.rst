@@ -164,7 +164,8 @@ Every check fails the test at once with a line that names the command.
   before it ended, and is not counted as a fetch. Every test ends with a line
   that gives the reads checked, the halts and deletions seen, the latest
   dropped read after its error beat and the latest read after a Delete SQ
-  write. No bound covers those two figures (see Known issues).
+  write. The check does not yet apply ``N_delete``, ``K_delete``, ``N_halt``
+  and ``K_halt`` of the interface specification (see Known issues).
 * Host data reads and writes touch only pages of a command in flight that
   has reached the back end, and writes only the bytes of its segments.
   Descriptor reads touch only list and segment pages of a command being
@@ -558,11 +559,6 @@ What these testbenches take from outside the documents:
   section states these timings.
 * ``tb_regs`` takes the register reset values from ``hnv_pkg`` and not from
   the register tables of the interface specification.
-* ``tb_sq_fetch`` answers a lookup of a halted SQ as empty and drops a fetch
-  advance that arrives after the halt of its SQ, as ``tb_queue_state`` does.
-  The architecture implies both (the sizing of a grant cancelled by a halt
-  finds no SQE, and no later read moves the fetch pointer of a halted SQ),
-  but no interface section states them.
 * ``tb_dma_h2c`` lets a request whose valid rises in the first cycle of a
   stop pass, which the documents do not state.
 
