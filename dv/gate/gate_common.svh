@@ -67,7 +67,7 @@
     end
   endtask
 
-  // For outputs that are block ports, which must be low while rst_ni is low.
+  // For valid and ready outputs that must be low while rst_ni is low.
   task automatic check_low_in_reset(input [1023:0] handshakes);
     if (!rst_n && handshakes !== 1024'd0) begin
       $display("ERROR cycle %0d: valid or ready output high in reset", cycle);

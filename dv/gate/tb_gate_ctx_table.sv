@@ -7,10 +7,7 @@ module tb_gate_ctx_table;
   localparam integer NewBits = 301;
   localparam integer EvBits = 105;
   localparam integer CplBits = 83;
-  localparam integer TagWait = 4096;  // the free-tag list may fill after reset
   localparam integer ResponseWait = 32;
-  // SQID, CID, pool and routed flag are left out of the field read check
-  localparam [FieldBits-1:0] ReadMask = {24'd0, {247{1'b1}}, 3'd0};
   localparam [1:0] PoolAdmin = 2'd0;
   localparam [1:0] PoolNormal = 2'd2;
   localparam [1:0] RouteHw = 2'd0;
@@ -19,6 +16,9 @@ module tb_gate_ctx_table;
   localparam integer SrcDesc = 0;
   localparam integer SrcDispatch = 1;
   localparam integer SrcFirmware = 2;
+  localparam integer ClientDesc = 0;
+  localparam integer ClientWalk = 1;
+  localparam integer ClientDispatch = 2;
   localparam [3:0] CtxEvDescReady = 4'd1;
   localparam [3:0] CtxEvCmdIssued = 4'd3;
   localparam [3:0] CtxEvXferStart = 4'd4;
@@ -74,6 +74,10 @@ module tb_gate_ctx_table;
   integer                 responses;
   reg     [         11:0] last_response;
   integer                 frees                                 [0:3];
+  integer                 cqes_pending;
+  integer                 done_cycles;
+  integer                 dones;
+  integer                 done_mark;
   integer                 i;
 
   `include "gate_common.svh"
@@ -136,7 +140,17 @@ module tb_gate_ctx_table;
                 sq_idle,
                 idle
                 });
-    check_low_in_reset({fld_rsp_valid, ev_rsp_valid, hw_cmd_valid, done_valid, cpl_valid, free_valid
+    // tag_valid_o alone may be high in reset
+    check_low_in_reset({
+                       new_ready,
+                       fld_req_ready,
+                       fld_rsp_valid,
+                       ev_ready,
+                       ev_rsp_valid,
+                       hw_cmd_valid,
+                       done_valid,
+                       cpl_valid,
+                       free_valid
                        });
   end
 
@@ -152,7 +166,16 @@ module tb_gate_ctx_table;
         responses     = responses + 1;
         last_response = ev_rsp;
       end
-      if (free_valid) frees[free_pool] = frees[free_pool] + 1;
+      if (cqe_done_valid) cqes_pending = cqes_pending + 1;
+      if (free_valid) begin
+        check(cqes_pending > 0, "context freed before its CQE's B");
+        cqes_pending     = cqes_pending - 1;
+        frees[free_pool] = frees[free_pool] + 1;
+      end
+      if (done_valid === 1'b1) begin
+        done_cycles = done_cycles + 1;
+        if (done_ready) dones = dones + 1;
+      end
     end
   end
 
@@ -185,10 +208,16 @@ module tb_gate_ctx_table;
     context_event = {tag, op, offset, length, xfer_status, status, dw0, 1'b0};
   endfunction
 
+  // SQID, CID, pool and the routed flag are kept in the state RAM and read
+  // as 0.
+  function automatic [FieldBits-1:0] stored_fields(input [FieldBits-1:0] fields);
+    stored_fields = {24'd0, fields[249:3], 3'd0};
+  endfunction
+
   // HANDSHAKES
   task automatic take_tag(output [9:0] taken);
     begin
-      repeat (TagWait) if (tag_valid !== 1'b1) step;
+      repeat (HandshakeWait) if (tag_valid !== 1'b1) step;
       check(tag_valid === 1'b1, "no free tag");
       tag_ready = 1'b1;
       step;
@@ -235,7 +264,7 @@ module tb_gate_ctx_table;
       check(fld_rsp_valid === 3'd0, "field read answered after one cycle");
       step;
       check(fld_rsp_valid === 3'd1 << client, "field read not answered after two cycles");
-      check((fld_rsp & ReadMask) === (expected & ReadMask), "fields differ");
+      check(fld_rsp === stored_fields(expected), "fields differ");
     end
   endtask
 
@@ -265,6 +294,9 @@ module tb_gate_ctx_table;
     responses     = 0;
     last_response = 12'd0;
     for (i = 0; i < 4; i = i + 1) frees[i] = 0;
+    cqes_pending   = 0;
+    done_cycles    = 0;
+    dones          = 0;
     ctrl           = 3'b100;
     new_valid      = 1'b0;
     new_ctx        = {NewBits{1'b0}};
@@ -283,13 +315,13 @@ module tb_gate_ctx_table;
     dec            = 12'd0;
 
     // TAG ACROSS RESET
-    // The parser asks for a tag across the release of reset.
+    // The parser asks for a tag across the release of reset, and tag 0 is
+    // taken at the first edge after it.
     tag_ready      = 1'b1;
     apply_reset;
-    repeat (TagWait) if (tags_taken == 0) step;
     tag_ready = 1'b0;
     tag_read  = last_tag;
-    check(tags_taken == 1, "tag across reset not taken once");
+    check(tags_taken == 1 && tag_read === 10'd0, "tag 0 not taken in the first cycle");
     check(sq_idle === {129{1'b1}}, "SQ not idle after reset");
 
     // SQ 3 IS SIZED FOR THREE COMMANDS
@@ -305,10 +337,10 @@ module tb_gate_ctx_table;
     new_context(tag_read, command_fields(8'd3, 16'h1234, OpRead, 21'd4096, 1'b0, PoolNormal, 1'b0),
                 RouteHw, 15'd0);
     `GATE_TAKE(hw_cmd_valid, hw_cmd_tag === tag_read, hw_cmd_ready, "hardware command differs")
-    read_fields(SrcDesc, tag_read, command_fields(
+    read_fields(ClientDesc, tag_read, command_fields(
                 8'd3, 16'h1234, OpRead, 21'd4096, 1'b0, PoolNormal, 1'b0));
     take_tag(tag_write);
-    check(tag_write !== tag_read, "tag handed out twice");
+    check(tag_write === 10'd1, "second tag is not tag 1");
 
     // TRANSFER CHECKS
     // Refused ahead of the descriptors, then ahead of the command request,
@@ -340,18 +372,23 @@ module tb_gate_ctx_table;
       end
       expect_completion({tag_read, 8'd3, 16'h1234, 15'h0281, 32'd0, PoolNormal});
     join
+    `GATE_QUIET(done_valid === 1'b0, 4, "data phase ended twice")
     cqe_written(tag_read, 8'd3, PoolNormal);
     check(sq_idle[3] === 1'b0, "SQ 3 idle with commands");
 
     // ERROR COMPLETION
-    // Invalid Namespace or Format with DNR completes without the prefetch.
-    // Whether it ends a data phase is not specified, so that port stays ready.
-    done_ready = 1'b1;
+    // Invalid Namespace or Format with DNR completes without the prefetch
+    // and without a data phase end, which waits here on a low ready.
+    done_mark = done_cycles;
     new_context(tag_write, command_fields(8'd3, 16'h0042, OpWrite, 21'd512, 1'b1, PoolNormal, 1'b0),
                 RouteError, 15'h400b);
+    read_fields(ClientWalk, tag_write, command_fields(
+                8'd3, 16'h0042, OpWrite, 21'd512, 1'b1, PoolNormal, 1'b0));
     expect_completion({tag_write, 8'd3, 16'h0042, 15'h400b, 32'd0, PoolNormal});
     check(hw_cmd_valid === 1'b0, "error command sent to the prefetch");
     cqe_written(tag_write, 8'd3, PoolNormal);
+    `GATE_QUIET(1'b1, 8, "")
+    check(done_cycles == done_mark, "data phase end of an error command");
 
     // THIRD COMMAND OF SQ 3 DROPPED
     dec       = {8'd3, 4'd1};
@@ -364,13 +401,17 @@ module tb_gate_ctx_table;
     // ROUTED ADMIN COMMAND
     // The firmware completion carries DW0 and its own DNR and CRD. A second
     // one for the same tag is ignored.
+    done_mark = done_cycles;
     take_tag(tag_admin);
+    check(tag_admin === 10'd2, "returned tag handed out before tag 2");
     inc       = {8'd0, 4'd1};
     inc_valid = 1'b1;
     step;
     inc_valid = 1'b0;
     new_context(tag_admin, command_fields(8'd0, 16'h0007, OpIdentify, 21'd0, 1'b0, PoolAdmin, 1'b1),
                 RouteFw, 15'd0);
+    read_fields(ClientDispatch, tag_admin, command_fields(
+                8'd0, 16'h0007, OpIdentify, 21'd0, 1'b0, PoolAdmin, 1'b1));
     send_event(
         SrcFirmware, context_event(
         tag_admin, CtxEvFwCpl, 20'd0, 21'd0, 2'd0, {1'b1, 1'b0, 2'b01, 3'd1, 8'h0a}, 32'hcafe_f00d
@@ -382,10 +423,25 @@ module tb_gate_ctx_table;
     cqe_written(tag_admin, 8'd0, PoolAdmin);
 
     // END
-    `GATE_QUIET(1'b1, 4, "")
+    `GATE_QUIET(1'b1, 8, "")
+    check(done_cycles == done_mark, "data phase end of a routed command");
     check(responses == 6 && frees[PoolAdmin] == 1 && frees[PoolNormal] == 2,
           "answers or frees differ");
+    check(dones == 1, "data phase ends differ");
     check(sq_idle === {129{1'b1}} && idle === 1'b1, "not idle at the end");
+
+    // TAG AFTER REINIT
+    // Tags 0 to 2 are free again, and the allocator restarts at tag 0 in the
+    // cycle after the pulse.
+    ctrl = 3'b110;
+    step;
+    ctrl = 3'b111;
+    step;
+    ctrl      = 3'b000;
+    tag_ready = 1'b1;
+    step;
+    tag_ready = 1'b0;
+    check(tags_taken == 4 && last_tag === 10'd0, "tag 0 not taken after reinit");
 
     finish_test;
   end

@@ -13,6 +13,8 @@ module tb_gate_dma_c2h;
   localparam [1:0] XferOk = 2'd0;
   localparam [1:0] XferHostErr = 2'd1;
   localparam [1:0] XferBufErr = 2'd2;
+  localparam integer AwLead = 3;  // AW offered this many cycles ahead of W
+  localparam integer AwOffersMax = 16;
 
   reg     [          2:0] ctrl;  // enabled, stop, reinit
   reg                     seg_valid;
@@ -39,6 +41,11 @@ module tb_gate_dma_c2h;
   wire                    idle;
 
   integer                 segments;
+  integer                 aw_offers;
+  integer                 w_bursts;
+  integer                 aw_cycle                       [0:AwOffersMax-1];
+  reg                     aw_open;
+  reg                     w_open;
   integer                 i;
 
   `include "gate_common.svh"
@@ -76,8 +83,30 @@ module tb_gate_dma_c2h;
   always @(posedge clk) begin
     check_known({seg_ready, buf_ar_valid, buf_r_ready, aw_valid, w_valid, b_ready, rsp_valid, idle
                 });
-    check_low_in_reset({buf_ar_valid, aw_valid, w_valid, rsp_valid});
+    check_low_in_reset({seg_ready, buf_ar_valid, buf_r_ready, aw_valid, w_valid, b_ready, rsp_valid
+                       });
     if (out_of_reset && seg_valid && seg_ready) segments = segments + 1;
+  end
+
+  // AW AHEAD OF W
+  // The W beats of the k-th write follow the k-th AW offered, and the first
+  // of them is offered at least three cycles after that AW.
+  always @(posedge clk) begin
+    if (out_of_reset) begin
+      if (aw_valid === 1'b1 && !aw_open) begin
+        aw_cycle[aw_offers%AwOffersMax] = cycle;
+        aw_offers = aw_offers + 1;
+        aw_open = 1'b1;
+      end
+      if (aw_valid && aw_ready) aw_open = 1'b0;
+      if (w_valid === 1'b1 && !w_open) begin
+        check(w_bursts < aw_offers && cycle - aw_cycle[w_bursts%AwOffersMax] >= AwLead,
+              "W less than three cycles after its AW");
+        w_bursts = w_bursts + 1;
+        w_open   = 1'b1;
+      end
+      if (w_valid && w_ready && w[0]) w_open = 1'b0;
+    end
   end
 
   // DATA BUFFER
@@ -125,10 +154,20 @@ module tb_gate_dma_c2h;
   endtask
 
   // HOST WRITE
+  task automatic take_aw(input [7:0] id, input [63:0] host_addr, input [12:0] length);
+    reg [63:0] first_beat;
+    integer beats;
+    begin
+      first_beat = {host_addr[63:5], 5'd0};
+      beats = (host_addr[4:0] + length + 31) / 32;
+      `GATE_TAKE(aw_valid, aw === {id, first_beat, 8'(beats - 1), 3'd5, 2'b01, 7'd0}, aw_ready,
+                 "host write request differs")
+    end
+  endtask
+
   // Strobes mark the request's bytes and no others, and each marked lane
   // holds the buffer byte at the same offset in the request.
-  task automatic expect_write(input [7:0] id, input [63:0] host_addr, input [31:0] buf_addr,
-                              input [12:0] length);
+  task automatic take_w(input [63:0] host_addr, input [31:0] buf_addr, input [12:0] length);
     reg [63:0] first_beat;
     reg [63:0] address;
     reg [31:0] strobes;
@@ -140,26 +179,27 @@ module tb_gate_dma_c2h;
     begin
       first_beat = {host_addr[63:5], 5'd0};
       beats = (host_addr[4:0] + length + 31) / 32;
-      fork
-        begin
-          `GATE_TAKE(aw_valid, aw === {id, first_beat, 8'(beats - 1), 3'd5, 2'b01, 7'd0}, aw_ready,
-                     "host write request differs")
+      for (beat = 0; beat < beats; beat = beat + 1) begin
+        for (lane = 0; lane < 32; lane = lane + 1) begin
+          address = first_beat + 32 * beat + lane;
+          strobes[lane] = address >= host_addr && address < host_addr + length;
+          mask[lane*8+:8] = {8{strobes[lane]}};
+          data[lane*8+:8] = strobes[lane] ? buffer_byte(buf_addr + 32'(address - host_addr)) : 8'd0;
         end
-        for (beat = 0; beat < beats; beat = beat + 1) begin
-          for (lane = 0; lane < 32; lane = lane + 1) begin
-            address = first_beat + 32 * beat + lane;
-            strobes[lane] = address >= host_addr && address < host_addr + length;
-            mask[lane*8+:8] = {8{strobes[lane]}};
-            data[lane*8+:8] = strobes[lane] ? buffer_byte(buf_addr + 32'(address - host_addr)) :
-                8'd0;
-          end
-          `GATE_TAKE(
-              w_valid,
-              w[32:1] === strobes && (w[288:33] & mask) === data && w[0] === (beat == beats - 1),
-              w_ready, "host write beat differs")
-        end
-      join
+        `GATE_TAKE(
+            w_valid,
+            w[32:1] === strobes && (w[288:33] & mask) === data && w[0] === (beat == beats - 1),
+            w_ready, "host write beat differs")
+      end
     end
+  endtask
+
+  task automatic expect_write(input [7:0] id, input [63:0] host_addr, input [31:0] buf_addr,
+                              input [12:0] length);
+    fork
+      take_aw(id, host_addr, length);
+      take_w(host_addr, buf_addr, length);
+    join
   endtask
 
   task automatic send_b(input [7:0] id, input [1:0] response);
@@ -178,6 +218,10 @@ module tb_gate_dma_c2h;
   // SEQUENCE
   initial begin
     segments     = 0;
+    aw_offers    = 0;
+    w_bursts     = 0;
+    aw_open      = 1'b0;
+    w_open       = 1'b0;
     ctrl         = 3'b100;
     seg          = {SegBits{1'b0}};
     buf_ar_ready = 1'b0;
@@ -199,20 +243,35 @@ module tb_gate_dma_c2h;
     end
     seg_valid = 1'b0;
     check(segments == 1, "segment across reset not taken once");
+
+    // Both writes are staged before the host takes either, and the W beats
+    // follow AW order.
     buffer_read(32'h2000, 13'd12, -1);
-    expect_write(8'd0, 64'h1_0000_01f4, 32'h2000, 13'd12);
     buffer_read(32'h200c, 13'd36, -1);
-    expect_write(8'd1, 64'h1_0000_0200, 32'h200c, 13'd36);
+    fork
+      begin
+        take_aw(8'd0, 64'h1_0000_01f4, 13'd12);
+        take_aw(8'd1, 64'h1_0000_0200, 13'd36);
+      end
+      begin
+        take_w(64'h1_0000_01f4, 32'h2000, 13'd12);
+        take_w(64'h1_0000_0200, 32'h200c, 13'd36);
+      end
+    join
 
     // BIT BUCKET, THEN A 4 KIB BUFFER BOUNDARY
     // The bit bucket moves nothing. The last segment is cut where the buffer
-    // crosses 3000h.
+    // crosses 3000h. The first write's W is taken while its AW waits, and
+    // the second write's AW while its W waits.
     send_segment(segment(10'd5, 64'd0, 32'h2030, 13'd64, 1'b1, 1'b0, 1'b0, 1'b0));
     send_segment(segment(10'd5, 64'h3_0000_0000, 32'h2ff0, 13'd32, 1'b0, 1'b0, 1'b1, 1'b0));
     buffer_read(32'h2ff0, 13'd16, -1);
-    expect_write(8'd2, 64'h3_0000_0000, 32'h2ff0, 13'd16);
+    take_w(64'h3_0000_0000, 32'h2ff0, 13'd16);
+    check(aw_offers == 3 && aw_open, "AW not offered while its W was taken");
+    take_aw(8'd2, 64'h3_0000_0000, 13'd16);
     buffer_read(32'h3000, 13'd16, -1);
-    expect_write(8'd3, 64'h3_0000_0010, 32'h3000, 13'd16);
+    take_aw(8'd3, 64'h3_0000_0010, 13'd16);
+    take_w(64'h3_0000_0010, 32'h3000, 13'd16);
 
     // B IN REVERSE ORDER
     // The response waits for the B of every write of the transfer.
@@ -238,6 +297,7 @@ module tb_gate_dma_c2h;
     expect_response({10'd9, XferHostErr, 1'b0});
 
     `GATE_QUIET(buf_ar_valid === 1'b0 && aw_valid === 1'b0, 4, "request not expected")
+    check(aw_offers == 5 && w_bursts == 5, "host writes differ");
     check(idle === 1'b1, "not idle at the end");
 
     finish_test;

@@ -67,6 +67,23 @@ module tb_gate_sq_fetch;
   integer                  dec_sum                        [0:255];
   integer                  ctx_sum                        [  0:2];
   integer                  stage_sum                      [  0:2];
+  integer                  ctx_returns                    [  0:2];
+  integer                  stage_returns                  [  0:2];
+  integer                  ctx_last                       [  0:2];
+  integer                  stage_last                     [  0:2];
+  integer                  ctx_cycle                      [  0:2];
+  integer                  stage_cycle                    [  0:2];
+  integer                  ctx_mark;
+  integer                  stage_mark;
+  integer                  size_mark;
+  integer                  dec_mark;
+  integer                  size_returns;
+  reg     [          11:0] size_last;
+  integer                  dec_returns;
+  integer                  dec_cycle;
+  integer                  ar_cycle;
+  integer                  last_beat_cycle;
+  reg                      ar_valid_q;
   integer                  halts;
   integer                  grants;
   reg     [          19:0] last_halt;
@@ -173,13 +190,34 @@ module tb_gate_sq_fetch;
     if (out_of_reset) begin
       if (fetch_adv_valid) fetch_sum[fetch_adv[11:4]] = fetch_sum[fetch_adv[11:4]] + fetch_adv[3:0];
       if (head_adv_valid) head_sum[head_adv[11:4]] = head_sum[head_adv[11:4]] + head_adv[3:0];
-      if (size_ret_valid) size_sum[size_ret[11:4]] = size_sum[size_ret[11:4]] + size_ret[3:0];
+      if (size_ret_valid) begin
+        size_sum[size_ret[11:4]] = size_sum[size_ret[11:4]] + size_ret[3:0];
+        size_returns             = size_returns + 1;
+        size_last                = size_ret;
+      end
       if (count_inc_valid) inc_sum[count_inc[11:4]] = inc_sum[count_inc[11:4]] + count_inc[3:0];
-      if (count_dec_valid) dec_sum[count_dec[11:4]] = dec_sum[count_dec[11:4]] + count_dec[3:0];
+      if (count_dec_valid) begin
+        dec_sum[count_dec[11:4]] = dec_sum[count_dec[11:4]] + count_dec[3:0];
+        dec_returns              = dec_returns + 1;
+        dec_cycle                = cycle;
+      end
       for (i = 0; i < 3; i = i + 1) begin
         ctx_sum[i]   = ctx_sum[i] + ctx_ret[i*5+:5];
         stage_sum[i] = stage_sum[i] + stage_ret[i*5+:5];
+        if (ctx_ret[i*5+:5] != 5'd0) begin
+          ctx_returns[i] = ctx_returns[i] + 1;
+          ctx_last[i]    = ctx_ret[i*5+:5];
+          ctx_cycle[i]   = cycle;
+        end
+        if (stage_ret[i*5+:5] != 5'd0) begin
+          stage_returns[i] = stage_returns[i] + 1;
+          stage_last[i]    = stage_ret[i*5+:5];
+          stage_cycle[i]   = cycle;
+        end
       end
+      if (ar_valid && !ar_valid_q) ar_cycle = cycle;
+      ar_valid_q = ar_valid;
+      if (r_valid && r_ready && r[0]) last_beat_cycle = cycle;
       if (grant_valid && grant_ready) grants = grants + 1;
       if (halt_valid) begin
         halts     = halts + 1;
@@ -239,14 +277,57 @@ module tb_gate_sq_fetch;
     end
   endtask
 
+  // Each SQE returns its staging slot when the parser takes it, and the sum
+  // shows on stage_ret_o in the next cycle. Its context stays taken until
+  // the CQE's B.
   task automatic expect_sqes(input [7:0] qid, input [1:0] pool, input [11:0] slot,
                              input [3:0] count);
     integer entry;
+    integer earlier;
+    integer contexts;
     begin
+      contexts = ctx_sum[pool];
       for (entry = 0; entry < count; entry = entry + 1) begin
+        earlier = stage_sum[pool];
         `GATE_TAKE(sqe_valid, sqe === {sqe_word(qid, slot + 12'(entry)), qid, pool}, sqe_ready,
                    "staged SQE differs")
+        check(stage_sum[pool] == earlier, "staging slot returned before its SQE was taken");
+        step;
+        check(stage_sum[pool] == earlier + 1 && stage_last[pool] == 1,
+              "staging slot not returned in the next cycle");
       end
+      check(ctx_sum[pool] == contexts, "context returned when its SQE was taken");
+    end
+  endtask
+
+  // RESERVATION RETURNS
+  task automatic mark_returns(input [1:0] pool);
+    begin
+      ctx_mark   = ctx_returns[pool];
+      stage_mark = stage_returns[pool];
+      size_mark  = size_returns;
+      dec_mark   = dec_returns;
+    end
+  endtask
+
+  // The unused part of a grant returns its contexts, staging slots and CQ
+  // slots at the sizing, each in one cycle. The sizing comes before the AR
+  // issue, so the sums show no later than the AR's first cycle. The drop
+  // port does not carry it. The admin SQ holds no CQ slots, so whether its
+  // unused part shows on size_ret_o is free.
+  task automatic expect_unused(input [7:0] qid, input [1:0] pool, input integer unused, input read);
+    begin
+      check(ctx_returns[pool] == ctx_mark + 1 && ctx_last[pool] == unused,
+            "unused contexts not returned in one cycle");
+      check(stage_returns[pool] == stage_mark + 1 && stage_last[pool] == unused,
+            "unused staging slots not returned in one cycle");
+      if (qid != 8'd0)
+        check(size_returns == size_mark + 1 && size_last === {qid, 4'(unused)},
+              "unused CQ slots not returned in one cycle");
+      if (read)
+        check(ctx_cycle[pool] <= ar_cycle && stage_cycle[pool] <= ar_cycle,
+              "unused part returned after the AR");
+      check(dec_returns == dec_mark, "unused part returned on the drop port");
     end
   endtask
 
@@ -269,9 +350,23 @@ module tb_gate_sq_fetch;
       dec_sum[i]   = 0;
     end
     for (i = 0; i < 3; i = i + 1) begin
-      ctx_sum[i]   = 0;
-      stage_sum[i] = 0;
+      ctx_sum[i]       = 0;
+      stage_sum[i]     = 0;
+      ctx_returns[i]   = 0;
+      stage_returns[i] = 0;
+      ctx_last[i]      = 0;
+      stage_last[i]    = 0;
+      ctx_cycle[i]     = 0;
+      stage_cycle[i]   = 0;
     end
+    size_returns    = 0;
+    size_last       = 12'd0;
+    dec_returns     = 0;
+    dec_cycle       = 0;
+    ar_cycle        = 0;
+    last_beat_cycle = 0;
+    ar_valid_q      = 1'b0;
+    mark_returns(PoolNormal);
     halts       = 0;
     grants      = 0;
     last_halt   = 20'd0;
@@ -302,6 +397,7 @@ module tb_gate_sq_fetch;
     check(grants == 1, "grant across reset not taken once");
     `GATE_TAKE(ar_valid, ar === {HostIdSqe, 64'h1_2345_6000, 8'd11, 3'd5, 2'b01, 7'd0}, ar_ready,
                "SQE read of SQ 3 differs")
+    expect_unused(8'd3, PoolNormal, 2, 1'b1);
     check(ctx_sum[PoolNormal] == 2 && stage_sum[PoolNormal] == 2, "unused reservation differs");
     check(size_sum[3] == 2, "unused CQ slots differ");
     send_beats(8'd3, 12'd0, 4'd6, -1);
@@ -310,9 +406,13 @@ module tb_gate_sq_fetch;
 
     // CUT AT THE PAGE END, WITH SLVERR
     // Slots 62 and 63 of a 128-entry SQ end its first 4 KiB page. The error
-    // halts the SQ at the read's first slot and drops both SQEs.
+    // halts the SQ at the read's first slot and drops both SQEs. Their
+    // contexts and staging slots return in one cycle after the last beat, and
+    // their CQ slots on the drop port alone.
+    mark_returns(PoolUrgent);
     grant_read(8'd9, PoolUrgent, 4'd4, sq_info(8'd9, 64'h40_0000_0000, 12'd127, 12'd70, 12'd62),
                12'd62, 4'd2);
+    expect_unused(8'd9, PoolUrgent, 2, 1'b1);
     check(ctx_sum[PoolUrgent] == 2 && size_sum[9] == 2, "unused reservation differs");
     send_beats(8'd9, 12'd62, 4'd2, 1);
     `GATE_TAKE(evt_valid, evt === {EvtSqeFetchError, 8'd9, 4'd0, 12'd62}, evt_ready,
@@ -320,13 +420,24 @@ module tb_gate_sq_fetch;
     check(halts == 1 && last_halt === {8'd9, 12'd62}, "halt differs");
     `GATE_QUIET(sqe_valid === 1'b0, 8, "SQE of a failed read staged")
     check(ctx_sum[PoolUrgent] == 4 && dec_sum[9] == 2, "dropped SQEs not returned");
+    check(
+        ctx_returns[PoolUrgent] == ctx_mark + 2 && ctx_last[PoolUrgent] == 2 &&
+          stage_returns[PoolUrgent] == stage_mark + 2 && stage_last[PoolUrgent] == 2,
+        "dropped read not returned in one cycle");
+    check(ctx_cycle[PoolUrgent] > last_beat_cycle && stage_cycle[PoolUrgent] > last_beat_cycle,
+          "dropped read returned before its last beat");
+    check(dec_returns == dec_mark + 1 && dec_cycle > last_beat_cycle,
+          "dropped CQ slots not returned after last beat");
+    check(size_returns == size_mark + 1 && size_sum[9] == 2, "dropped CQ slots on size_ret_o");
     expect_sums(8'd9, 2, 0, 2);
 
     // CUT AT THE QUEUE END
     // Four SQEs are posted across the wrap of the admin SQ. The read stops
     // at slot 15.
+    mark_returns(PoolAdmin);
     grant_read(8'd0, PoolAdmin, 4'd8, sq_info(8'd0, 64'h8_2000, 12'd15, 12'd2, 12'd14), 12'd14,
                4'd2);
+    expect_unused(8'd0, PoolAdmin, 6, 1'b1);
     check(ctx_sum[PoolAdmin] == 6 && stage_sum[PoolAdmin] == 6, "unused reservation differs");
     send_beats(8'd0, 12'd14, 4'd2, -1);
     expect_sqes(8'd0, PoolAdmin, 12'd14, 4'd2);
@@ -334,10 +445,12 @@ module tb_gate_sq_fetch;
 
     // NOTHING POSTED
     // The whole grant returns and no read is issued.
+    mark_returns(PoolNormal);
     next_info = sq_info(8'd5, 64'h9_0000_0000, 12'd63, 12'd4, 12'd4);
     grant     = {8'd5, PoolNormal, 4'd3};
     `GATE_OFFER(grant_valid, grant_ready, "grant of an empty SQ not taken")
     `GATE_QUIET(ar_valid === 1'b0, 12, "read of an empty SQ")
+    expect_unused(8'd5, PoolNormal, 3, 1'b0);
     check(ctx_sum[PoolNormal] == 5 && size_sum[5] == 3, "cancelled grant not returned");
     expect_sums(8'd5, 0, 0, 0);
 
