@@ -101,6 +101,10 @@ Weaknesses found by reasoning or review
   is stated for this wait.
 - A firmware transfer past the length given to its descriptor fetch has no
   specified outcome, so no test sends one.
+- The architecture lists the fetcher's stages in order without a cycle for
+  each. Its gate-level testbench therefore checks the unused part of a grant
+  only against the AR's first cycle and a dropped read's returns only after
+  its last beat (see Gate-level simulation in ``doc/synthesis.rst``).
 - The queue state's pointer tables have no reset. The valid bit of each queue
   keeps them out of every decision until the create writes them, but no
   gate-level testbench of ``hnv_queue_state`` has run with its flops started
@@ -136,5 +140,6 @@ belongs to RTL that was taken back and is not in the block.
    Transfer service order per tag                    wait bound only once offered
    Pool wait of list commands                        no bound stated
    Firmware transfer past its fetch length           outcome not specified
+   Fetcher return cycles in the gate testbench       stage order stated, cycles not
    Queue pointers without reset                      no gate-level run of the queue state
    ================================================  ===================================================

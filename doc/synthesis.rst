@@ -154,9 +154,12 @@ only.
   handshake is high in reset or at the first edge after the release, and
   offer a request across the release to check it.
 - The ``hnv_sq_fetch``, ``hnv_ctx_table`` and ``hnv_dma_c2h`` testbenches
-  fail when a valid output of the unit is high in reset. They offer a grant,
-  a tag request and a segment across the release, which the unit may take at
-  the first edge after it, and fail unless it is taken exactly once.
+  fail when a valid or ready output of the unit is high in reset, except
+  ``grant_ready_o`` and ``tag_valid_o``, which the architecture lets stay
+  high (see Reset in the architecture). They offer a grant, a tag request
+  and a segment across the release, which the unit may take at the first
+  edge after it, and fail unless it is taken exactly once. The tag taken
+  there must be tag 0.
 - Each test then runs a directed sequence whose expected values come from
   the interface specification and the unit descriptions of the architecture,
   and passes only on ``TEST PASSED`` with no ``ERROR`` line.
@@ -200,18 +203,29 @@ PRP2 is the page asked for) from the unit's source.
                          firmware transfer, and a disable with ``abort_all``
    ``hnv_sq_fetch``      A grant across the release, SQE reads cut by the posted SQEs, by a
                          4 KiB page end and by the queue end, SLVERR on a read (halt,
-                         EvtSqeFetchError, SQEs dropped and their reservations returned), a
-                         grant with nothing posted, and the sums of every return
-   ``hnv_ctx_table``     A tag across the release, a hardware Read with its prefetch command
-                         and field read, transfer starts refused before the descriptors,
-                         before the command request, out of order and past the data
-                         length, a command response held while a transfer is open, an
-                         error completion, a routed completion with DW0 and a second one
-                         ignored, context frees and SQ idle flags
-   ``hnv_dma_c2h``       A segment across the release cut at a 512-byte host block, a Bit
-                         Bucket, a segment cut at a 4 KiB buffer boundary, lane shift and
-                         strobes of each write, write IDs 0 to 3 with B in reverse order,
-                         a buffer SLVERR on a firmware transfer, and a host SLVERR
+                         EvtSqeFetchError, SQEs dropped), a grant with nothing posted, the
+                         unused part of each grant in one cycle by the AR's first cycle,
+                         each staging slot in the cycle after its SQE is taken, a dropped
+                         read's returns in one cycle after its last beat with its CQ slots
+                         on ``sq_count_dec_o`` alone, and the sums of every return
+   ``hnv_ctx_table``     Tag 0 in the first cycle after the release, a hardware Read with
+                         its prefetch command and field read, transfer starts refused
+                         before the descriptors, before the command request, out of order
+                         and past the data length, a command response held while a
+                         transfer is open, one data phase end, an error completion and a
+                         routed completion with DW0 (a second one ignored) without a data
+                         phase end, field reads on all three clients with SQID, CID, pool
+                         and routed flag as 0, tags 1 and 2 in order after tag 0 was
+                         freed, context frees only after a CQE's B, SQ idle flags, and tag
+                         0 again in the cycle after a reinit
+   ``hnv_dma_c2h``       A segment across the release cut at a 512-byte host block and
+                         staged whole before its two writes are taken, a Bit Bucket, a
+                         segment cut at a 4 KiB buffer boundary with one write's W taken
+                         before its AW and the next write's AW before its W, lane shift
+                         and strobes of each write, write IDs 0 to 3 with B in reverse
+                         order, a buffer SLVERR on a firmware transfer, and a host SLVERR.
+                         Every write's AW is offered at least three cycles ahead of its
+                         first W beat, and W follows AW order
    ====================  ====================================================================
 
 Each testbench was shown to fail on scratch copies with one expected value
@@ -221,30 +235,32 @@ of ``hnv_dispatch``, the address of the first SQE read of ``hnv_sq_fetch``,
 the CID of the first completion of ``hnv_ctx_table``, the buffer address of
 the second write of ``hnv_dma_c2h``), and the first-cycle check fails when
 given the walker's ``xfer_valid_i``, which the testbench holds high across
-the release.
+the release. Each check of the fetcher, context table and device-to-host DMA
+testbenches that follows Reset, Pipelines, SQ arbiter and Flow control and
+reservations in the architecture was also shown to fail on the netlist, on
+its own scratch copy with one expected value changed (16 for the context
+table, 12 for the fetcher and 5 for the DMA, among them each of the four
+fields that read as 0, the strict order of the unused returns before the AR,
+and a three-cycle AW lead raised to four).
 
-The fetcher, context table and device-to-host DMA testbenches were written
-before the architecture stated some of the behaviour they meet. They treat
-it as follows.
+Where the architecture gives an order but no cycle, these three testbenches
+check the order alone.
 
-- The ``hnv_ctx_table`` testbench leaves SQID, CID, pool and the routed flag
-  out of its field read compare. These read as 0 (see Pipelines in the
-  architecture).
-- It keeps ``data_done_ready_i`` high for error and routed commands and
-  checks nothing there. Neither an error command nor a routed command
-  without a descriptor fetch raises ``data_done_valid_o``.
-- The ``hnv_sq_fetch`` testbench checks the unused part of a grant once the
-  read is sized, the SQEs of a dropped read on ``ctx_ret_o`` and
-  ``sq_count_dec_o``, and at the end that every staging slot granted has
-  returned. ``sq_count_dec_o`` is also the port on which a dropped read's CQ
-  slots return (see SQ arbiter in the architecture).
-- ``grant_ready_o`` of ``hnv_sq_fetch`` and ``tag_valid_o`` of
-  ``hnv_ctx_table`` are high in reset, which the architecture allows inside
-  the block, so these two are not checked in reset.
-- The ``hnv_dma_c2h`` testbench takes AW and W in parallel, which the free
-  order at that port allows. One buffer burst per host write and the lowest
-  free write ID follow from Data buffer port in the interface specification
-  and from ``hnv_slot_pool``.
+- The architecture places the fetcher's sizing after the lookup answer and
+  before the AR issue without a cycle for each stage. The ``hnv_sq_fetch``
+  testbench therefore checks that the unused part of a grant shows on
+  ``ctx_ret_o``, ``stage_ret_o`` and ``size_ret_o`` no later than the AR's
+  first cycle. It arrives in that cycle, five cycles after the lookup. For a
+  grant with nothing posted it checks one return in each within 12 cycles
+  and no AR.
+- A dropped read's returns must come after its last R beat, in one cycle,
+  and before the testbench has taken the fetch error event and waited 8
+  more cycles.
+- After tag 0, the ``hnv_ctx_table`` testbench waits up to 16 cycles for
+  each tag, because the rate of the allocator is not stated.
+- One buffer burst per host write and the lowest free write ID in the
+  ``hnv_dma_c2h`` testbench follow from Data buffer port in the interface
+  specification and from ``hnv_slot_pool``.
 
 Macro models
 ~~~~~~~~~~~~
@@ -477,10 +493,11 @@ Gate-level runs
 ``make gate`` on the synthesized netlists of ``make synth SYN_TOP=<unit>
 SYN_F=rtl/hnv.f`` and on the routed ``6_final.v`` of the unit layouts above.
 The synthesized netlists are of ``2c8793c``, of ``859b586`` for the
-coalescer, of ``f6e5b87`` for the fetcher, and of ``a85605a`` for the context
-table and the device-to-host DMA. The RTL runs are on ``2c8793c`` or
-``8e6a69b``, whose sources of these units are the same, and on the netlist's
-commit for the last three.
+coalescer, and of ``e879bcc`` for the fetcher, the context table and the
+device-to-host DMA. The RTL runs are on ``2c8793c`` or ``8e6a69b``, whose
+sources of these units are the same, and on ``e879bcc`` for the last three.
+Their sources in ``e879bcc`` are those of ``f6e5b87`` (fetcher) and
+``a85605a``.
 
 .. table::
 
@@ -499,9 +516,9 @@ commit for the last three.
    ``hnv_recovery``      routed                                  ``703f70f``  99     no
    ``hnv_seg_walk``      routed (eight ``fakeram7_256x32``)      ``2c8793c``  137    shared stage
    ``hnv_dispatch``      routed                                  ``2c8793c``  107    no
-   ``hnv_sq_fetch``      synthesized (22,589 cells, one macro)   ``f6e5b87``  113    no
-   ``hnv_ctx_table``     synthesized (31,654 cells, 36 macros)   ``a85605a``  101    no
-   ``hnv_dma_c2h``       synthesized (42,169 cells, 4 macros)    ``a85605a``  114    no
+   ``hnv_sq_fetch``      synthesized (22,589 cells, one macro)   ``e879bcc``  119    no
+   ``hnv_ctx_table``     synthesized (31,654 cells, 36 macros)   ``e879bcc``  122    no
+   ``hnv_dma_c2h``       synthesized (42,169 cells, 4 macros)    ``e879bcc``  111    no
    ====================  ======================================  ===========  =====  ===========
 
 Every run passed and ended on the same cycle as the RTL. On the fetcher's
@@ -513,7 +530,7 @@ pop condition masked only after the term reconverged. The fetcher now zeroes
 the head while the FIFO is empty. It also qualifies the pool of the staging
 output with its valid and resets its three sizing caps, because both reach
 the same sums. The Icarus runs took 3 s (``hnv_sq_fetch``), 4 s
-(``hnv_ctx_table``) and 3 s (``hnv_dma_c2h``), and each ``make synth`` 1 to
+(``hnv_ctx_table``) and 4 s (``hnv_dma_c2h``), and each ``make synth`` 1 to
 2 minutes. ``hnv_regs`` has every register reset, so every output is known
 after reset. The macro model check passed with 1,036 fakeregfile reads of
 written rows, 1,020 of blank rows and 31 of the row written at the same
