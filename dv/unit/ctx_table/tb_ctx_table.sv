@@ -913,6 +913,54 @@ module tb_ctx_table;
     run_phase(4000, NumTags);
   endtask
 
+  // FETCH ANSWER AFTER A FIRMWARE COMPLETION
+  // Firmware may write FwCplCtrl while the descriptor fetch it asked for is
+  // still reading the host, so the fetch answer can reach a routed context
+  // whose data phase has ended. The prefetch has filled pool chunks for the
+  // tag by then, and they are freed only by a data phase end, so a fetch that
+  // succeeds must raise it once whichever comes first. A command whose fetch
+  // is answered before the completion is run first as the usual order.
+  task automatic late_fetch_run();
+    int unsigned first_tag;
+    int unsigned late_tag;
+    int unsigned done_before;
+    bit taken;
+    hnv_ctx_ev_t e;
+
+    directed = 1;
+    live_max = NumTags;
+    step();
+
+    take_tag(first_tag);
+    offer_new(first_tag, RouteFw, 4, taken);
+    if (!taken) fail("routed command not taken");
+    done_before = count_done;
+    e = '0;
+    e.tag = TagW'(first_tag);
+    e.op = CtxEvDescReady;
+    send_event(CtxSrcDesc, e);
+    e.op = CtxEvFwCpl;
+    send_event(CtxSrcFirmware, e);
+    repeat (HoldCycles) step();
+    if (count_done != done_before + 1) fail("fetch answered first: no data phase end");
+
+    take_tag(late_tag);
+    offer_new(late_tag, RouteFw, 4, taken);
+    if (!taken) fail("routed command not taken");
+    done_before = count_done;
+    e = '0;
+    e.tag = TagW'(late_tag);
+    e.op = CtxEvFwCpl;
+    send_event(CtxSrcFirmware, e);
+    e.op = CtxEvDescReady;
+    send_event(CtxSrcDesc, e);
+    exp_done.push_back(late_tag);
+    repeat (HoldCycles) step();
+    if (count_done != done_before + 1) fail("fetch answered after the completion: no data phase end");
+
+    directed = 0;
+  endtask
+
   initial begin
     int unsigned seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -959,6 +1007,7 @@ module tb_ctx_table;
     case (test_name)
       "random": random_run();
       "routed_bypass": routed_bypass_run();
+      "late_fetch": late_fetch_run();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
