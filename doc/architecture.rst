@@ -705,10 +705,11 @@ queues are deleted.
 The rule for ready and valid outputs in reset holds at the ports of
 ``hnv_top``. The units inside share ``rst_ni``, so a unit output that is high
 in reset meets a unit that is held in reset too, and the handshake has no
-effect. ``grant_ready_o`` of ``hnv_sq_fetch`` and ``tag_valid_o`` of
-``hnv_ctx_table`` are high in reset. The tag allocator offers tag 0 from the
-first cycle after reset or reinit, with no wait. It hands out tags 0 to 1,023
-in order and then the returned tags in the order they were freed.
+effect. ``grant_ready_o`` of ``hnv_sq_fetch``, ``sqe_ready_o`` of
+``hnv_cmd_parser`` and ``tag_valid_o`` of ``hnv_ctx_table`` are high in reset.
+The tag allocator offers tag 0 from the first cycle after reset or reinit,
+with no wait. It hands out tags 0 to 1,023 in order and then the returned tags
+in the order they were freed.
 
 The AXI interconnects on our ports must be reset with us, because a response
 to a request from before the reset must not arrive after it. The back end and
