@@ -223,7 +223,10 @@
     foreach (plan.early[i]) fw_xfer(plan, plan.early[i]);
 
     fetched = 1;
-    if (plan.fetch_len != 0) begin
+    if (plan.fetch_len != 0 && plan.cpl_early) begin
+      fw_fetch(plan.tag, plan.fetch_len, plan.to_device);
+      fetched = 0;
+    end else if (plan.fetch_len != 0) begin
       from = fw_events.size();
       fw_fetch(plan.tag, plan.fetch_len, plan.to_device);
       fw_wait_event(EvtFetchDone, EvtFetchError, plan.tag, from, index);

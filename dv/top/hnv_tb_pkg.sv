@@ -861,6 +861,7 @@ package hnv_tb_pkg;
     tb_fw_xfer       early[$];     // sent before the fetch
     tb_fw_xfer       xfers[$];     // sent after it
     bit              second_cpl;   // complete twice
+    bit              cpl_early;    // complete without waiting for the fetch answer
     bit              done;
     hnv_sqe_t        seen_sqe;
     int unsigned     seen_sqid;
@@ -873,6 +874,7 @@ package hnv_tb_pkg;
       to_device = 0;
       fetch_sc = -1;
       second_cpl = 0;
+      cpl_early = 0;
       done = 0;
     endfunction
   endclass

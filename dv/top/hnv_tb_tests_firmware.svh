@@ -354,6 +354,40 @@
     rw_one(1, OpcRead, Ns4k, 40, 3, layout_default());
   endtask
 
+  // FIRMWARE COMPLETION AHEAD OF THE FETCH ANSWER
+  // Firmware completes each routed Read right after asking for its
+  // descriptor fetch. The list read is answered before the CQE is written,
+  // and the fetch answer reaches the context after the completion. More such
+  // commands run than the pool has chunks, one at a time, each with a list
+  // of one chunk, and a hardware Read with a PRP list must then still
+  // complete.
+
+  task automatic test_fw_cpl_before_fetch();
+    localparam int unsigned Rounds = 34;
+    tb_cmd cmd;
+    tb_fw_plan plan;
+    int unsigned done_before;
+    bring_up();
+    host_create_pair(1, 64, 1);
+
+    done_before = fw_event_count(EvtFetchDone);
+    for (int unsigned i = 0; i < Rounds; i++) begin
+      cmd = build_routed_data(1, VendorRead, 16384, 1, layout_default());
+      plan = fw_plan_status(cmd, status_of(SctGeneric, ScInternalError), 32'h5a5a_0100 + i);
+      plan.fetch_len = 16384;
+      plan.cpl_early = 1;
+      fw_submit(cmd, plan, plan.status);
+      fw_check_done(cmd, plan);
+      repeat (200) @(posedge vif.clk);
+    end
+    $display("  %0d of %0d fetches answered EvtFetchDone", fw_event_count(EvtFetchDone) - done_before,
+             Rounds);
+
+    cmd = build_rw(1, OpcRead, Ns4k, 40, 3, layout_default());
+    host_submit(cmd);
+    host_wait(cmd, 20000);
+  endtask
+
   // ROUTING
 
   task automatic test_fw_routing();
@@ -1246,6 +1280,7 @@
       "fw_ns_route": test_fw_ns_route();
       "fw_events": test_fw_events();
       "fw_backend_tag": test_fw_backend_tag();
+      "fw_cpl_before_fetch": test_fw_cpl_before_fetch();
       "coalesce": test_coalesce();
       "shared_vectors": test_shared_vectors();
       "wrr_weights": test_wrr_weights();
