@@ -380,8 +380,8 @@
       fw_check_done(cmd, plan);
       repeat (200) @(posedge vif.clk);
     end
-    $display("  %0d of %0d fetches answered EvtFetchDone", fw_event_count(EvtFetchDone) - done_before,
-             Rounds);
+    $display("  %0d of %0d fetches answered EvtFetchDone",
+             fw_event_count(EvtFetchDone) - done_before, Rounds);
 
     cmd = build_rw(1, OpcRead, Ns4k, 40, 3, layout_default());
     host_submit(cmd);

@@ -956,7 +956,7 @@ module tb_ctx_table;
     send_event(CtxSrcDesc, e);
     exp_done.push_back(late_tag);
     repeat (HoldCycles) step();
-    if (count_done != done_before + 1) fail("fetch answered after the completion: no data phase end");
+    if (count_done != done_before + 1) fail("fetch answered after the completion: no data end");
 
     directed = 0;
   endtask
