@@ -87,17 +87,17 @@ At full size, ``hnv_queue_state`` (88,722 cells) and ``hnv_cpl_engine``
 (85,057) are above the 60,000 cells that one layout holds. We lay them out
 with ``num_queues`` of 33 (the admin pair and 32 I/O pairs) and every other
 field of ``hnv_cfg_t`` at its default. Their size follows the queue count,
-because their per-queue pointers, flags and list heads are flops. At 33
-queues both are below 45,000 cells, so each layout can run beside another in
-the memory of these machines (60,000 cells take about 18 GB). Neither unit reads ``num_vectors``, and ``num_ctx`` stays at 1,024, so
-the entry and link RAMs of the completion engine keep their 24
-``fakeregfile_128x64``. The flow cannot take a struct literal in
-``SYN_PARAMS``, so ``syn/hnv_reduced.f`` adds a wrapper for each unit
-(``hnv_queue_state_reduced`` and ``hnv_cpl_engine_reduced``). The wrapper
-sets ``num_queues`` from its ``NumQueues`` parameter and passes every port
-straight through. The ports keep their full-size widths, because the package
-sizes them from the default configuration. A layout is run with, for
-example::
+because their per-queue pointers, flags and list heads are flops. At 33 queues
+both are below 45,000 cells, so each layout can run beside another in the
+memory of these machines (60,000 cells take about 18 GB). Neither unit reads
+``num_vectors``, and ``num_ctx`` stays at 1,024, so the entry and link RAMs of
+the completion engine keep their 24 ``fakeregfile_128x64``. The flow cannot
+take a struct literal in ``SYN_PARAMS``, so ``syn/hnv_reduced.f`` adds a
+wrapper for each unit (``hnv_queue_state_reduced`` and
+``hnv_cpl_engine_reduced``). The wrapper sets ``num_queues`` from its
+``NumQueues`` parameter and passes every port straight through. The ports keep
+their full-size widths, because the package sizes them from the default
+configuration. A layout is run with, for example::
 
    make pnr SYN_TOP=hnv_queue_state_reduced SYN_F=syn/hnv_reduced.f NUM_CORES=2
 
@@ -105,7 +105,10 @@ The reduced units keep every table, stage and FIFO with fewer entries. They
 differ from the netlist that is taped out in two ways:
 
 - The queue index is 6 bits instead of 8, so each per-queue select and read
-  multiplexer has a quarter of its full-size inputs. The worst WC setup path
+  multiplexer of the unit's own tables has a quarter of its full-size inputs.
+  A read of a per-queue input port keeps its 129 inputs, for example the
+  completion engine's read of ``sq_cqid_i`` by SQID, and per-queue output
+  bits of queues 33 to 128 are driven as 0. The worst WC setup path
   of the completion engine (the ``u_pick`` index to ``s1_tag_q``) has
   363.2 ps of slack at 33 queues and 113.8 ps at full size.
 - The SQ and CQ configuration RAMs of the queue state (33 by 64 and 33 by 61
