@@ -231,6 +231,7 @@ module hnv_ctx_update
   entry_t      updated;
   logic        xfer_ok;
   logic        finish;
+  logic        late_release;
   hnv_status_t xfer_error;
 
   always_comb begin
@@ -255,7 +256,8 @@ module hnv_ctx_update
 
     updated = current;
     xfer_ok = 1'b0;
-    finish  = 1'b0;
+    finish = 1'b0;
+    late_release = 1'b0;
 
     unique case (s2_ev.op)
       CtxEvInit: begin
@@ -275,15 +277,33 @@ module hnv_ctx_update
         endcase
       end
 
+      // A routed command leaves CtxFwFetch on the fetch answer, so a firmware
+      // completion that came first is held until then and the tag is not
+      // reused under the fetch. An answer that finds the data phase already
+      // ended still frees the pool chunks it filled.
+      CtxEvFetchStart: begin
+        if (current.state.phase == CtxFirmware) begin
+          updated.state.phase = CtxFwFetch;
+        end
+      end
+
       CtxEvDescReady: begin
         updated.state.desc_ready = 1'b1;
         if (current.state.phase == CtxParsed) begin
           updated.state.phase = CtxReady;
         end
+        if (current.state.phase == CtxFwFetch) begin
+          updated.state.phase = CtxFirmware;
+        end
+        late_release = current.state.phase == CtxDataDone && !current.state.desc_ready;
       end
 
-      // Routed commands keep their phase because firmware gets the error from the prefetch.
+      // A routed command goes back to CtxFirmware, because firmware gets the
+      // error from the prefetch and completes the command itself.
       CtxEvDescError: begin
+        if (current.state.phase == CtxFwFetch) begin
+          updated.state.phase = CtxFirmware;
+        end
         if (current.state.phase == CtxParsed) begin
           updated.state.phase = CtxDataDone;
           if (!is_error(current.state.status.sct, current.state.status.sc)) begin
@@ -343,7 +363,8 @@ module hnv_ctx_update
       end
 
       CtxEvFwCpl: begin
-        if (current.state.phase == CtxFirmware && !current.state.cmd_rsp_seen) begin
+        if ((current.state.phase == CtxFirmware || current.state.phase == CtxFwFetch)
+            && !current.state.cmd_rsp_seen) begin
           updated.state.cmd_rsp_seen = 1'b1;
           updated.state.dw0 = s2_ev.dw0;
           if (is_error(
@@ -402,7 +423,7 @@ module hnv_ctx_update
       s3_entry <= updated;
       s3_src <= s2_ev.src;
       s3_finish <= finish;
-      s3_release <= finish && updated.state.desc_ready;
+      s3_release <= (finish && updated.state.desc_ready) || late_release;
       s3_answer <= s2_ev.op == CtxEvXferStart;
       s3_ok <= xfer_ok;
       s3_desc_ready <= current.state.desc_ready;
@@ -480,7 +501,9 @@ module hnv_ctx_update
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(arb_gnt));
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(init_valid_i && |ev_ready_o));
 
-  // a context completes once
+  // a context completes once, and never under a firmware fetch
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_valid && updated.state.phase == CtxFwFetch |-> !finish);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s2_valid && s2_ev.op != CtxEvInit && current.state.phase == CtxDataDone |-> !finish);
 

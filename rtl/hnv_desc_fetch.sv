@@ -116,13 +116,16 @@ module hnv_desc_fetch
   logic    [  ListCountW-1:0] list_count;
   logic    [      FrontW-1:0] pend_count;
   intake_t                    pend_head;
+  logic                       start_sent_q;  // context told of the waiting firmware fetch
+  logic                       fw_go;
 
   // The list queue has a place for every context, so only the direct queue
   // can hold the intake back.
   assign intake_room = (front_count_q != FrontW'(FrontDepth)) &&
       (32'(front_count_q) + 32'(direct_count) < DirectDepth);
-  assign intake_load = intake_free & intake_room & (hw_cmd_valid_i | fw_fetch_valid_i);
-  assign pick_fw = fw_fetch_valid_i & (!hw_cmd_valid_i | fw_turn_q);
+  assign fw_go = fw_fetch_valid_i & start_sent_q;
+  assign intake_load = intake_free & intake_room & (hw_cmd_valid_i | fw_go);
+  assign pick_fw = fw_go & (!hw_cmd_valid_i | fw_turn_q);
   assign hw_cmd_ready_o = intake_load & !pick_fw;
   assign fw_fetch_ready_o = intake_load & pick_fw;
 
@@ -494,6 +497,11 @@ module hnv_desc_fetch
   // command only after it, so the context already shows the descriptors
   // ready when the first transfer is checked.
 
+  logic    start_req;
+  logic    start_sel;
+  logic    result_req;
+  logic    result_held_q;  // result event shown and not yet taken
+  logic    result_ready;
   logic    out_valid_q;
   result_t out_q;
   logic    out_ev_q;
@@ -504,7 +512,7 @@ module hnv_desc_fetch
   result_t out_in;
 
   assign out_ok = out_q.status.sc == ScSuccess;
-  assign out_last = out_valid_q & (out_ev_q ? (ev_ready_i & !out_next_q) :
+  assign out_last = out_valid_q & (out_ev_q ? (result_ready & !out_next_q) :
       (out_q.fw ? evt_ready_i : ready_ready_i));
   assign out_load = (!out_valid_q | out_last) & (list_done_valid | direct_valid);
   assign list_done_ready = out_load;
@@ -532,7 +540,7 @@ module hnv_desc_fetch
       out_ev_q    <= 1'b0;
       out_next_q  <= 1'b0;
     end else begin
-      if (out_valid_q && out_ev_q && ev_ready_i) begin
+      if (out_valid_q && out_ev_q && result_ready) begin
         out_ev_q <= 1'b0;
       end
       if (out_last) begin
@@ -541,24 +549,56 @@ module hnv_desc_fetch
       if (out_load) begin
         out_valid_q <= 1'b1;
         out_q       <= out_in;
-        // firmware errors go to firmware only, every other result to the context
-        out_ev_q    <= !(out_in.fw && out_in.status.sc != ScSuccess);
+        out_ev_q    <= 1'b1;
         out_next_q  <= out_in.fw || out_in.status.sc == ScSuccess;
       end
     end
   end
 
-  always_comb begin
-    ev_o        = '0;
-    ev_o.tag    = out_q.tag;
-    ev_o.op     = out_ok ? CtxEvDescReady : CtxEvDescError;
-    ev_o.status = out_ok ? '0 : out_q.status;
-    evt_o       = '0;
-    evt_o.code  = out_ok ? EvtFetchDone : EvtFetchError;
-    evt_o.arg   = out_ok ? 24'(out_q.tag) : {out_q.status.sc, 16'(out_q.tag)};
+  // FETCH START
+  // A firmware fetch is announced to its context before the intake takes it,
+  // so a firmware completion written after FwFetchCtrl reaches the context
+  // after the announcement. The announcement waits while a result event is
+  // shown, and a result waits while the announcement is shown.
+
+  assign start_req = fw_fetch_valid_i & !start_sent_q;
+  assign result_req = out_valid_q & out_ev_q;
+  assign start_sel = start_req & !result_held_q;
+  assign result_ready = ev_ready_i & !start_sel;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_sent_q  <= 1'b0;
+      result_held_q <= 1'b0;
+    end else if (ctrl_i.reinit) begin
+      start_sent_q  <= 1'b0;
+      result_held_q <= 1'b0;
+    end else begin
+      if (start_sel && ev_ready_i) begin
+        start_sent_q <= 1'b1;
+      end else if (fw_fetch_ready_o) begin
+        start_sent_q <= 1'b0;
+      end
+      result_held_q <= result_req & !start_sel & !ev_ready_i;
+    end
   end
 
-  assign ev_valid_o = out_valid_q & out_ev_q;
+  always_comb begin
+    ev_o = '0;
+    if (start_sel) begin
+      ev_o.tag = fw_fetch_i.tag;
+      ev_o.op  = CtxEvFetchStart;
+    end else begin
+      ev_o.tag    = out_q.tag;
+      ev_o.op     = out_ok ? CtxEvDescReady : CtxEvDescError;
+      ev_o.status = out_ok ? '0 : out_q.status;
+    end
+    evt_o      = '0;
+    evt_o.code = out_ok ? EvtFetchDone : EvtFetchError;
+    evt_o.arg  = out_ok ? 24'(out_q.tag) : {out_q.status.sc, 16'(out_q.tag)};
+  end
+
+  assign ev_valid_o = start_sel | result_req;
   assign ready_valid_o = out_valid_q & !out_ev_q & out_next_q & !out_q.fw;
   assign ready_tag_o = out_q.tag;
   assign evt_valid_o = out_valid_q & !out_ev_q & out_next_q & out_q.fw;
@@ -568,7 +608,7 @@ module hnv_desc_fetch
   assign unused_fields = ^{fld_rsp_i, sgl1.reserved, ctrl_i.enabled};
 
   assign idle_o = !intake_valid & (front_count_q == '0) & !direct_valid & (list_count == '0) &
-      list_idle & pool_idle & !out_valid_q;
+      list_idle & pool_idle & !out_valid_q & !start_sent_q;
 
   // ASSERTIONS
 

@@ -720,7 +720,8 @@ package hnv_pkg;
     CtxReady    = 3'd2,  // descriptors in the pool
     CtxBackend  = 3'd3,  // command request sent
     CtxDataDone = 3'd4,  // waiting for its CQE
-    CtxFirmware = 3'd5   // routed to firmware
+    CtxFirmware = 3'd5,  // routed to firmware
+    CtxFwFetch  = 3'd6   // routed, firmware descriptor fetch in flight
   } hnv_ctx_phase_e;
 
   typedef struct packed {
@@ -742,7 +743,8 @@ package hnv_pkg;
     CtxEvXferDone,   // transfer status in arg
     CtxEvCmdRsp,     // back-end status in arg
     CtxEvFwCpl,      // firmware status and DW0 in arg
-    CtxEvAbort       // status in arg
+    CtxEvAbort,      // status in arg
+    CtxEvFetchStart  // firmware descriptor fetch taken
   } hnv_ctx_ev_e;
 
   typedef enum logic [1:0] {
