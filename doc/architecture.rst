@@ -243,11 +243,24 @@ pipeline keeps those four in the state RAM, so the fields RAM holds only 247
 of the 274 bits of ``hnv_ctx_fields_t``.
 
 The context table raises ``data_done_valid_o`` once for each context whose
-descriptor fetch succeeded, when its data phase ends, so that the prefetch
-frees the context's pool chunks. This covers hardware commands and routed
-commands for which firmware had the descriptors fetched. A command that the
-parser completes with an error, a command whose descriptor check fails and a
-routed command without a successful descriptor fetch never raise it.
+descriptor fetch succeeded, so that the prefetch frees the context's pool
+chunks. It is raised when the data phase ends, or with the fetch answer if
+that answer finds the data phase already ended. This covers hardware
+commands and routed commands for which firmware had the descriptors fetched.
+A command that the parser completes with an error, a command whose
+descriptor check fails and a routed command without a successful descriptor
+fetch never raise it.
+
+A firmware fetch is announced to its context (``CtxEvFetchStart``) before
+the prefetch intake takes the request, so the FwFetchCtrl write completes
+only after the context knows of the fetch. The routed context then stays in
+``CtxFwFetch`` until the answer, success or error, returns it to
+``CtxFirmware``. Its data phase cannot end in ``CtxFwFetch``, so a firmware
+completion written before the answer waits for it. This keeps the tag from
+being freed, and reused, while its fetch is in flight or holds pool chunks.
+Failed firmware fetches therefore send ``CtxEvDescError`` to the context as
+well as EvtFetchError to firmware. The announcement and the results share
+the prefetch's event port, and whichever is shown first keeps it until taken.
 
 Queue state
 -----------

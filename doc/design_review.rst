@@ -327,6 +327,37 @@ rows 27 to 32 from the second.
        doorbell writes the flag in its own write stage.
      - ``top_latency_s1`` to ``_s5`` (118 cycles)
 
+Firmware fetch and completion order
+-----------------------------------
+
+A review of the firmware path after its RTL had landed found the case below.
+The fix changed the context phases and the prefetch's context events.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 28 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 33
+     - Routed Reads of 16 KiB with a PRP list, one at a time. Firmware writes
+       FwCplCtrl 7 cycles after FwFetchCtrl, before the fetch answers. The
+       answer reaches a context whose data phase has ended, no
+       ``data_done`` frees its pool chunk, and the tag stays marked as
+       holding it. After 32 such commands no list command starts, and a
+       routed command with PRP1 and PRP2 alone that reuses such a tag takes
+       page 2 from the stale list.
+     - hang and data corruption
+     - The prefetch announces a firmware fetch to the context before it takes
+       the request, and the context stays in ``CtxFwFetch`` until the answer.
+       A firmware completion in that phase waits, so the CQE and the tag
+       free follow the answer. An answer that finds the data phase ended
+       still raises ``data_done``.
+     - ``ctx_table_late_fetch``, ``top_fw_cpl_before_fetch``
+
 Model check
 -----------
 

@@ -771,9 +771,12 @@ Routed commands
 
 Descriptor fetch
    Before any transfer of a routed command, firmware writes FwFetchLength with
-   the command's data length and FwFetchCtrl with the tag and direction. The
-   answer is EvtFetchDone, or EvtFetchError with the status code, in which
-   case firmware completes the command with that status.
+   the command's data length and FwFetchCtrl with the tag and direction, once
+   per command. The answer is EvtFetchDone, or EvtFetchError with the status
+   code, in which case firmware completes the command with that status. A
+   fetch is in flight from its FwFetchCtrl write until the block has answered
+   it. A FwFetchCtrl written after the command's FwCplCtrl names no command,
+   and its outcome is not specified.
 
 Firmware transfer
    Firmware writes FwXferOffset, FwXferLength and FwXferBuffer and then
@@ -786,7 +789,11 @@ Firmware transfer
 
 Firmware completion
    Firmware writes FwCplDw0 and then FwCplCtrl with the tag and status. The
-   CQE is written once all firmware transfers of the tag have been answered. A
+   CQE is written once all firmware transfers of the tag have been answered
+   and no descriptor fetch of the tag is in flight. Firmware need not wait for
+   EvtFetchDone or EvtFetchError before FwCplCtrl. When it does not, the CQE
+   is held until the fetch has answered, and the order of the CQE and that
+   event is free. The tag is freed for a new command only after that CQE. A
    completion for a tag that is not a routed command, or a second one, is
    ignored.
 
@@ -1200,7 +1207,9 @@ so at most six results wait ahead of the last one. A result leaves the
 result register after its context event (up to 2 cycles of round-robin wait
 among three sources) and then either its field read at the dispatcher (up to
 2 cycles among three clients) or its firmware event (up to 5 cycles among six
-sources), so it stays there at most 9 cycles.
+sources), so it stays there at most 9 cycles. A FwFetchCtrl write is taken
+only after the prefetch has sent the fetch's own context event, so no such
+event competes with the results once the drain acknowledge is written.
 
    ==============================================================  ======
    Step                                                            Cycles

@@ -5,29 +5,6 @@ A test named here is still run by ``make test`` and ``make coverage``. A
 failing test is also listed in ``dv/known_issues.txt``, so that it does not
 fail CI while it stays open. A release has no data corruption or hang entry.
 
-Failing tests
--------------
-
-- ``ctx_table_late_fetch`` and ``top_fw_cpl_before_fetch`` (hang and data
-  corruption). Firmware may write FwCplCtrl while the descriptor fetch it
-  asked for is still reading the host, and the interface specification does
-  not forbid it. The data phase of the routed command then ends without
-  ``desc_ready``, and the later fetch answer sets ``desc_ready`` on a context
-  that never raises ``data_done_valid_o``. The prefetch frees a tag's pool
-  chunks only on ``data_done``, so the chunks of that list stay taken and the
-  tag stays marked as holding them. If the next command on the tag carries a
-  list, its map write replaces the stale one and the chunks are lost for good,
-  and once the 32 chunks are gone no list command starts. If it is a routed
-  command with PRP1 and PRP2 alone, its firmware transfers ask the pool for
-  the second page and get an entry of the old list. The unit test sends the
-  fetch answer after the firmware completion and expects one data phase end,
-  as Pipelines in the architecture states. The top-level test has firmware
-  write FwCplCtrl 7 cycles after FwFetchCtrl for 34 routed Reads of 16 KiB,
-  one at a time, with host reads answered in one cycle. The list read is
-  answered before each CQE is written, 32 of the fetches answer EvtFetchDone
-  after their CQE, and a hardware 16 KiB Read with a PRP list is then never
-  sent to the back end.
-
 Targets not yet met
 -------------------
 

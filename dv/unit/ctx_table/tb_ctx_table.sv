@@ -240,11 +240,16 @@ module tb_ctx_table;
     bit ok;
     hnv_status_t merge;
     case (e.op)
+      CtxEvFetchStart: if (model[t].phase == CtxFirmware) model[t].phase = CtxFwFetch;
       CtxEvDescReady: begin
+        // an answer after the data phase end frees the chunks at once
+        if (model[t].phase == CtxDataDone && !model[t].desc_ready) exp_done.push_back(t);
         model[t].desc_ready = 1;
         if (model[t].phase == CtxParsed) model[t].phase = CtxReady;
+        if (model[t].phase == CtxFwFetch) model[t].phase = CtxFirmware;
       end
       CtxEvDescError: begin
+        if (model[t].phase == CtxFwFetch) model[t].phase = CtxFirmware;
         if (model[t].phase == CtxParsed) begin
           if (!is_error(model[t].status)) model[t].status = e.status;
           model[t].phase = CtxDataDone;
@@ -283,7 +288,8 @@ module tb_ctx_table;
         if (e.xfer_status != XferOk && !is_error(model[t].status)) model[t].status = merge;
       end
       CtxEvCmdRsp, CtxEvFwCpl: begin
-        if (model[t].phase == (e.op == CtxEvCmdRsp ? CtxBackend : CtxFirmware)
+        if ((e.op == CtxEvCmdRsp ? model[t].phase == CtxBackend
+                                 : model[t].phase inside {CtxFirmware, CtxFwFetch})
             && !model[t].cmd_rsp_seen) begin
           model[t].cmd_rsp_seen = 1;
           if (e.op == CtxEvFwCpl) model[t].dw0 = e.dw0;
@@ -366,6 +372,8 @@ module tb_ctx_table;
     unique case (src)
       CtxSrcDesc: begin
         e.op = (roll < 85 || model[t].phase != CtxParsed) ? CtxEvDescReady : CtxEvDescError;
+        if (model[t].phase == CtxFirmware && roll < 20) e.op = CtxEvFetchStart;
+        if (model[t].phase == CtxFwFetch && roll >= 85) e.op = CtxEvDescError;
         if (roll >= 97) e.op = CtxEvAbort;
       end
       CtxSrcFirmware: begin
@@ -954,7 +962,6 @@ module tb_ctx_table;
     send_event(CtxSrcFirmware, e);
     e.op = CtxEvDescReady;
     send_event(CtxSrcDesc, e);
-    exp_done.push_back(late_tag);
     repeat (HoldCycles) step();
     if (count_done != done_before + 1) fail("fetch answered after the completion: no data end");
 

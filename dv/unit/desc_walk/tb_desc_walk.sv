@@ -353,6 +353,7 @@ module tb_desc_walk;
   int              cmd_len[int];
   logic [7:0]      cmd_sc[int];
   bit              cmd_ev_seen[int];
+  bit              cmd_start_seen[int];
   bit              cmd_hold[int];
   int              cmd_open[int];  // transfers not finished
   longint unsigned cmd_done_at[int];
@@ -374,6 +375,7 @@ module tb_desc_walk;
     cmd_len[tag]       = len;
     cmd_sc[tag]        = sc;
     cmd_ev_seen[tag]   = 0;
+    cmd_start_seen[tag] = 0;
     cmd_open[tag]      = 0;
     cmd_may_abort[tag] = ctrl.stop;
     if (!cmd_hold.exists(tag)) cmd_hold[tag] = 0;
@@ -720,7 +722,11 @@ module tb_desc_walk;
       fw_fetch_valid <= 1'b0;
     end else begin
       if (hw_cmd_valid && hw_cmd_ready) void'(hw_q.pop_front());
-      if (fw_fetch_valid && fw_fetch_ready) void'(fw_q.pop_front());
+      if (fw_fetch_valid && fw_fetch_ready) begin
+        if (!cmd_start_seen[int'(fw_fetch.tag)])
+          fail($sformatf("firmware fetch of tag %0d taken before its fetch start", fw_fetch.tag));
+        void'(fw_q.pop_front());
+      end
       if (!hw_cmd_valid || hw_cmd_ready) begin
         hw_cmd_valid <= 1'b0;
         if (hw_q.size() > 0 && !chance(stall_pct)) begin
@@ -804,15 +810,20 @@ module tb_desc_walk;
       if (ev_valid && ev_ready) begin
         int tag;
         tag = int'(ev.tag);
-        if (!tag_state.exists(tag) || tag_state[tag] != TagIssued || cmd_ev_seen[tag]) begin
+        if (ev.op == CtxEvFetchStart) begin
+          if (!tag_state.exists(tag) || tag_state[tag] != TagIssued || !cmd_fw[tag] ||
+              cmd_start_seen[tag]) begin
+            fail($sformatf("unexpected fetch start for tag %0d", tag));
+          end
+          cmd_start_seen[tag] = 1;
+        end else if (!tag_state.exists(tag) || tag_state[tag] != TagIssued || cmd_ev_seen[tag] ||
+                     (cmd_fw[tag] && !cmd_start_seen[tag])) begin
           fail($sformatf("unexpected context event for tag %0d", tag));
-        end else if (cmd_fw[tag] && cmd_sc[tag] != ScSuccess && !cmd_may_abort[tag]) begin
-          fail($sformatf("context event for failed firmware fetch, tag %0d", tag));
-        end else if (cmd_fw[tag] && ev.op != CtxEvDescReady) begin
-          fail($sformatf("error context event for a firmware fetch, tag %0d", tag));
         end else if (cmd_may_abort[tag] && ev.op == CtxEvDescError &&
                      ev.status.sc == ScDataTransferError) begin
-          command_failed(tag);
+          // a firmware fetch ends with its event
+          if (cmd_fw[tag]) cmd_ev_seen[tag] = 1;
+          else command_failed(tag);
         end else if (cmd_sc[tag] == ScSuccess) begin
           if (ev.op != CtxEvDescReady) fail($sformatf("tag %0d: expected DescReady", tag));
           cmd_ev_seen[tag] = 1;
@@ -823,7 +834,8 @@ module tb_desc_walk;
             fail($sformatf("tag %0d: expected error %h, got op %0d status %h dnr %0d", tag,
                            cmd_sc[tag], ev.op, ev.status.sc, ev.status.dnr));
           end
-          command_failed(tag);
+          if (cmd_fw[tag]) cmd_ev_seen[tag] = 1;
+          else command_failed(tag);
         end
       end
       if (ready_valid && ready_ready) begin
@@ -839,7 +851,8 @@ module tb_desc_walk;
       if (evt_valid && evt_ready) begin
         int tag;
         tag = int'(evt.arg[15:0]);
-        if (!tag_state.exists(tag) || tag_state[tag] != TagIssued || !cmd_fw[tag]) begin
+        if (!tag_state.exists(tag) || tag_state[tag] != TagIssued || !cmd_fw[tag] ||
+            !cmd_ev_seen[tag]) begin
           fail($sformatf("unexpected firmware event for tag %0d", tag));
         end else if (cmd_may_abort[tag] && evt.code == EvtFetchError &&
                      evt.arg[23:16] == ScDataTransferError) begin
