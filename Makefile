@@ -193,7 +193,8 @@ pnr:
 # another flow work area and stage, for example the routed 6_final of a
 # layout, and GATE_NETLIST names the netlist of a single unit. For hnv_top
 # the Icarus bench checks reset alone, and the top-level testbench then runs
-# one short test on the same netlist in Verilator.
+# one short test in Verilator on the same netlist, with its cells replaced by
+# their Liberty functions.
 GATE_UNITS ?= $(SYN_TOP)
 GATE_WORK ?= build/syn
 GATE_STAGE ?= 1_2_yosys

@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 import argparse
+import json
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -13,7 +15,8 @@ GATE = ROOT / "dv" / "gate"
 MODELS = GATE / "models"
 TIMEOUT = 1800
 TOP_TEST = "qd1_prp_list"
-TOP_TIMEOUT = 4 * 3600
+TOP_TIMEOUT = 3600
+FAILURE = re.compile(r"%Error|%Fatal|FAIL|Assertion failed")
 
 
 def fail(message):
@@ -57,6 +60,7 @@ def main():
     build = ROOT / "build" / "gate" / name
     build.mkdir(parents=True, exist_ok=True)
     image = build / "sim.vvp"
+    start = time.time()
     command = ["iverilog", "-g2012", "-I", str(GATE), "-I", str(MODELS), "-o", str(image),
                "-s", f"tb_gate_{name}"] + [str(path) for path in sources]
     with open(build / "build.log", "w") as log:
@@ -64,14 +68,14 @@ def main():
             fail(f"iverilog, see {build / 'build.log'}")
 
     # NETLIST RUN
-    start = time.time()
+    compiled = time.time()
     cycles = run(build / "run.log", ["vvp", "-n", str(image)], args.bench,
                  TOP_TIMEOUT if name == "top" else TIMEOUT)
     target = args.netlist if args.netlist is not None else "the macro models"
     print(f"PASS   {args.bench} gate-level test on {target} in Icarus "
-          f"({time.time() - start:.0f} s)")
+          f"(build {compiled - start:.0f} s, run {time.time() - compiled:.0f} s)")
     if name == "top" and args.netlist is not None:
-        top_test(args.netlist, cells, models, build)
+        top_test(args.netlist, models, build)
     if args.rtl_list is None:
         return
 
@@ -96,51 +100,90 @@ def main():
 
 # TOP-LEVEL TEST
 # The top-level testbench uses classes and virtual interfaces, which Icarus
-# does not take, so it runs on the netlist in Verilator, with random initial
-# values instead of X. Only the flop cells are replaced (see the file).
-def top_test(netlist, cells, models, build):
-    if shutil.which("verilator") is None:
-        fail("verilator is not installed")
+# does not take, so it runs in Verilator, with random initial values instead
+# of X. Verilator does not finish inlining half a million cell instances, so
+# Yosys first replaces each cell by its Liberty function (see cell_logic.tcl).
+def top_test(netlist, models, build):
+    for tool in ("yosys", "verilator"):
+        if shutil.which(tool) is None:
+            fail(f"{tool} is not installed")
+    logic = build / "hnv_top_logic.v"
+    environment = dict(os.environ, HNV_NETLIST=str(netlist.resolve()), HNV_TOP="hnv_top",
+                       HNV_LOGIC=str(logic), TMPDIR="/tmp")
+    start = time.time()
+    limited(["yosys", "-q", "-l", str(build / "cell_logic.log"), "-c",
+             str(GATE / "cell_logic.tcl")], build / "cell_logic.out", "yosys", environment)
+    check_cells(logic)
+    converted = time.time()
+
     bench = [line.strip() for line in (ROOT / "dv" / "top" / "files.f").read_text().splitlines()
              if line.strip() and not line.startswith("-f ")]
-    combinational = [path for path in sorted(cells.glob("*RVT*.v")) if "_SEQ_" not in path.name]
-    sources = ([str(GATE / "netlist.vlt"), str(ROOT / "rtl" / "hnv_pkg.sv")] + bench +
-               [str(path) for path in models] + [str(netlist)] +
-               [str(path) for path in combinational] +
-               [str(GATE / "asap7_seq_verilator.v"), str(cells / "empty.v")])
+    sources = ([str(ROOT / "rtl" / "hnv_pkg.sv")] + bench + [str(path) for path in models] +
+               [str(logic)])
     top_build = build / "tb_top"
-    command = ["verilator", "--binary", "--timing", "--assert", "--x-initial", "unique",
-               "--x-assign", "unique", "--timescale", "1ns/1ps", "-Wno-SPECIFYIGN", "-Wno-WIDTH",
-               "-j", "4", "-I" + str(MODELS), "--top-module", "tb_top", "-Mdir", str(top_build)]
-    # Without C++ optimization the build takes a third of the time and half
-    # the memory, and the test is short.
-    for option in ("OPT_FAST", "OPT_SLOW", "OPT_GLOBAL"):
-        command += ["-MAKEFLAGS", f"{option}=-O0"]
-    command += sources
-    start = time.time()
-    with open(build / "tb_top_build.log", "w") as log:
-        try:
-            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, cwd=ROOT,
-                                    timeout=TOP_TIMEOUT)
-        except subprocess.TimeoutExpired:
-            fail(f"verilator time-out after {TOP_TIMEOUT} s, see {build / 'tb_top_build.log'}")
-    if result.returncode != 0:
-        fail(f"verilator, see {build / 'tb_top_build.log'}")
+    command = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "--x-initial",
+               "unique", "--x-assign", "unique", "--timescale", "1ns/1ps", "-I" + str(MODELS),
+               "--top-module", "tb_top", "-Mdir", str(top_build)]
+    limited(command + sources, build / "tb_top_verilator.log", "verilator", cwd=ROOT)
+
+    # The C++ is compiled after Verilator has ended, which frees its 6 GB.
+    # Without optimization the compile takes a third of the time and half the
+    # memory, and the test is short.
+    command = ["make", "-C", str(top_build), "-f", "Vtb_top.mk", "-j", "4"]
+    command += [f"{option}=-O0" for option in ("OPT_FAST", "OPT_SLOW", "OPT_GLOBAL")]
+    limited(command, build / "tb_top_make.log", "C++ build of tb_top")
     built = time.time()
+
     log_path = build / "tb_top_run.log"
-    with open(log_path, "w") as log:
-        try:
-            result = subprocess.run([str(top_build / "Vtb_top"), "+verilator+rand+reset+2",
-                                     "+verilator+seed+1", f"+TEST={TOP_TEST}"],
-                                    stdout=log, stderr=subprocess.STDOUT, timeout=TOP_TIMEOUT)
-        except subprocess.TimeoutExpired:
-            fail(f"time-out after {TOP_TIMEOUT} s, see {log_path}")
+    result = limited([str(top_build / "Vtb_top"), "+verilator+rand+reset+2", "+verilator+seed+1",
+                      f"+TEST={TOP_TEST}"], log_path, f"top-level test {TOP_TEST}", check=False)
     text = log_path.read_text(errors="replace")
-    if (result.returncode != 0 or re.search(r"%Error|%Fatal|FAIL|Assertion failed", text) or
-            "TEST PASSED" not in text):
+    if result != 0 or FAILURE.search(text) or "TEST PASSED" not in text:
         fail(f"top-level test {TOP_TEST} on {netlist}, see {log_path}")
-    print(f"PASS   top-level test {TOP_TEST} on {netlist} in Verilator "
-          f"(build {built - start:.0f} s, run {time.time() - built:.0f} s)")
+    print(f"PASS   top-level test {TOP_TEST} on {netlist} in Verilator (Yosys "
+          f"{converted - start:.0f} s, Verilator and C++ {built - converted:.0f} s, "
+          f"run {time.time() - built:.0f} s)")
+
+
+# Runs a long step in a process group of its own, so that a time-out also
+# ends the compilers that make starts.
+def limited(command, log_path, step, environment=None, cwd=None, check=True):
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, cwd=cwd,
+                                   env=environment, start_new_session=True)
+        try:
+            code = process.wait(timeout=TOP_TIMEOUT)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            fail(f"{step} time-out after {TOP_TIMEOUT} s, see {log_path}")
+    if check and code != 0:
+        fail(f"{step}, see {log_path}")
+    return code
+
+
+# Every flop cell must come out as one flop of the same kind, DFFASRHQN with
+# its asynchronous set and reset, and every macro as itself.
+def check_cells(logic):
+    before = json.loads(Path(f"{logic}.cells.json").read_text())["modules"]
+    after = json.loads(Path(f"{logic}.logic.json").read_text())["modules"]
+    kinds = (("flops with asynchronous set and reset", "DFFASR", ("$_DFFSR_PPP_",)),
+             ("flops without reset", "DFFH", ("$_DFF_P_",)),
+             ("sequential cells in all", "DFF",
+              ("$_DFF", "$_SDFF", "$_ALDFF", "$_DLATCH", "$_SR_")),
+             ("macros", "fake", ("fake",)))
+    for module, figures in after.items():
+        cells = before[module]["num_cells_by_type"]
+        logic_cells = figures["num_cells_by_type"]
+        unchecked = [kind for kind in cells
+                     if kind.startswith(("DFFL", "DHL", "DLL", "SDF", "ICG"))]
+        if unchecked:
+            fail(f"{module[1:]}: no check for {', '.join(unchecked)} after Yosys")
+        for kind, cell_prefix, logic_prefixes in kinds:
+            expected = sum(n for name, n in cells.items() if name.startswith(cell_prefix))
+            seen = sum(n for name, n in logic_cells.items() if name.startswith(logic_prefixes))
+            if expected != seen:
+                fail(f"{module[1:]}: {expected} {kind} in the netlist, {seen} after Yosys")
 
 
 def run(log_path, command, bench, timeout=TIMEOUT):
