@@ -48,8 +48,8 @@ Not yet run
 - Layouts on the RTL that ships are missing for most units (see Unit layouts
   and Not run in ``doc/synthesis.rst``). ``hnv_queue_state`` and
   ``hnv_cpl_engine`` cannot be laid out at full size until they shrink.
-- The whole-block ``make synth`` and the top-level test on its netlist ran
-  on RTL from before the queue status flags (see ``doc/synthesis.rst``).
+- The whole-block ``make synth`` figures are from RTL before the queue
+  status flags (see ``doc/synthesis.rst``).
 - The disable tests run on one fixed seed each. ``top_drain_worst`` forces
   the case that sets ``T_drain``.
 - A fetcher unit test with an SQE read error at each stage of a second grant
@@ -125,7 +125,7 @@ belongs to RTL that was taken back and is not in the block.
    Small-transfer intake of list and SGL transfers   one-transfer walk, overlapped walk taken back
    Urgent SQ on a shared CQ                          reported only, bound applies with a free slot
    Layouts on the RTL that ships                     not run for most units
-   Whole-block synthesis and netlist test            on RTL from before the queue status flags
+   Whole-block synthesis figures                     on RTL from before the queue status flags
    Disable tests over several seeds                  one seed per test
    Fetcher test of a read error per grant stage      not written
    Assertion of no SQE read of a halted SQ           not written

@@ -398,26 +398,83 @@ Whole-block netlist
 ~~~~~~~~~~~~~~~~~~~
 
 ``make gate`` with ``SYN_TOP=hnv_top`` runs two cases on the netlist of the
-whole-block ``make synth``. ``dv/gate/tb_gate_top.sv`` starts every flop and
-macro at X in Icarus, with the ASAP7 cell models and the macro models. It
-fails on any valid or ready output that is high during reset, and on an X or
-Z on those outputs, ``abort_all`` or the firmware interrupt once reset ends.
-It then reads CAP (offered across the reset release), VS and CSTS and checks
-32 quiet cycles. The second case builds ``tb_top`` on the same netlist in
-Verilator and runs ``top_qd1_prp_list``, a 16 KiB Write and Read over a
-three-entry PRP list that chains at its page end. Icarus cannot take
-``tb_top``, which uses classes, virtual interfaces and the named pattern of
-``hnv_cfg_t``. The Verilator build uses function-only models of the ASAP7
-flops (``dv/gate/asap7_seq_verilator.v``), because the library's UDP flops
-make the generated C++ four times larger.
+whole-block ``make synth``.
 
-On the netlist of ``2a31867`` the reset case passed at cycle 46, the same
-cycle as the RTL, in 80 s of compile and 65 s of run (5.9 GB). The
-Verilator build of ``tb_top`` did not finish: it was stopped after 41
-minutes with the units flattened and after 28 minutes with the units kept
-(``dv/gate/netlist.vlt``), both times inside Verilator's inlining step before
-any C++ was written. So the whole-block case of ``make gate`` fails today,
-and no top-level test has run on a netlist.
+- The reset case runs ``dv/gate/tb_gate_top.sv`` in Icarus with the ASAP7
+  cell models and the macro models, every flop and macro row starting at X.
+  It fails on any valid or ready output that is high during reset, and on an
+  X or Z on those outputs, ``abort_all`` or the firmware interrupt once reset
+  ends. It then reads CAP (offered across the reset release), VS and CSTS and
+  checks 32 quiet cycles.
+- The top-level case runs ``top_qd1_prp_list`` of ``tb_top`` with its
+  reference model and all its checks: two admin commands that create queue
+  pair 1, then a 16 KiB Write and Read (four 4 KiB LBAs) over a PRP list of
+  three entries that chains after its first entry. It runs in Verilator,
+  because Icarus cannot take ``tb_top``, which uses classes, virtual
+  interfaces and the named pattern of ``hnv_cfg_t``. Verilator has two states,
+  so the flops start from random values (``+verilator+rand+reset+2``, seed 1)
+  instead of X.
+
+Verilator does not build the cell netlist of the whole block. Its inlining
+step had not finished after 41 minutes with the units flattened, nor after
+28 minutes with the units kept as modules. Yosys therefore first writes the
+netlist again with each standard cell replaced by its Liberty function
+(``dv/gate/cell_logic.tcl``), and Verilator builds that. The passes are, in
+order:
+
+- ``read_liberty -ignore_miss_func`` of the AO, INVBUF, OA, SIMPLE and SEQ
+  libraries (RVT, TT), which turns each cell into a module of AND, OR and NOT
+  gates and flops. The clock gate cells have no function and are left out, so
+  a netlist that used one would fail the ``hierarchy -check`` below.
+- ``read_liberty -lib`` of the macro libraries, so the macros stay instances
+  and take the models of ``dv/gate/models``.
+- ``read_verilog`` of the netlist and ``hierarchy -check -top hnv_top``.
+- ``setattr -mod -set keep_hierarchy 1 hnv_*`` and ``flatten -noscopeinfo``,
+  which flatten the cells into their units and keep each unit a module.
+- ``opt_clean -purge``, which removes the wire aliases at buffer outputs and
+  the second flop (``IQNN``) that each Liberty flop declares and no pin reads.
+- ``write_verilog -noattr``.
+
+No other opt pass, no ``abc`` and no ``techmap`` runs, so the gates are
+exactly the Liberty functions. ``scripts/gate_sim.py`` then compares the cell
+counts of each unit before and after. Every ``DFFASRHQNx1`` must come out as a
+flop with asynchronous set and reset (``$_DFFSR_PPP_``, with SETN ahead of
+RESETN as in the Liberty), every ``DFFHQx4`` as a plain flop and every macro as
+itself. The Verilator C++ is compiled after Verilator has ended, with
+``make -j4`` and ``-O0``, so that its 6.5 GB are free for the compilers. Each
+of the Yosys, Verilator, compile and run steps fails at one hour.
+
+We ran ``make gate SYN_TOP=hnv_top GATE_NETLIST=<copy of 1_2_yosys.v>`` on the
+netlist of the whole-block ``make synth`` of ``a85605a`` (487,621 cells, of
+which 24,616 are ``DFFASRHQNx1`` and 47,810 ``DFFHQx4``, and 121 macros).
+Yosys turned the cells into 1,110,782 gates and the same 72,426 flops. The
+times are wall times at a load of 8 to 11 on the 8 cores. The memory is that
+of the largest process of each step, and the processes of the run never held
+more than 6.5 GB together.
+
+.. table::
+
+   ============================  ===============  =========  ======
+   Step                          Tool             Wall time  Memory
+   ============================  ===============  =========  ======
+   Reset case, compile           Icarus 13.0      64 s       5.4 GB
+   Reset case, run               Icarus 13.0      63 s       2.0 GB
+   Cells to Liberty functions    Yosys 0.69       408 s      4.7 GB
+   Verilation of ``tb_top``      Verilator 5.052  439 s      6.5 GB
+   C++ compile (4 jobs)          GCC 12           172 s      4.7 GB
+   ``top_qd1_prp_list``          Verilator 5.052  10 s       33 MB
+   ============================  ===============  =========  ======
+
+Both cases passed, and ``make gate`` took 19 minutes 18 seconds in all. The
+reset case ended at cycle 46 as on the RTL, and ``top_qd1_prp_list``
+completed its four commands at cycle 2,910, as it does on the RTL with the
+same seed. An earlier run of the same steps took 15 minutes 21 seconds, of
+which Yosys took 177 s, so the times follow the load of the machine.
+
+On the ``hnv_queue_state`` netlist of ``make synth SYN_TOP=hnv_queue_state``
+(88,718 cells) inside the RTL of the other units, the Verilator build of
+``tb_top`` took 112 s after 25 s of Yosys, and 210 s with the cell instances,
+against 90 s for the RTL alone. The test passed both ways at cycle 2,910.
 
 Not run
 -------
@@ -431,7 +488,7 @@ Not run
   buffers found no room (DPL-0036) among its 36 macros. It has not been run
   again with a lower utilization.
 - Whole-block ``make synth`` on the RTL with the queue status flags.
-- A top-level test on a netlist (see Whole-block netlist).
+- Top-level tests on a netlist other than ``top_qd1_prp_list``.
 - A gate-level testbench of ``hnv_cmd_parser``, ``hnv_cpl_engine``,
   ``hnv_ctx_table``, ``hnv_desc_fetch``, ``hnv_dma_c2h``, ``hnv_dma_h2c``,
   ``hnv_queue_state``, ``hnv_sq_arbiter`` and ``hnv_sq_fetch``.

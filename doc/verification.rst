@@ -31,7 +31,7 @@ Make targets
    ``coverage``    yes     The tests of ``make test`` with line, branch and cover-point coverage, 1,800 s limit
    ``acceptance``  no      200,000 random commands in 16 jobs of fixed seed
    ``model``       no      The Murphi models of the completion ordering (see Completion ordering model check)
-   ``gate``        no      Unit netlists in Icarus (see Synthesis and layout)
+   ``gate``        no      Unit netlists in Icarus, and a top-level test of the whole block in Verilator
    ==============  ======  ==========================================================================================
 
 CI runs ``.ci/run`` on a clean clone. ``lint``, ``elab`` and ``formal`` run

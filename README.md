@@ -112,8 +112,8 @@ release, and are printed by the coverage build that CI runs.
 | Acceptance, random commands with every check passing | 200,000 | 200,000 in 16 of 16 jobs, on RTL before the queue status flags | `make acceptance JOBS=8` | `52efc84` |
 | Whole-block setup slack | 0 or more | +216.7 ps WC, +630.1 ps BC, on RTL before the queue status flags | `make synth` | `2a31867` |
 | Unit layouts with every net routed, no DRC, no negative slack at WC and BC | every unit | 7 of 16 on the RTL that ships | `make pnr SYN_TOP=<unit>` | per unit |
-| Whole-block netlist from X, control outputs known after reset | pass | pass, on RTL before the queue status flags | `make gate`, `tb_gate_top` | `2a31867` |
-| One top-level test on the whole-block netlist | pass | not finished (Verilator build stopped) | `make gate` | `2a31867` |
+| Whole-block netlist from X, control outputs known after reset | pass | pass, at cycle 46 as on the RTL | `make gate`, `tb_gate_top` | `2dc74e3` |
+| One top-level test on the whole-block netlist | pass | pass, `top_qd1_prp_list` at cycle 2,910 as on the RTL | `make gate` | `2dc74e3` |
 
 The seven laid-out units are `hnv_recovery`, `hnv_host_port`, `hnv_regs`,
 `hnv_dispatch`, `hnv_irq_coalesce`, `hnv_fw_queue` and `hnv_cmd_parser`. CI
@@ -125,8 +125,8 @@ took 22 minutes for the whole `.ci/run` on the 8-core machine.
   60,000 cells that one layout holds (88,722 and 85,057 cells), and of
   `hnv_sq_arbiter`, `hnv_dma_h2c`, `hnv_dma_c2h`, `hnv_ctx_table`,
   `hnv_desc_fetch`, `hnv_seg_walk` and `hnv_sq_fetch` on the RTL that ships.
-- Whole-block synthesis, the acceptance run and the netlist cases on the RTL
-  with the queue status flags.
-- A top-level test on a netlist, gate-level tests of nine units, and
-  simulation with back-annotated delays.
+- Whole-block synthesis figures and the acceptance run on the RTL with the
+  queue status flags.
+- Gate-level tests of nine units, top-level tests on a netlist other than
+  `top_qd1_prp_list`, and simulation with back-annotated delays.
 - The disable tests on more than one seed.
