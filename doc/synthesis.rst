@@ -471,6 +471,14 @@ completed its four commands at cycle 2,910, as it does on the RTL with the
 same seed. An earlier run of the same steps took 15 minutes 21 seconds, of
 which Yosys took 177 s, so the times follow the load of the machine.
 
+The top-level case failed on a scratch copy of the netlist in which one
+``AO21x1`` of the host port's W register slice (W data bit 71) was changed to
+an ``OA21x2`` on the same pins. The Read returned ``8fa53765`` at data offset
+8 where the model expected ``8fa537e5``. With that register bit given a D of
+0 instead, the cell count check failed first, because a host port flop then
+drove nothing and ``opt_clean`` removed it (1,508 plain flops in the netlist,
+1,507 after Yosys).
+
 On the ``hnv_queue_state`` netlist of ``make synth SYN_TOP=hnv_queue_state``
 (88,718 cells) inside the RTL of the other units, the Verilator build of
 ``tb_top`` took 112 s after 25 s of Yosys, and 210 s with the cell instances,
