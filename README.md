@@ -84,11 +84,7 @@ another is missing. `make synth` and `make pnr` take the whole design by
 default, and `SYN_TOP`, `SYN_F` and `SYN_PARAMS` select another block, file
 list or parameter set from the same configuration and SDC. The whole block is
 far above 40,000 cells, so it is synthesized and timed whole and laid out unit
-by unit (`SYN_TOP` set to a unit of `hnv_top`). Every unit is laid out at full
-size except `hnv_queue_state` and `hnv_cpl_engine`, which are laid out with 33
-queues instead of 129 through the wrappers of `syn/hnv_reduced.f`
-(`SYN_TOP=hnv_queue_state_reduced` or `hnv_cpl_engine_reduced`). Their
-full-size timing comes from `make synth` alone.
+by unit at full size (`SYN_TOP` set to a unit of `hnv_top`).
 
 ## Measured results
 
@@ -108,7 +104,6 @@ release, and are printed by the coverage build that CI runs.
 | Disable, last response owed to last CSTS poll with RDY = 1 (`T_drain`) | at most 82 cycles | 62 cycles, `top_drain_worst` | `make coverage` | `6796ce7` |
 | Added wait of a 4 KiB Read behind a 1 MiB Read of 512-byte transfers | at most 420 cycles | 368 cycles | `make coverage`, `top_hol_blocking` | `6796ce7` |
 | CQ head doorbell to SQE fetch of the last SQ waiting for credit | at most 387 cycles | 21 cycles | `make coverage`, `top_credit_flag_last` | `6796ce7` |
-| Same with 128 CQs regaining credit together, worst SQ | at most 1,038 cycles | 529 cycles | `make coverage`, `top_credit_flag_late` | `6796ce7` |
 | Back-end transfers of 4 to 100 bytes with data in PRP1, cycles per transfer | at most 4 | 4.00 | `make coverage`, `top_small_xfers_read` and `_write` | `6796ce7` |
 | RTL lines hit | 90 % | 99.6 % (4,078 of 4,093) | `make coverage` | `466fe95` |
 | RTL branch arms hit | 90 % | 99.5 % (4,702 of 4,724) | `make coverage` | `466fe95` |
@@ -117,8 +112,8 @@ release, and are printed by the coverage build that CI runs.
 | Acceptance, random commands with every check passing | 200,000 | 200,000 in 16 of 16 jobs, on RTL before the queue status flags | `make acceptance JOBS=8` | `52efc84` |
 | Whole-block setup slack | 0 or more | +216.7 ps WC, +630.1 ps BC, on RTL before the queue status flags | `make synth` | `2a31867` |
 | Unit layouts with every net routed, no DRC, no negative slack at WC and BC | every unit | 7 of 16 on the RTL that ships | `make pnr SYN_TOP=<unit>` | per unit |
-| Whole-block netlist from X, control outputs known after reset | pass | pass, on RTL before the queue status flags | `make gate`, `tb_gate_top` | `2a31867` |
-| One top-level test on the whole-block netlist | pass | not finished (Verilator build stopped) | `make gate` | `2a31867` |
+| Whole-block netlist from X, control outputs known after reset | pass | pass, at cycle 46 as on the RTL | `make gate`, `tb_gate_top` | `2dc74e3` |
+| One top-level test on the whole-block netlist | pass | pass, `top_qd1_prp_list` at cycle 2,910 as on the RTL | `make gate` | `2dc74e3` |
 
 The seven laid-out units are `hnv_recovery`, `hnv_host_port`, `hnv_regs`,
 `hnv_dispatch`, `hnv_irq_coalesce`, `hnv_fw_queue` and `hnv_cmd_parser`. CI
@@ -126,13 +121,12 @@ took 22 minutes for the whole `.ci/run` on the 8-core machine.
 
 ## Not run
 
-- Layouts of `hnv_queue_state` and `hnv_cpl_engine` at 33 queues (their
-  full size, 88,722 and 85,057 cells, is above the 60,000 cells that one
-  layout holds), and of `hnv_sq_arbiter`, `hnv_dma_h2c`, `hnv_dma_c2h`,
-  `hnv_ctx_table`, `hnv_desc_fetch`, `hnv_seg_walk` and `hnv_sq_fetch` on the
-  RTL that ships.
-- Whole-block synthesis, the acceptance run and the netlist cases on the RTL
-  with the queue status flags.
-- A top-level test on a netlist, gate-level tests of nine units, and
-  simulation with back-annotated delays.
+- Layouts of `hnv_queue_state` and `hnv_cpl_engine`, which are above the
+  60,000 cells that one layout holds (88,722 and 85,057 cells), and of
+  `hnv_sq_arbiter`, `hnv_dma_h2c`, `hnv_dma_c2h`, `hnv_ctx_table`,
+  `hnv_desc_fetch`, `hnv_seg_walk` and `hnv_sq_fetch` on the RTL that ships.
+- Whole-block synthesis figures and the acceptance run on the RTL with the
+  queue status flags.
+- Gate-level tests of nine units, top-level tests on a netlist other than
+  `top_qd1_prp_list`, and simulation with back-annotated delays.
 - The disable tests on more than one seed.
