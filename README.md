@@ -84,7 +84,11 @@ another is missing. `make synth` and `make pnr` take the whole design by
 default, and `SYN_TOP`, `SYN_F` and `SYN_PARAMS` select another block, file
 list or parameter set from the same configuration and SDC. The whole block is
 far above 40,000 cells, so it is synthesized and timed whole and laid out unit
-by unit at full size (`SYN_TOP` set to a unit of `hnv_top`).
+by unit (`SYN_TOP` set to a unit of `hnv_top`). Every unit is laid out at full
+size except `hnv_queue_state` and `hnv_cpl_engine`, which are laid out with 33
+queues instead of 129 through the wrappers of `syn/hnv_reduced.f`
+(`SYN_TOP=hnv_queue_state_reduced` or `hnv_cpl_engine_reduced`). Their
+full-size timing comes from `make synth` alone.
 
 ## Measured results
 
@@ -104,6 +108,7 @@ release, and are printed by the coverage build that CI runs.
 | Disable, last response owed to last CSTS poll with RDY = 1 (`T_drain`) | at most 82 cycles | 62 cycles, `top_drain_worst` | `make coverage` | `6796ce7` |
 | Added wait of a 4 KiB Read behind a 1 MiB Read of 512-byte transfers | at most 420 cycles | 368 cycles | `make coverage`, `top_hol_blocking` | `6796ce7` |
 | CQ head doorbell to SQE fetch of the last SQ waiting for credit | at most 387 cycles | 21 cycles | `make coverage`, `top_credit_flag_last` | `6796ce7` |
+| Same with 128 CQs regaining credit together, worst SQ | at most 1,038 cycles | 529 cycles | `make coverage`, `top_credit_flag_late` | `6796ce7` |
 | Back-end transfers of 4 to 100 bytes with data in PRP1, cycles per transfer | at most 4 | 4.00 | `make coverage`, `top_small_xfers_read` and `_write` | `6796ce7` |
 | RTL lines hit | 90 % | 99.6 % (4,078 of 4,093) | `make coverage` | `466fe95` |
 | RTL branch arms hit | 90 % | 99.5 % (4,702 of 4,724) | `make coverage` | `466fe95` |
