@@ -139,6 +139,17 @@ module hnv_tb_checks
     end
   end
 
+  // SQE READS AFTER A DELETE OR HALT
+
+  hnv_tb_sqe_stop u_sqe_stop (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .reg_req_i (reg_req_i),
+      .reg_rsp_i (reg_rsp_i),
+      .host_req_i(host_req_i),
+      .host_rsp_i(host_rsp_i)
+  );
+
   // TRANSFER RESPONSES AFTER HOST B
 
   hnv_tb_xrsp_check u_xrsp_check (

@@ -86,6 +86,7 @@ package hnv_tb_pkg;
   longint unsigned host_desc_rd_release = 0;  // no descriptor read is answered before this cycle
   bit [1:0]    buf_err_resp = AxiRespSlverr;  // response of an injected data buffer error
   bit          fw_rcmd_hold = 0;       // firmware leaves the routed-command FIFO alone
+  bit          fw_event_hold = 0;      // firmware leaves the event queue alone
   bit          fw_auto_resume = 0;     // firmware resumes an SQ after an SQE fetch error
   bit          fw_tags_clear_hold = 0; // the test, not the firmware model, sets tags clear
   int unsigned fw_drain_ack_delay = 0; // cycles from a quiet back end to the drain acknowledge
@@ -984,6 +985,41 @@ package hnv_tb_pkg;
   int unsigned     stop_deletes = 0;
   int unsigned     stop_deleting_reads = 0;      // reads started after a Delete SQ B
   longint unsigned stop_deleting_latest = 0;     // cycles after that B
+
+  // Bounds of the SQE reads that start after cycle 0 of a Delete SQ or a
+  // halt, applied at the ports by hnv_tb_sqe_stop
+  localparam int unsigned DeleteReadCycles = 7;  // N_delete
+  localparam int unsigned DeleteReads = 2;       // K_delete
+  localparam int unsigned HaltReadCycles = 5;    // N_halt
+  localparam int unsigned HaltReads = 2;         // K_halt
+  localparam int unsigned FetchErrorEvents = 4;  // EvtSqeFetchError events the fetcher holds
+
+  typedef struct {
+    bit              halt;     // 0 after a Delete SQ
+    int unsigned     q;
+    int unsigned     slot;
+    int unsigned     index;    // 1 for the first read after cycle 0
+    longint unsigned cycles;   // start less cycle 0 less held
+    longint unsigned held;     // H
+    bit              checked;  // 0 where the halt assumption does not hold
+  } late_read_t;
+
+  bit          late_log_on = 0;
+  late_read_t  late_log[$];
+
+  // Worst figures are -1 until a read is measured
+  int          bound_delete_cycles = -1;
+  int          bound_delete_reads = -1;
+  int unsigned bound_deletes = 0;
+  int unsigned bound_delete_late = 0;      // reads after cycle 0 of a delete
+  int          bound_halt_cycles = -1;
+  int          bound_halt_reads = -1;
+  int unsigned bound_halts = 0;
+  int unsigned bound_halt_late = 0;
+  int unsigned bound_halts_moved = 0;      // cycle 0 moved by a run of low RREADY
+  int unsigned bound_refetches = 0;
+  int unsigned bound_halts_unchecked = 0;  // four other fetch error events not popped
+  int unsigned bound_unchecked_reads = 0;
 
   function automatic void sq_stop_clear(int unsigned q);
     sq_halted[q] = 0;
