@@ -434,7 +434,7 @@
 
       if (!vif.fw_irq) continue;
       fw_read(FwIrqStatus, status);
-      if (status[FwIrqEventBit]) begin
+      if (status[FwIrqEventBit] && !fw_event_hold) begin
         fw_read(FwEvtData, data);
         if (data[31:24] != 0) begin
           fw_write(FwEvtPop, 0);
@@ -445,6 +445,8 @@
         fw_pop_rcmd(found, tag, sqid, sqe);
         if (found) fw_handle_rcmd(tag, sqid, sqe);
       end
-      if (!status[FwIrqEventBit] && fw_rcmd_hold) repeat (16) @(posedge vif.clk);
+      if (!status[FwIrqEventBit] && fw_rcmd_hold ||
+          fw_event_hold && !(status[FwIrqRcmdBit] && !fw_rcmd_hold))
+        repeat (16) @(posedge vif.clk);
     end
   endtask

@@ -773,6 +773,246 @@
     check_full_credit(1);
   endtask
 
+  // SQE READS AFTER A DELETE OR HALT
+  // SQ 1 fetches two SQEs per read while SQ 2 keeps list Reads and SQ 3
+  // Writes going, so descriptor and data reads compete with its SQE reads
+  // for the AR port. SQ 1 is deleted while its reads are sized and issued,
+  // with AR ready at random in some rounds and held across the B of the
+  // delete in others. It is then halted while AR is held, so that a read of
+  // it can wait in the skid entry and another in the fetcher. The second
+  // half of the halts interleaves the data beats of slow buffer writes with
+  // the SQE beats, where a beat not taken would hold RREADY low after the
+  // failed last beat. Last, five SQs fail while firmware reads no event, so
+  // the fifth halt meets four events not popped and is not checked.
+
+  localparam int unsigned LateDeleteRounds = 48;
+  localparam int unsigned LateHaltRounds = 32;
+
+  bit          late_stop;
+  bit          late_busy;
+  int unsigned late_counts[2][int];  // rounds by reads after cycle 0, delete and halt
+
+  task automatic late_traffic();
+    longint unsigned lba;
+    late_busy = 1;
+    lba = 64'h40_0000;
+    while (!late_stop) begin
+      if (sqs[2].outstanding < 6) begin
+        host_place(build_rw(2, OpcRead, Ns4k, lba, 3, layout_default()));
+        host_ring(2);
+        lba += 4;
+      end
+      if (sqs[3].outstanding < 6) begin
+        host_place(build_rw(3, OpcWrite, Ns4k, lba, 3, layout_default()));
+        host_ring(3);
+        lba += 4;
+      end
+      repeat (urange(1, 20)) @(posedge vif.clk);
+    end
+    late_busy = 0;
+  endtask
+
+  // Reads of SQ 1 that started after cycle 0 in this round
+  function automatic int unsigned late_tally(bit halt, ref int unsigned held_seen,
+                                             ref int unsigned free_seen);
+    int unsigned count;
+    count = 0;
+    foreach (late_log[i]) begin
+      if (late_log[i].halt != halt || late_log[i].q != 1) continue;
+      count++;
+      if (late_log[i].held != 0) held_seen++;
+      else free_seen++;
+    end
+    if (!late_counts[halt].exists(count)) late_counts[halt][count] = 0;
+    late_counts[halt][count]++;
+    late_log.delete();
+    return count;
+  endfunction
+
+  function automatic void late_show(bit halt, string what);
+    string line;
+    line = "";
+    foreach (late_counts[halt][count])
+      line = {line, $sformatf(" %0d:%0d", count, late_counts[halt][count])};
+    $display("  %s, rounds by SQE reads after cycle 0:%s", what, line);
+  endfunction
+
+  task automatic late_delete_rounds(output int unsigned held_seen, output int unsigned free_seen);
+    int unsigned events_before, reads_before;
+    longint unsigned start;
+    tb_cmd cmd;
+    bit hold, seen;
+    held_seen = 0;
+    free_seen = 0;
+    for (int unsigned round = 0; round < LateDeleteRounds; round++) begin
+      hold = round % 3 == 2;
+      host_ready_pct = (round % 3 == 1) ? 60 : 100;
+      if (round > 0) begin
+        fw_sq_burst = 1;
+        host_create_pair(1, 64, 1, 0, 0, 1);
+        fw_sq_burst = 3;
+      end
+      for (int unsigned i = 0; i < 48; i++) begin
+        cmd = meet_cmd(1);
+        cmd.abort_ok = 1;
+        host_place(cmd);
+      end
+      host_ring(1);
+      repeat (3 * (round % 24)) @(posedge vif.clk);
+
+      // AR shut right after a read of SQ 1 is taken, so the reads behind it
+      // fill the port, the skid entry and the fetcher
+      if (hold) begin
+        reads_before = sqe_reads[1];
+        start = cycle;
+        while (sqe_reads[1] == reads_before && cycle - start < MeetLimit) @(posedge vif.clk);
+        host_ar_hold = 1;
+        repeat (urange(0, 40)) @(posedge vif.clk);
+      end
+      late_log.delete();
+      events_before = fw_event_count(EvtSqDeleted);
+      fw_queue_cmd(QopDeleteSq, 1, 0, '0);
+      if (hold) begin
+        repeat (urange(0, 12)) @(posedge vif.clk);
+        host_ar_hold = 0;
+      end
+      host_ready_pct = 100;
+      wait_event(EvtSqDeleted, events_before, MeetLimit, seen);
+      if (!seen) tb_error("no EvtSqDeleted for SQ 1");
+      wait_sq_gone(1);
+      void'(forget_unfetched(1));
+      model_drop_sq(1);
+      void'(late_tally(0, held_seen, free_seen));
+    end
+    host_ready_pct = 100;
+  endtask
+
+  task automatic late_halt_rounds(output int unsigned both, output int unsigned moved);
+    int unsigned slot, resumes_before, moved_before, held_seen, free_seen;
+    tb_cmd cmds[$];
+    longint unsigned base, failed_ar, start;
+    both = 0;
+    moved_before = bound_halts_moved;
+    fw_auto_resume = 1;
+    check_resume_order = 1;
+    host_sqe_slow_sq = 1;
+    fw_sq_burst = 1;
+    host_create_pair(1, 64, 1, 0, 0, 1);
+    fw_sq_burst = 3;
+    for (int unsigned round = 0; round < LateHaltRounds; round++) begin
+      // data beats of slow buffer writes between the SQE beats
+      host_interleave = round >= LateHaltRounds / 2;
+      buf_ready_pct = (round >= LateHaltRounds / 2) ? 15 : 100;
+      host_sqe_rd_lat_extra = 12 + round % 8;
+      slot = sqs[1].tail;
+      base = sqs[1].base + slot * SqeBytes;
+      host_errs.push_back('{lo: base, hi: base + SqeBytes, resp: round[0] ? AxiRespDecerr :
+                            AxiRespSlverr, on_read: 1, on_write: 0});
+      resumes_before = fw_event_count(EvtSqResumed);
+      sqe_error_last = 0;
+      cmds.delete();
+      for (int unsigned i = 0; i < 10; i++) begin
+        cmds.push_back(meet_cmd(1));
+        host_place(cmds[i]);
+      end
+      host_ring(1);
+      late_log.delete();
+
+      // AR shut from the failing read until a few cycles past its last beat
+      wait_fetched(cmds[0]);
+      host_ar_hold = 1;
+      failed_ar = cmds[0].fetch_cycle;
+      start = cycle;
+      while (sqe_error_last <= failed_ar && cycle - start < MeetLimit) @(posedge vif.clk);
+      if (sqe_error_last <= failed_ar) tb_error("no failed SQE beat seen");
+      repeat (round % 8) @(posedge vif.clk);
+      host_ar_hold = 0;
+
+      start = cycle;
+      while (fw_event_count(EvtSqResumed) == resumes_before && cycle - start < MeetLimit)
+        @(posedge vif.clk);
+      if (fw_event_count(EvtSqResumed) == resumes_before) tb_error("no EvtSqResumed");
+      wait_sq_idle(1);
+      if (late_tally(1, held_seen, free_seen) == HaltReads) both++;
+    end
+    host_interleave = 0;
+    buf_ready_pct = 100;
+    host_sqe_rd_lat_extra = 0;
+    host_sqe_slow_sq = -1;
+    moved = bound_halts_moved - moved_before;
+  endtask
+
+  // One failed read on each of SQs 4 to 8 while firmware reads no event
+  task automatic late_full_event_queue(output int unsigned unchecked);
+    int unsigned slot, halts_before, unchecked_before, resumes_before;
+    longint unsigned start;
+    unchecked_before = bound_halts_unchecked;
+    resumes_before = fw_event_count(EvtSqResumed);
+    fw_event_hold = 1;
+    for (int unsigned q = 4; q <= 8; q++) begin
+      halts_before = bound_halts;
+      fail_next_sqe(q, slot);
+      host_submit(meet_cmd(q));
+      start = cycle;
+      while (bound_halts == halts_before && cycle - start < MeetLimit) @(posedge vif.clk);
+      if (bound_halts == halts_before) tb_error($sformatf("SQE read of SQ %0d did not fail", q));
+    end
+    repeat (200) @(posedge vif.clk);
+    fw_event_hold = 0;
+    start = cycle;
+    while (fw_event_count(EvtSqResumed) < resumes_before + 5 && cycle - start < MeetLimit)
+      @(posedge vif.clk);
+    if (fw_event_count(EvtSqResumed) < resumes_before + 5)
+      tb_error("the five halted SQs were not all resumed");
+    unchecked = bound_halts_unchecked - unchecked_before;
+  endtask
+
+  task automatic test_sq_stop_late_reads();
+    int unsigned held_seen, free_seen, both, moved, unchecked;
+    knobs_fast();
+    be_lat_max = 200;
+    fw_sq_burst = 1;
+    bring_up();
+    host_create_pair(1, 64, 1);
+    fw_sq_burst = 3;
+    host_create_pair(2, 64, 2);
+    host_create_pair(3, 64, 3);
+    host_create_pair(4, 16, 4);
+    for (int unsigned q = 5; q <= 8; q++) host_create_pair(q, 16, 4, 0, 0, 4);
+    late_counts[0].delete();
+    late_counts[1].delete();
+    late_log_on = 1;
+    late_stop = 0;
+    fork
+      late_traffic();
+    join_none
+
+    late_delete_rounds(held_seen, free_seen);
+    late_show(0, $sformatf("SQ 1 deleted %0d times", LateDeleteRounds));
+    $display("  reads after a delete: %0d with held AR cycles, %0d without", held_seen,
+             free_seen);
+    if (!late_counts[0].exists(DeleteReads))
+      tb_error($sformatf("no delete was followed by %0d SQE reads", DeleteReads));
+    if (held_seen == 0) tb_error("no SQE read after a delete waited behind a held AR");
+    if (free_seen == 0) tb_error("no SQE read after a delete started without a held AR cycle");
+
+    late_halt_rounds(both, moved);
+    late_show(1, $sformatf("SQ 1 halted %0d times", LateHaltRounds));
+    $display("  %0d halts with the skid and fetcher reads after cycle 0, %0d with cycle 0 moved",
+             both, moved);
+    if (both == 0) tb_error("no halt had a read in the skid entry and one in the fetcher");
+
+    late_full_event_queue(unchecked);
+    $display("  %0d halts with four other EvtSqeFetchError events not popped", unchecked);
+    if (unchecked == 0) tb_error("no halt met four other unread EvtSqeFetchError events");
+
+    late_log_on = 0;
+    late_stop = 1;
+    while (late_busy) @(posedge vif.clk);
+    fw_auto_resume = 0;
+    check_full_credit(1);
+  endtask
+
   // TAIL DOORBELL WRAPPING PAST THE QUEUE SIZE
 
   task automatic wrap_to_end(input int unsigned q);
@@ -1297,6 +1537,7 @@
       "delete_meets_traffic": test_delete_meets_traffic();
       "halt_meets_doorbell": test_halt_meets_doorbell();
       "halt_meets_grant": test_halt_meets_grant();
+      "sq_stop_late_reads": test_sq_stop_late_reads();
       "doorbell_wrap_sizes": test_doorbell_wrap_sizes();
       "cq_full_1024": test_cq_full_1024();
       "doorbells_all_queues": test_doorbells_all_queues();
