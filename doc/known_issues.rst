@@ -56,12 +56,16 @@ Not yet run
 Weaknesses found by reasoning or review
 ---------------------------------------
 
-- The top-level check of SQE reads after a Delete SQ write or a failed SQE
-  read is still the coarse one. It fails a read after EvtSqDeleted or at the
-  failed slot before the Resume SQ write, and reports the latest read after
-  a Delete SQ write, but it does not yet check ``N_delete``, ``K_delete``,
-  ``N_halt`` and ``K_halt`` (SQE reads after a delete or halt in
-  ``doc/interface.rst``).
+- No run has had RREADY low in the cycle after the last beat of a failed
+  SQE read, so the check applies the rule that moves cycle 0 of ``N_halt``
+  and ``K_halt`` to the end of such a run, but no test has exercised it.
+  RREADY falls in a few dozen cycles of a random test (37 in
+  ``top_errors_random_a``), and none of them followed a failed SQE read.
+- The check of ``N_halt`` and ``K_halt`` skips a halt while four other
+  EvtSqeFetchError events have not been popped. It counts an event from the
+  first error beat of its read at the host port to the rise of BVALID of the
+  FwEvtPop write that removes it, which can differ by a cycle or two from
+  when the fetcher's queue takes and loses it.
 - A doorbell error event is dropped when the queue state's four-entry event
   queue is full, which can happen only while the firmware event queue is
   full. FwStatus bit 5 records that a drop happened, not which doorbell was
@@ -124,7 +128,8 @@ belongs to RTL that was taken back and is not in the block.
    Whole-block synthesis and netlist test            on RTL from before the queue status flags
    Disable tests over several seeds                  one seed per test
    Doorbell error event dropped on a full queue      FwStatus bit 5 only
-   SQE read bounds after a delete or halt            stated, top-level check still coarse
+   Low RREADY after a failed SQE read                rule checked, never met in a run
+   Halts skipped for unpopped fetch error events     counted from port signals
    Back-end twins that move no host data             bench fails rather than guess
    Transfer response check of firmware transfers     not covered
    Coverage-build METRIC figures                     random order differs from the plain build

@@ -161,11 +161,28 @@ Every check fails the test at once with a line that names the command.
   write, and none starts after the firmware model has read the SQ's
   EvtSqDeleted until the SQ is created again. A read of a halted SQ that
   starts before the refetch of the failed slot must begin where the reads
-  before it ended, and is not counted as a fetch. Every test ends with a line
-  that gives the reads checked, the halts and deletions seen, the latest
-  dropped read after its error beat and the latest read after a Delete SQ
-  write. The check does not yet apply ``N_delete``, ``K_delete``, ``N_halt``
-  and ``K_halt`` of the interface specification (see Known issues).
+  before it ended, and is not counted as a fetch.
+* SQE reads after a delete or halt, against ``N_delete``, ``K_delete``,
+  ``N_halt`` and ``K_halt``. ``hnv_tb_sqe_stop`` watches the register and
+  host ports only. It takes the queue memory from the Create SQ writes and
+  from ASQ and AQA at CC.EN, cycle 0 of a delete from the rise of BVALID of
+  the Delete SQ write, and cycle 0 of a halt from the R handshake of the
+  failed read's last beat, moved to the end of a run of low RREADY that
+  follows it. The failed read is the first SQE read with an error beat while
+  its SQ is not halted. A read starts when ARVALID rises or stays high after
+  a handshake, and ``H`` counts the cycles with ARVALID high and ARREADY low
+  between cycle 0 and the start. Each read after cycle 0 must start by
+  cycle N + H, and its index in the window must not pass K. The windows end
+  at the next Create SQ of the QID, and a halt window also at the refetch.
+  Every EvtSqeFetchError that firmware reads must name the oldest failed
+  read whose event it has not popped. A halt in which four other such events
+  were not popped at some cycle from its first error beat to the cycle after
+  its cycle 0 is counted and not checked, since the bounds assume room in
+  the fetcher's event queue. Every test ends with a line that gives the
+  worst figure against each bound, the reads, deletions, halts and
+  refetches, the halts whose cycle 0 moved, and the halts left unchecked with
+  their reads. A second line from the host memory model gives the reads
+  checked by the rule above.
 * Host data reads and writes touch only pages of a command in flight that
   has reached the back end, and writes only the bytes of its segments.
   Descriptor reads touch only list and segment pages of a command being
@@ -319,6 +336,13 @@ seeds of one test.
    halt_meets_grant                        A failing SQE read whose last beat is swept across the next two
                                            reads of its SQ, one held at the host port and one in the
                                            fetcher, then resume
+   sq_stop_late_reads                      SQ 1 deleted 48 times while its reads are sized and issued,
+                                           beside list Reads and Writes on the AR port, with AR ready 60 %
+                                           or held across the delete's B. Then 32 halts behind a held AR,
+                                           half with interleaved data beats and a slow buffer, and five
+                                           halts while firmware reads no event. Fails unless a delete and
+                                           a halt are each followed by two reads, delete reads start both
+                                           with and without held cycles, and a halt is left unchecked.
    fw_routed_list, fw_xfer_errors          Firmware data movement after a descriptor fetch, and bad
                                            firmware transfers and fetches
    fw_routing, fw_ns_route                 Routed opcodes, fused and broadcast commands, a full routed
@@ -665,9 +689,50 @@ Each worst SQE-read-to-CQE time belongs to a Read or Write of 472 KiB to
 longest, because commands without a list pass them and the list walk serves
 one command at a time (see Known issues).
 
+SQE reads after a delete or halt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These figures come from the end-of-test lines of ``make test-one`` in the
+plain build, over ``top_sq_stop_late_reads``, ``top_delete_sq_in_flight``,
+``top_halt_meets_grant``, ``top_sqe_fetch_error``, ``top_errors_random_a``,
+``top_delete_meets_traffic``, ``top_halt_meets_doorbell``,
+``top_resume_before_reads_return``, ``top_qd1_read`` and
+``top_acceptance_a``. Worst is the start cycle less cycle 0 less ``H`` for
+the N bounds, and the most reads in one window for the K bounds.
+
+.. table::
+
+   ============  =====  =====  ============================================================
+   Bound         Value  Worst  Where
+   ============  =====  =====  ============================================================
+   ``N_delete``  7      4      ``top_sq_stop_late_reads``, 21 reads after 48 deletions. No
+                               other test starts a read after cycle 0 of a delete.
+   ``K_delete``  2      2      ``top_sq_stop_late_reads``
+   ``N_halt``    5      5      ``top_sq_stop_late_reads``, 31 reads after 37 halts.
+                               ``top_halt_meets_grant`` 2 (12 reads after 64 halts),
+                               ``top_resume_before_reads_return`` 2 (1 read).
+   ``K_halt``    2      2      ``top_sq_stop_late_reads``, 1 in the other two
+   ============  =====  =====  ============================================================
+
+The ten tests met 255 halts. Cycle 0 moved in none of them, because RREADY
+was never low in the cycle after a failed last beat. One halt of
+``top_sq_stop_late_reads`` met four other events not popped and was left
+unchecked, as that test intends. The coverage build of
+``top_sq_stop_late_reads`` gave 4, 2, 5 and 2 on the same seed, with 20
+reads after the deletions and 27 after the halts.
+
 Not run
 -------
 
+* The whole of ``make test`` and ``make coverage`` with the check of SQE
+  reads after a delete or halt. It ran in the ten tests above and in
+  ``top_credit_fetch_error``, ``top_errors_directed``,
+  ``top_errors_random_b``, ``top_cqe_write_error_delete``,
+  ``top_reset_mid_traffic``, ``top_reset_first_cycle``,
+  ``top_disable_enable_during_drain``, ``top_fw_window_regs``,
+  ``top_fw_events``, ``top_disable_admin_held``, ``top_disable``,
+  ``top_reset_stale_tag``, ``top_random_many_a`` and ``top_host_errors``,
+  all of which passed.
 * The disable tests on more than one seed each.
 * ``make acceptance`` on the RTL with the queue status flags and the
   host-to-device request table in a macro. Its last run is on ``52efc84``.
