@@ -8,20 +8,36 @@ fail CI while it stays open. A release has no data corruption or hang entry.
 Targets not yet met
 -------------------
 
-- ``hnv_queue_state`` synthesizes to 88,722 cells and ``hnv_cpl_engine`` to
-  85,057 (``make synth SYN_TOP=<unit>``, see Units synthesized alone in
-  ``doc/synthesis.rst``), against the 60,000 cells that one layout holds in
-  the memory of these machines. Both units were rebuilt around indexed
-  tables and per-queue flags, and each had a second attempt that did not
-  land. In the queue state the twelve read multiplexers and the create write
-  ports of the 12-bit pointer tables of ``hnv_queue_ptrs`` hold most of the
-  cells. The next step is a RAM word per queue for the SQ size, CQ size and
-  CQ head, read by the doorbell path alone at the cost of one doorbell cycle,
-  and a lookup that shares the fetch stage's read ports. In the completion
-  engine the CQ tables, the pending lists' head and tail tags and the
-  2,432-bit CQE-B FIFO hold most of the cells. The next step is a
-  ``fakeregfile_64x64`` FIFO with a four-entry head buffer in flops, and
-  the CQ tables in macros read from the picker's second stage.
+- Not every unit has a layout on the RTL that ships (Sign-off by unit in
+  ``doc/synthesis.rst``). ``hnv_ctx_table`` stopped in clock tree synthesis
+  in four runs (utilization 30 to 40 %, placement density 0.50 to 0.60) and
+  ``hnv_desc_fetch`` in one. In each, hold repair put chains of buffers on
+  the paths from input ports to flops, because the SDC's minimum input delay
+  (208 ps) is below the 310 to 320 ps that the unit's own clock tree takes at
+  BC, and the detailed placement could not fit them among the 36 and 26
+  macros (DPL-0036, 15 to 188 cells left unplaced). The best run left 15
+  unplaced. The next step is a minimum input delay that follows the layout's
+  clock insertion delay. Both units changed after these runs.
+- The ``hnv_dma_c2h`` layout routed with no DRC or antenna violation, but
+  its BC hold slack with the extracted parasitics is -33.6 ps, on the paths
+  from the ``fill_data_q`` flops to the write data of the stage RAM macros,
+  whose clock arrives 42 ps later. The next step is a hold margin for the
+  repairs after clock tree synthesis and global routing.
+- ``hnv_queue_state`` synthesizes to 88,617 cells and ``hnv_cpl_engine`` to
+  85,169 in the whole block, above the 45,000 or so cells whose detail
+  routing fits the memory of these machines (12.6 GB at 44,000 instances).
+  The completion engine was placed at full size (WC setup 253.2 ps after
+  placement) and not routed. Both units were rebuilt around indexed tables
+  and per-queue flags, and each had a second attempt that did not land. In
+  the queue state the twelve read multiplexers and the create write ports of
+  the 12-bit pointer tables of ``hnv_queue_ptrs`` hold most of the cells. The
+  next step is a RAM word per queue for the SQ size, CQ size and CQ head, read
+  by the doorbell path alone at the cost of one doorbell cycle, and a lookup
+  that shares the fetch stage's read ports. In the completion engine the CQ
+  tables, the pending lists' head and tail tags and the 2,432-bit CQE-B FIFO
+  hold most of the cells. The next step is a ``fakeregfile_64x64`` FIFO with
+  a four-entry head buffer in flops, and the CQ tables in macros read from
+  the picker's second stage.
 - A back end that offers transfers of a few bytes gets one taken every 4
   cycles with the data in PRP1, but every 12 cycles for a PRP list entry and
   15 to 17 for an SGL segment, because the segment walker walks one transfer
@@ -40,11 +56,15 @@ Targets not yet met
 Not yet run
 -----------
 
-- Layouts on the RTL that ships are missing for most units (see Unit layouts
-  and Not run in ``doc/synthesis.rst``). ``hnv_queue_state`` and
-  ``hnv_cpl_engine`` cannot be laid out at full size until they shrink.
-- The whole-block ``make synth`` figures are from RTL before the queue
-  status flags (see ``doc/synthesis.rst``).
+- Layouts of ``hnv_sq_arbiter`` and ``hnv_dma_h2c``, and of
+  ``hnv_queue_state`` and ``hnv_cpl_engine`` at 33 queues (see Layout plan in
+  ``doc/synthesis.rst``).
+- The acceptance run of 200,000 commands on the RTL that ships. It last ran
+  on ``52efc84``, before the queue status flags. CI runs
+  ``top_acceptance_a`` and ``_b`` (2,000 commands each).
+- Top-level tests on the whole-block netlist other than
+  ``top_qd1_prp_list``. That case runs in Verilator from random initial
+  values, and only the reset case starts from X.
 - The disable tests run on one fixed seed each. ``top_drain_worst`` forces
   the case that sets ``T_drain``.
 
@@ -104,6 +124,15 @@ Weaknesses found by reasoning or review
   each. Its gate-level testbench therefore checks the unused part of a grant
   only against the AR's first cycle and a dropped read's returns only after
   its last beat (see Gate-level simulation in ``doc/synthesis.rst``).
+- A second FwFetchCtrl for one routed command, or a FwFetchCtrl after the
+  command's FwCplCtrl, has no specified outcome. By reasoning, the first can
+  leak the pool chunks of the earlier list, and the second can leave stale
+  descriptors under a tag that a new command has taken. No test sends
+  either, and the block does not refuse them.
+- Verilator lint of the reduced-size wrappers (``syn/hnv_reduced.f``) at
+  queue counts other than 129 warns of index widths in ``hnv_queue_ptrs`` and
+  an unused queue number bit in ``hnv_cpl_engine``. ``make lint`` runs the
+  full-size build only, which is clean.
 - The queue state's pointer tables have no reset. The valid bit of each queue
   keeps them out of every decision until the create writes them, but no
   gate-level testbench of ``hnv_queue_state`` has run with its flops started
@@ -120,11 +149,14 @@ belongs to RTL that was taken back and is not in the block.
    ================================================  ===================================================
    Item                                              Reason
    ================================================  ===================================================
-   Queue state and completion engine size            88,722 and 85,057 cells after two attempts each
+   Context table and descriptor prefetch layouts     stopped in CTS, hold buffers left unplaced
+   Device-to-host DMA layout                         BC hold -33.6 ps after routing
+   Queue state and completion engine size            88,617 and 85,169 cells after two attempts each
    Small-transfer intake of list and SGL transfers   one-transfer walk, overlapped walk taken back
    Urgent SQ on a shared CQ                          reported only, bound applies with a free slot
-   Layouts on the RTL that ships                     not run for most units
-   Whole-block synthesis figures                     on RTL from before the queue status flags
+   Layouts of four units                             not run
+   Acceptance run on the RTL that ships              last on RTL before the queue status flags
+   Netlist tests other than ``top_qd1_prp_list``     not run
    Disable tests over several seeds                  one seed per test
    Doorbell error event dropped on a full queue      FwStatus bit 5 only
    Low RREADY after a failed SQE read                rule checked, never met in a run
@@ -141,4 +173,6 @@ belongs to RTL that was taken back and is not in the block.
    Firmware transfer past its fetch length           outcome not specified
    Fetcher return cycles in the gate testbench       stage order stated, cycles not
    Queue pointers without reset                      no gate-level run of the queue state
+   Firmware fetch twice or after completion          outcome not specified, not refused
+   Lint of the reduced-size wrappers                 index width warnings, not in make lint
    ================================================  ===================================================

@@ -88,8 +88,8 @@ At full size, ``hnv_queue_state`` (88,722 cells) and ``hnv_cpl_engine``
 with ``num_queues`` of 33 (the admin pair and 32 I/O pairs) and every other
 field of ``hnv_cfg_t`` at its default. Their size follows the queue count,
 because their per-queue pointers, flags and list heads are flops. At 33 queues
-both are below 45,000 cells, so each layout can run beside another in the
-memory of these machines (60,000 cells take about 18 GB). Neither unit reads
+both are below 45,000 cells, which is about the largest unit whose detail
+routing fits the memory of these machines. Neither unit reads
 ``num_vectors``, and ``num_ctx`` stays at 1,024, so the entry and link RAMs of
 the completion engine keep their 24 ``fakeregfile_128x64``. The flow cannot
 take a struct literal in ``SYN_PARAMS``, so ``syn/hnv_reduced.f`` adds a
@@ -122,10 +122,13 @@ unit and of the whole block. A reduced layout shows that the structure of
 the unit routes and meets timing at 480 MHz at both corners, not that the
 full-size unit does.
 
-Units are laid out from the smallest to the largest, each in a clean clone
-of its commit with ``NUM_CORES=2``. A run starts only when 10 GB of memory is
-free, because detail routing takes 5.5 to 8.8 GB per unit, and at most two
-units of 20,000 cells or more run at once.
+Units are laid out each in a clean clone of its commit with ``NUM_CORES`` of
+2 to 4. Detail routing holds most of the memory of a layout, and it grows with
+the unit: 6.3 GB for ``hnv_seg_walk`` (14,700 instances), 9.1 GB for
+``hnv_sq_fetch`` (26,000) and 12.6 GB for ``hnv_dma_c2h`` (44,000) when it was
+stopped in its first iteration. So only one unit of 40,000 cells or more can
+route at a time in the 24 GB of these machines, beside one small unit, and a
+run starts only when its routing will fit.
 
 Gate-level simulation
 ---------------------
@@ -299,68 +302,124 @@ Each table names the make target and the commit that measured it, and the
 commit of the RTL it ran on where that differs. A result whose unit RTL has
 changed since is marked in the last column.
 
+Sign-off by unit
+~~~~~~~~~~~~~~~~
+
+One row per unit of ``hnv_top``. "RTL of" is the last commit that changed a
+file of the unit, and a layout counts for the RTL that ships when the unit's
+files have not changed since its commit. A passing layout has every net
+routed, no router DRC or antenna violation and no negative setup or hold
+slack at WC and BC with the extracted parasitics (``make pnr``). The slacks
+are the worst of the two corners.
+
+.. table::
+
+   ====================  ===========  ===========  ==================================  =====  =====
+   Unit                  RTL of       Layout on    Layout result                       Setup  Hold
+   ====================  ===========  ===========  ==================================  =====  =====
+   ``hnv_recovery``      ``42a5fad``  ``703f70f``  pass                                906.7  36.0
+   ``hnv_host_port``     ``c9854c9``  ``703f70f``  pass                                575.0  38.8
+   ``hnv_regs``          ``2605c8a``  ``3073f2e``  pass                                355.8  37.4
+   ``hnv_dispatch``      ``3acf012``  ``2c8793c``  pass                                274.9  38.8
+   ``hnv_irq_coalesce``  ``11daf78``  ``ae3ce7b``  pass (RAM wrapper parameter added   368.5  22.2
+                                                   since, same shapes)
+   ``hnv_cmd_parser``    ``f104c84``  ``2a31867``  pass                                642.0  36.5
+   ``hnv_fw_queue``      ``11daf78``  ``2a31867``  pass (RAM wrapper parameter added   302.4  5.5
+                                                   since, same shapes)
+   ``hnv_seg_walk``      ``0d49bd9``  ``a85605a``  pass                                561.1  12.6
+   ``hnv_sq_fetch``      ``f6e5b87``  ``e879bcc``  pass                                436.6  29.0
+   ``hnv_dma_c2h``       ``11daf78``  ``e4cb413``  routed, BC hold fails               83.2   -33.6
+   ``hnv_ctx_table``     ``bfd89d2``  ``bfca443``  stopped in CTS in four runs, RTL
+                                                   changed since
+   ``hnv_desc_fetch``    ``bfd89d2``  ``e4cb413``  stopped in CTS, RTL changed since
+   ``hnv_cpl_engine``    ``f340da6``  ``e4cb413``  placed at full size, not routed
+   ``hnv_queue_state``   ``7ce6fcc``               not run
+   ``hnv_sq_arbiter``    ``90d9cb8``               not run
+   ``hnv_dma_h2c``       ``11daf78``               not run
+   ====================  ===========  ===========  ==================================  =====  =====
+
 Whole-block synthesis
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` on ``2a31867`` (``NUM_CORES=2``) finished in 86 minutes with a
-largest process of 2.4 GB. This RTL is from before the queue status flags and
-the host-to-device request table in a macro, so ``hnv_queue_state``,
-``hnv_sq_arbiter``, ``hnv_cpl_engine`` and ``hnv_dma_h2c`` have changed since
-(see Units synthesized alone for those units as they ship).
+``make synth`` on ``c564798`` (RTL of ``bfd89d2``, the RTL that ships) with
+``NUM_CORES=2`` took 25 minutes and a largest process of 2.2 GB, at a load
+of 10 to 18 on the 8 cores.
 
 .. table::
 
    ==============  =====  =====
    Slack           WC     BC
    ==============  =====  =====
-   Setup           216.7  630.1
-   Hold            47.8   -1.9
+   Setup           178.7  629.7
+   Hold            47.9   -1.9
    ==============  =====  =====
 
 No setup path fails. The BC hold figure is before clock tree synthesis and
-hold repair, with an ideal clock, and does not fail the target. The worst WC
-setup endpoints are ``s1_q[26]`` (216.7) and ``s1_q[21]`` (221.0) of
-``u_cpl_engine`` and the read address pins of its eight ``u_entry_ram``
-macros (342.8 each), reached from the pick index of ``u_pick`` through ten
-fanout buffers and an ``AO21x1`` with 25 loads (788 ps). The completion
-engine that ships reads its CQ tables in S1 instead of R0, and this path has
-not been timed in the whole block since.
-
-Per unit, the cells include flops and macros, and the area includes the
-macros.
+hold repair, with an ideal clock, and does not fail the target. These are the
+ten worst WC setup endpoints:
 
 .. table::
 
-   ====================  =======  ======  ======  =======  ===============
-   Unit                  Cells    Flops   Macros  Area     RTL changed
-                                                           since ``2a31867``
-   ====================  =======  ======  ======  =======  ===============
-   ``hnv_cmd_parser``    20,639   4,480   0       3,055    no
-   ``hnv_cpl_engine``    94,515   10,620  24      18,321   yes
-   ``hnv_ctx_table``     31,561   3,584   36      23,908   no
-   ``hnv_desc_fetch``    36,326   5,212   26      17,468   shared stage
-   ``hnv_dispatch``      16,761   2,940   0       2,273    no
-   ``hnv_dma_c2h``       41,825   7,035   4       6,774    no
-   ``hnv_dma_h2c``       59,930   10,447  4       19,316   yes
-   ``hnv_fw_queue``      14,320   2,744   12      3,018    no
-   ``hnv_host_port``     8,040    1,539   0       1,163    no
-   ``hnv_irq_coalesce``  7,609    1,319   1       1,374    no
-   ``hnv_queue_state``   104,046  12,581  8       14,226   yes
-   ``hnv_recovery``      537      105     0       78       no
-   ``hnv_regs``          12,002   1,905   0       1,607    no
-   ``hnv_seg_walk``      12,291   2,045   8       4,440    shared stage
-   ``hnv_sq_arbiter``    41,219   2,809   0       4,906    yes
-   ``hnv_sq_fetch``      22,741   4,144   1       5,951    yes
-   ``hnv_top``           3        0       0       0
-   Total                 524,365  73,509  124     127,879
-   ====================  =======  ======  ======  =======  ===============
+   ====  ============================================================  =====
+   Rank  Endpoint in ``u_cpl_engine``                                  Slack
+   ====  ============================================================  =====
+   1     ``s1_tag_q[3]``                                               178.7
+   2     ``s1_tag_q[2]``                                               184.0
+   3     ``s1_tag_q[0]``                                               210.5
+   4-10  ``raddr_in[3]`` of seven of the 24 ``fakeregfile_128x64`` of   304.8
+         ``u_entry_ram``
+   ====  ============================================================  =====
 
-The 124 macros are 11 ``fakeram7_256x256``, 18 ``fakeram7_256x32``, 6
-``fakeram7_64x28``, 77 ``fakeregfile_128x64`` and 12 ``fakeregfile_32x46``.
-"Shared stage" marks the descriptor prefetch and the segment walker, whose
-context field request stage moved into ``hnv_fld_stage`` with the same logic,
-and the descriptor pool's translation register fix. The RAM wrapper gained a
-parameter whose default keeps every earlier shape.
+All ten start at the pick index of ``u_pick``, which reaches the per-CQ tag
+selects through a chain of twelve ``BUFx2`` fanout buffers (about 730 ps),
+and end behind one ``AO221x1`` that drives the ``s1_tag_q`` bit and the read
+address of the 24 entry RAM macros (25 loads, 120 fF, 806 ps). Synthesis
+sizes neither the chain nor that gate, and the slack of these endpoints moves
+between runs with the mapping (68.3 ps on ``e879bcc`` and 188.0 ps on
+``a85605a``, with the same completion engine RTL). The two paths under
+200 ps are this one gate, so we timed the completion engine placed at full
+size (see Layouts that did not pass): after the flow's repair the
+``s1_tag_q`` endpoints have 636.8 ps and the unit's worst WC setup slack is
+253.2 ps. We left the RTL as it is, because registering the entry RAM
+address would add a cycle to the completion path, which the QD1 latency (118
+of its 120 cycles) includes. The worst BC setup path is ``be_rsp_i`` to ``be_req_o`` through the
+dispatcher (629.7 ps), which takes both port budgets.
+
+Per unit, the cells include flops and macros, and the area includes the
+macros. The RTL commit is the last one that changed a file of the unit. The
+package changed last in ``bfd89d2``, by two values of the context phase and
+event types that only the context table and the descriptor prefetch use.
+
+.. table::
+
+   ====================  ===========  =======  ======  ======  =======
+   Unit                  RTL of       Cells    Flops   Macros  Area
+   ====================  ===========  =======  ======  ======  =======
+   ``hnv_cmd_parser``    ``f104c84``  20,639   4,480   0       3,055
+   ``hnv_cpl_engine``    ``f340da6``  85,169   12,795  24      17,728
+   ``hnv_ctx_table``     ``bfd89d2``  31,783   3,584   36      23,912
+   ``hnv_desc_fetch``    ``bfd89d2``  36,407   5,214   26      17,481
+   ``hnv_dispatch``      ``3acf012``  16,709   2,940   0       2,279
+   ``hnv_dma_c2h``       ``11daf78``  41,821   7,035   4       6,806
+   ``hnv_dma_h2c``       ``11daf78``  42,892   7,132   5       17,107
+   ``hnv_fw_queue``      ``11daf78``  14,320   2,744   12      3,018
+   ``hnv_host_port``     ``c9854c9``  8,040    1,539   0       1,163
+   ``hnv_irq_coalesce``  ``11daf78``  8,110    1,319   1       1,421
+   ``hnv_queue_state``   ``7ce6fcc``  88,617   12,652  4       12,895
+   ``hnv_recovery``      ``42a5fad``  537      105     0       78
+   ``hnv_regs``          ``2605c8a``  11,836   1,905   0       1,589
+   ``hnv_seg_walk``      ``0d49bd9``  12,338   2,045   8       4,445
+   ``hnv_sq_arbiter``    ``90d9cb8``  43,789   2,795   0       5,331
+   ``hnv_sq_fetch``      ``f6e5b87``  22,637   4,144   1       5,938
+   ``hnv_top``                        3        0       0       0
+   Total                              485,647  72,428  121     124,246
+   ====================  ===========  =======  ======  ======  =======
+
+The 121 macros are 11 ``fakeram7_256x256``, 20 ``fakeram7_256x32``, 77
+``fakeregfile_128x64``, 12 ``fakeregfile_32x46`` and one
+``fakeregfile_64x64``. ``11daf78`` changed the RAM wrapper shared by the two
+DMA units, the firmware queue and the coalescer by a parameter whose default
+keeps every earlier shape.
 
 Units synthesized alone
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -468,8 +527,6 @@ on its 8 cores, so it is several times the tools' own time.
                                                  2,893
    ``hnv_regs``          ``2605c8a``  14,171     44 % of      14,242  0 (5)        355.8  37.5  623.7    37.4  166 min  4.4 GB  no
                                                  3,961
-   ``hnv_seg_walk``      ``2c8793c``  14,408     41 % of      13,818  0 (5)        604.7  37.0  727.8    9.6   112 min  5.7 GB  shared stage
-                                                 11,214
    ``hnv_dispatch``      ``2c8793c``  17,525     42 % of      16,939  0 (5)        274.9  46.0  576.2    38.8  113 min  5.3 GB  no
                                                  5,654
    ``hnv_irq_coalesce``  ``ae3ce7b``  9,878      43 % of      9,322   0 (5)        368.5  44.8  1,074.5  22.2  61 min   4.4 GB  no
@@ -478,10 +535,19 @@ on its 8 cores, so it is several times the tools' own time.
                                                  7,615
    ``hnv_fw_queue``      ``2a31867``  18,235     43 % of      18,140  0 (4)        302.4  38.1  784.7    5.5   103 min  6.3 GB  no
                                                  8,108
+   ``hnv_seg_walk``      ``a85605a``  14,714     42 % of      14,219  0 (4)        561.1  60.1  709.8    12.6  36 min   6.3 GB  no
+                                                 11,231
+   ``hnv_sq_fetch``      ``e879bcc``  26,017     42 % of      24,817  0 (5)        436.6  39.9  708.0    29.0  70 min   9.1 GB  no
+                                                 14,914
    ====================  ===========  =========  ===========  ======  ===========  =====  ====  =======  ====  =======  ======  ===========
 
 The slacks are from ``syn/final_timing.tcl`` on ``6_final.odb`` with the
-extracted ``6_final.spef``. The ``hnv_regs`` layout ran on ``3073f2e``. The
+extracted ``6_final.spef``. The ``hnv_seg_walk`` and ``hnv_sq_fetch`` rows
+ran with ``NUM_CORES=3`` at a load of 10 to 19, and their RTL is that of
+``0d49bd9`` and ``f6e5b87``. The later commits changed only the package, by
+two values of the context phase and event types, which neither unit uses.
+An earlier ``hnv_seg_walk`` layout on ``2c8793c``, before its context field
+stage moved into ``hnv_fld_stage``, also passed. The ``hnv_regs`` layout ran on ``3073f2e``. The
 ``hnv_fw_queue`` run time is the tools' own time, because its layout was
 resumed from the routed database for the finish step. The ``hnv_cmd_parser``
 and ``hnv_fw_queue`` rows of ``2a31867`` ran at a load of 20 to 25 on the 8
@@ -489,6 +555,69 @@ cores. The worst WC setup paths of ``hnv_recovery`` (``cc_i[0]`` into the
 ``qcmd_o`` register), ``hnv_host_port`` (``ar_valid_i`` to ``ar_ready_o``)
 and ``hnv_cmd_parser`` (``ctrl_i`` to ``tag_ready_o``) take both port
 budgets, which they would not inside ``hnv_top``.
+
+Layouts that did not pass
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. table::
+
+   ====================  ===========  ===============================  ===========  ===================================================
+   Unit                  Commit       Settings                         Stopped in   Result
+   ====================  ===========  ===============================  ===========  ===================================================
+   ``hnv_ctx_table``     ``2a31867``  utilization 40 %, density 0.60   CTS          hold buffers left unplaced (DPL-0036)
+   ``hnv_ctx_table``     ``a85605a``  utilization 30 %, density 0.60   floorplan    a VDD channel on M2 between a macro and the core
+                                                                                    edge not repaired (PDN-0179)
+   ``hnv_ctx_table``     ``a85605a``  utilization 40 %, density 0.50   CTS          7,859 hold buffers, 15 of them unplaced (DPL-0036)
+   ``hnv_ctx_table``     ``bfca443``  utilization 35 %, density 0.50,  CTS          hold repair ended at -63.3 ps (RSZ-0066), 66 hold
+                                      no cell padding                               buffers unplaced (DPL-0036)
+   ``hnv_desc_fetch``    ``e4cb413``  utilization 40 %, density 0.60   CTS          7,935 hold buffers, 188 of them unplaced (DPL-0036)
+   ``hnv_cpl_engine``    ``e4cb413``  full size, defaults              global       stopped by us before detail routing, which would
+                                                                       route        not fit in memory
+   ``hnv_dma_c2h``       ``e4cb413``  defaults                         finished     BC hold -33.6 ps at the stage RAM write data,
+                                                                                    every other check passed
+   ====================  ===========  ===============================  ===========  ===================================================
+
+The context table and the descriptor prefetch hold 36 and 26 macros. In both,
+the hold repair after clock tree synthesis had thousands of endpoints to fix
+(3,350 in the last context table run), nearly all of them flops loaded from
+an input port through one or two gates. The SDC gives every input a minimum
+delay of 10 % of the period (208 ps), which is meant to cover the clock
+insertion delay and clock-to-output time of the launching flop. In these
+layouts the clock reaches the flops through six buffer levels, 310 to 320 ps
+after the clock port at BC, so such a path misses hold by up to 160 ps and
+takes a chain of hold buffers. The chains crowd the rows between the macros
+until the detailed placement cannot legalize them. Inside ``hnv_top`` the
+launching flop hangs on the same clock tree, so these paths would not need
+the buffers. The next step is a minimum input delay that follows the
+insertion delay of the layout's own clock tree, for example an input delay
+taken from a virtual clock with a source latency, and then both units again
+at 40 %. The ``hnv_ctx_table`` and ``hnv_desc_fetch`` RTL changed after these
+runs (``bfd89d2``), so neither result is of the RTL that ships.
+
+The ``hnv_dma_c2h`` layout routed every net with no DRC or antenna
+violation in 8 router iterations (46,629 instances, 42 % of 17,035, 44,967
+nets). Its first detail routing was stopped by the kernel's out-of-memory
+killer at 12.6 GB when it shared the machine, and the run was resumed from
+its global route with ``NUM_CORES=4``. That routing took 40 minutes and
+14.7 GB. With the extracted parasitics the setup slack is 83.2 ps at WC (a
+flop of ``u_front.u_split`` to ``seg_ready_o``, which takes the output
+budget) and 608.4 ps at BC, and the hold slack is 60.8 ps at WC and
+-33.6 ps at BC. The failing hold paths run from the ``fill_data_q`` flops to
+the write data of the ``u_stage_ram`` macros, whose clock arrives 42 ps after
+the flops' clock at BC and which ask 50 ps of hold. The routed netlist passes the ``hnv_dma_c2h`` gate-level testbench at cycle
+111, as the RTL does. The next step is a hold margin for the repairs after
+clock tree synthesis and global routing (``HOLD_SLACK_MARGIN``), or a repair
+of the routed design.
+
+The completion engine was placed at full size (85,057 cells, 24 macros) to
+see the timing of its worst synthesis path with real wires. After placement
+and the flow's repair, the worst WC setup slack is 253.2 ps (at
+``cq_tail_q``) and BC 741.3 ps, with placement parasitics. The ``s1_tag_q``
+endpoint, 68 to 188 ps in the whole-block synthesis, has 636.8 ps, because
+the resizer buffers the gate that drives it and the 24 read addresses of the
+entry RAM. Clock tree synthesis and global routing then ran, and we stopped
+the run before detail routing, whose memory follows the instance count
+(see Layout plan). Placement took 30 minutes and 1.6 GB.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
@@ -517,14 +646,19 @@ Their sources in ``e879bcc`` are those of ``f6e5b87`` (fetcher) and
    ``hnv_irq_coalesce``  synthesized (8,263 cells)               ``859b586``  318    no
    ``hnv_irq_coalesce``  routed                                  ``ae3ce7b``  318    no
    ``hnv_recovery``      routed                                  ``703f70f``  99     no
-   ``hnv_seg_walk``      routed (eight ``fakeram7_256x32``)      ``2c8793c``  137    shared stage
+   ``hnv_seg_walk``      routed (eight ``fakeram7_256x32``)      ``a85605a``  137    no
    ``hnv_dispatch``      routed                                  ``2c8793c``  107    no
    ``hnv_sq_fetch``      synthesized (22,589 cells, one macro)   ``e879bcc``  119    no
    ``hnv_ctx_table``     synthesized (31,654 cells, 36 macros)   ``e879bcc``  122    no
    ``hnv_dma_c2h``       synthesized (42,169 cells, 4 macros)    ``e879bcc``  111    no
+   ``hnv_sq_fetch``      routed                                  ``e879bcc``  119    no
+   ``hnv_dma_c2h``       routed (BC hold fails)                  ``e4cb413``  111    no
    ====================  ======================================  ===========  =====  ===========
 
-Every run passed and ended on the same cycle as the RTL. On the fetcher's
+Every run passed and ended on the same cycle as the RTL. The routed ``hnv_seg_walk``, ``hnv_sq_fetch`` and
+``hnv_dma_c2h`` netlists ran with the testbenches of ``99e1bcd`` (the
+fetcher's and the DMA's as tightened with the unit rules), 2 s, 3 s and 8 s
+in Icarus. On the fetcher's
 RTL of ``a85605a``, bit 3 of the urgent pool's count in ``ctx_ret_o`` and
 ``stage_ret_o`` was X while a grant was in progress. The X came from the
 unwritten entry at the head of the empty read FIFO, through the read
@@ -589,32 +723,32 @@ itself. The Verilator C++ is compiled after Verilator has ended, with
 ``make -j4`` and ``-O0``, so that its 6.5 GB are free for the compilers. Each
 of the Yosys, Verilator, compile and run steps fails at one hour.
 
-We ran ``make gate SYN_TOP=hnv_top GATE_NETLIST=<copy of 1_2_yosys.v>`` on the
-netlist of the whole-block ``make synth`` of ``a85605a`` (487,621 cells, of
-which 24,616 are ``DFFASRHQNx1`` and 47,810 ``DFFHQx4``, and 121 macros).
-Yosys turned the cells into 1,110,782 gates and the same 72,426 flops. The
-times are wall times at a load of 8 to 11 on the 8 cores. The memory is that
-of the largest process of each step, and the processes of the run never held
-more than 6.5 GB together.
+We ran ``make gate SYN_TOP=hnv_top GATE_NETLIST=<1_2_yosys.v>`` from a clone
+of ``99e1bcd`` on the netlist of the whole-block ``make synth`` of
+``c564798``, the RTL that ships (485,647 cells, of which 24,630 are
+``DFFASRHQNx1`` and 47,798 ``DFFHQx4``, and 121 macros). Yosys turned the
+cells into 1,122,560 gates and the same 72,428 flops. It ran at a load of 8 to
+12 on the 8 cores, beside a layout. The memory is that of the largest
+process of each step.
 
 .. table::
 
    ============================  ===============  =========  ======
    Step                          Tool             Wall time  Memory
    ============================  ===============  =========  ======
-   Reset case, compile           Icarus 13.0      64 s       5.4 GB
-   Reset case, run               Icarus 13.0      63 s       2.0 GB
-   Cells to Liberty functions    Yosys 0.69       408 s      4.7 GB
-   Verilation of ``tb_top``      Verilator 5.052  439 s      6.5 GB
-   C++ compile (4 jobs)          GCC 12           172 s      4.7 GB
-   ``top_qd1_prp_list``          Verilator 5.052  10 s       33 MB
+   Reset case, compile           Icarus 13.0      58 s
+   Reset case, run               Icarus 13.0      52 s
+   Cells to Liberty functions    Yosys 0.69       157 s      4.7 GB
+   Verilation and C++ compile    Verilator 5.052  595 s      6.6 GB
+   ``top_qd1_prp_list``          Verilator 5.052  9 s        34 MB
    ============================  ===============  =========  ======
 
-Both cases passed, and ``make gate`` took 19 minutes 18 seconds in all. The
-reset case ended at cycle 46 as on the RTL, and ``top_qd1_prp_list``
-completed its four commands at cycle 2,910, as it does on the RTL with the
-same seed. An earlier run of the same steps took 15 minutes 21 seconds, of
-which Yosys took 177 s, so the times follow the load of the machine.
+Both cases passed, and ``make gate`` took 15 minutes 16 seconds in all, with
+a largest process of 6.6 GB. The reset case ended at cycle 46 as on the RTL,
+and ``top_qd1_prp_list`` completed its four commands at cycle 2,910, as it
+does on the RTL with the same seed. The same steps on the netlist of
+``a85605a`` passed at the same cycles in 19 minutes 18 seconds (Yosys 408 s,
+Verilator 439 s, C++ 172 s), at a higher load.
 
 The top-level case failed on a scratch copy of the netlist in which one
 ``AO21x1`` of the host port's W register slice (W data bit 71) was changed to
@@ -632,20 +766,17 @@ against 90 s for the RTL alone. The test passed both ways at cycle 2,910.
 Not run
 -------
 
-- Layouts of ``hnv_queue_state_reduced`` and ``hnv_cpl_engine_reduced``
-  (see Layout plan), and on the RTL that ships of ``hnv_sq_arbiter``,
-  ``hnv_dma_h2c``, ``hnv_desc_fetch``, ``hnv_seg_walk`` and
-  ``hnv_sq_fetch``. ``hnv_dma_c2h`` was in detail routing on
-  ``2a31867`` without a result. The ``hnv_ctx_table`` layout of ``2a31867``
-  failed in clock tree synthesis, where the detailed placement of the hold
-  buffers found no room (DPL-0036) among its 36 macros. It has not been run
-  again with a lower utilization.
-- Whole-block ``make synth`` on the RTL with the queue status flags.
+- Layouts of ``hnv_sq_arbiter`` and ``hnv_dma_h2c``, and of
+  ``hnv_queue_state_reduced`` and ``hnv_cpl_engine_reduced`` (see Layout
+  plan). The full-size ``hnv_cpl_engine`` stopped before detail routing, and
+  ``hnv_queue_state`` was not started at full size.
+- Layouts of ``hnv_ctx_table`` and ``hnv_desc_fetch`` on the RTL that ships,
+  and a run of either with a minimum input delay that follows the clock
+  insertion delay (see Layouts that did not pass).
 - Top-level tests on a netlist other than ``top_qd1_prp_list``.
 - A gate-level testbench of ``hnv_cmd_parser``, ``hnv_cpl_engine``,
   ``hnv_desc_fetch``, ``hnv_dma_h2c``, ``hnv_queue_state`` and
   ``hnv_sq_arbiter``.
-- The ``hnv_sq_fetch``, ``hnv_ctx_table`` and ``hnv_dma_c2h`` testbenches
-  on routed netlists.
+- The ``hnv_ctx_table`` testbench on a routed netlist.
 - Simulation with back-annotated delays.
 - A reduced-size ``hnv_top``, which we decided against (see Layout plan).

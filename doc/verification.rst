@@ -590,7 +590,7 @@ Results
 -------
 
 The simulation figures come from one ``.ci/run`` on a clean clone of
-``6796ce7``, whose RTL is the RTL of this release, and are printed by the
+``c564798``, whose RTL is the RTL of this release, and are printed by the
 coverage build that CI runs. Latencies are in cycles.
 
 .. table::
@@ -598,7 +598,7 @@ coverage build that CI runs. Latencies are in cycles.
    ===================================  =======  ==========================  =========================================
    Figure                               Target   Result                      Test
    ===================================  =======  ==========================  =========================================
-   Tests passed                         all      196 of 196 on ``466fe95``   every test of the ``tests.txt`` files
+   Tests passed                         all      201 of 201                  every test of the ``tests.txt`` files
    QD1 4 KiB read, cycles added         <= 120   118 on each seed            ``top_latency_s1`` to ``_s5``
    Urgent SQE doorbell to fetch         <= 256   23 (18 to 23)               ``top_urgent_latency_s1`` to ``_s5``
    4 KiB random reads, M/s              >= 3.0   3.72 (3.72 to 3.74)         ``top_perf_reads_s1`` to ``_s3``
@@ -616,25 +616,20 @@ coverage build that CI runs. Latencies are in cycles.
    loaded normal SQs
    Transfers of 4 to 100 bytes, data    <= 4     4.00                        ``top_small_xfers_read`` and ``_write``
    in PRP1, cycles per transfer
-   RTL lines hit                        90 %     99.6 % (4,078 of 4,093)     all, on ``466fe95``
-   RTL branch arms hit                  90 %     99.5 % (4,702 of 4,724)     all, on ``466fe95``
+   RTL lines hit                        90 %     99.6 % (4,113 of 4,128)     all
+   RTL branch arms hit                  90 %     99.5 % (4,746 of 4,768)     all
    Cover points hit                     all      41 of 41                    all
    ===================================  =======  ==========================  =========================================
 
-The one failing test of that run was ``top_delete_meets_traffic``, whose
-count of EvtDoorbellReg events took in a late event of a doorbell rung before
-its own. The testbench now waits for those events before it counts, and the
-test passes in the coverage build on the same seed. The two exclusions of
-``hnv_top`` had lost their lines. Moved to the new lines, they were hit in a
-second ``.ci/run`` on ``466fe95``, because the completion engine now keeps
-the tag of its oldest waiting CQE visible in cycles without an issue, so the
-check's compare runs in those cycles. They were dropped, and the assertion
-``a_cqe_after_data_b`` is unchanged. With the coverage data of that run and
-the four remaining exclusions, the report gives 99.6 % of lines (4,078 of
-4,093) and 99.5 % of branch arms (4,702 of 4,724). The ten disable
-tests are ``top_disable``, its five port variants, ``top_disable_full_cq``,
-``top_disable_routed_fifo``, ``top_disable_late_b`` and ``top_drain_worst``.
-Four lines are now excluded, each with its reason.
+Every test passed, with four lines excluded, each with its reason. The
+figures are those of the earlier run on ``6796ce7`` except the urgent SQE
+on a shared CQ, whose three seeds gave 1,761, 3,196 and 3,477 again in
+another order. The ten disable tests are ``top_disable``, its five port
+variants, ``top_disable_full_cq``, ``top_disable_routed_fifo``,
+``top_disable_late_b`` and ``top_drain_worst``. The bounds on SQE reads
+after a delete or a halt are met in ``top_sq_stop_late_reads`` with
+``N_delete`` 4 of 7, ``K_delete`` 2 of 2, ``N_halt`` 5 of 5 and ``K_halt``
+2 of 2.
 
 The acceptance run of 200,000 commands passed in 16 of 16 jobs with
 ``make acceptance JOBS=8`` on ``52efc84``, whose RTL is from before the queue

@@ -94,44 +94,73 @@ full-size timing comes from `make synth` alone.
 
 The methods are in `doc/verification.rst` and `doc/synthesis.rst`, and open
 items in `doc/known_issues.rst`. The simulation figures come from one
-`.ci/run` on a clean clone of `6796ce7`, whose RTL is the RTL of this
+`.ci/run` on a clean clone of `c564798`, whose RTL is the RTL of this
 release, and are printed by the coverage build that CI runs.
 
 | Figure | Target | Result | Measured by | Commit |
 | --- | --- | --- | --- | --- |
-| QD1 4 KiB read, cycles added, worst of five seeds | at most 120 | 118 | `make coverage`, `top_latency_s1` to `_s5` | `6796ce7` |
-| Urgent SQE doorbell to fetch under full WRR load, worst of five seeds | at most 256 cycles | 23 cycles | `make coverage`, `top_urgent_latency_s1` to `_s5` | `6796ce7` |
-| 4 KiB random reads, 64 queues at QD 32, back end 60 us, worst of three seeds | 3.0 M/s | 3.72 M/s | `make coverage`, `top_perf_reads_s1` to `_s3` | `6796ce7` |
-| 128 KiB sequential reads, host latency 1 us, worst of three seeds | 13.5 GB/s | 15.36 GB/s | `make coverage`, `top_perf_seq_read_s1` to `_s3` | `6796ce7` |
-| 128 KiB sequential writes, host latency 1 us, worst of three seeds | 13.5 GB/s | 15.32 GB/s | `make coverage`, `top_perf_seq_write_s1` to `_s3` | `6796ce7` |
-| Disable, last request start after the CC.EN = 0 B (`N_stop`) | at most 2 cycles | 1 cycle, worst of ten disable tests | `make coverage` | `6796ce7` |
-| Disable, last response owed to last CSTS poll with RDY = 1 (`T_drain`) | at most 82 cycles | 62 cycles, `top_drain_worst` | `make coverage` | `6796ce7` |
-| Added wait of a 4 KiB Read behind a 1 MiB Read of 512-byte transfers | at most 420 cycles | 368 cycles | `make coverage`, `top_hol_blocking` | `6796ce7` |
-| CQ head doorbell to SQE fetch of the last SQ waiting for credit | at most 387 cycles | 21 cycles | `make coverage`, `top_credit_flag_last` | `6796ce7` |
-| Same with 128 CQs regaining credit together, worst SQ | at most 1,038 cycles | 529 cycles | `make coverage`, `top_credit_flag_late` | `6796ce7` |
-| Back-end transfers of 4 to 100 bytes with data in PRP1, cycles per transfer | at most 4 | 4.00 | `make coverage`, `top_small_xfers_read` and `_write` | `6796ce7` |
-| RTL lines hit | 90 % | 99.6 % (4,078 of 4,093) | `make coverage` | `466fe95` |
-| RTL branch arms hit | 90 % | 99.5 % (4,702 of 4,724) | `make coverage` | `466fe95` |
-| Cover points of the test plan hit | all | 41 of 41 | `make coverage` | `6796ce7` |
-| Mutants killed | 30, at most two waived | 30 of 30, none waived | `make mutants` | `6796ce7` |
+| QD1 4 KiB read, cycles added, worst of five seeds | at most 120 | 118 | `make coverage`, `top_latency_s1` to `_s5` | `c564798` |
+| Urgent SQE doorbell to fetch under full WRR load, worst of five seeds | at most 256 cycles | 23 cycles | `make coverage`, `top_urgent_latency_s1` to `_s5` | `c564798` |
+| 4 KiB random reads, 64 queues at QD 32, back end 60 us, worst of three seeds | 3.0 M/s | 3.72 M/s | `make coverage`, `top_perf_reads_s1` to `_s3` | `c564798` |
+| 128 KiB sequential reads, host latency 1 us, worst of three seeds | 13.5 GB/s | 15.36 GB/s | `make coverage`, `top_perf_seq_read_s1` to `_s3` | `c564798` |
+| 128 KiB sequential writes, host latency 1 us, worst of three seeds | 13.5 GB/s | 15.32 GB/s | `make coverage`, `top_perf_seq_write_s1` to `_s3` | `c564798` |
+| Disable, last request start after the CC.EN = 0 B (`N_stop`) | at most 2 cycles | 1 cycle, worst of ten disable tests | `make coverage` | `c564798` |
+| Disable, last response owed to last CSTS poll with RDY = 1 (`T_drain`) | at most 82 cycles | 62 cycles, `top_drain_worst` | `make coverage` | `c564798` |
+| Added wait of a 4 KiB Read behind a 1 MiB Read of 512-byte transfers | at most 420 cycles | 368 cycles | `make coverage`, `top_hol_blocking` | `c564798` |
+| CQ head doorbell to SQE fetch of the last SQ waiting for credit | at most 387 cycles | 21 cycles | `make coverage`, `top_credit_flag_last` | `c564798` |
+| Same with 128 CQs regaining credit together, worst SQ | at most 1,038 cycles | 529 cycles | `make coverage`, `top_credit_flag_late` | `c564798` |
+| SQE read start after a Delete SQ B (`N_delete`), and reads started (`K_delete`) | at most 7 cycles, 2 reads | 4 cycles, 2 reads | `make coverage`, `top_sq_stop_late_reads` | `c564798` |
+| SQE read start after a failed SQE read (`N_halt`), and reads started (`K_halt`) | at most 5 cycles, 2 reads | 5 cycles, 2 reads | `make coverage`, `top_sq_stop_late_reads` | `c564798` |
+| Back-end transfers of 4 to 100 bytes with data in PRP1, cycles per transfer | at most 4 | 4.00 | `make coverage`, `top_small_xfers_read` and `_write` | `c564798` |
+| RTL lines hit | 90 % | 99.6 % (4,113 of 4,128) | `make coverage` | `c564798` |
+| RTL branch arms hit | 90 % | 99.5 % (4,746 of 4,768) | `make coverage` | `c564798` |
+| Cover points of the test plan hit | all | 41 of 41 | `make coverage` | `c564798` |
+| Mutants killed | 30, at most two waived | 30 of 30, none waived | `make mutants` | `c564798` |
 | Acceptance, random commands with every check passing | 200,000 | 200,000 in 16 of 16 jobs, on RTL before the queue status flags | `make acceptance JOBS=8` | `52efc84` |
-| Whole-block setup slack | 0 or more | +216.7 ps WC, +630.1 ps BC, on RTL before the queue status flags | `make synth` | `2a31867` |
-| Unit layouts with every net routed, no DRC, no negative slack at WC and BC | every unit | 7 of 16 on the RTL that ships | `make pnr SYN_TOP=<unit>` | per unit |
-| Whole-block netlist from X, control outputs known after reset | pass | pass, at cycle 46 as on the RTL | `make gate`, `tb_gate_top` | `2dc74e3` |
-| One top-level test on the whole-block netlist | pass | pass, `top_qd1_prp_list` at cycle 2,910 as on the RTL | `make gate` | `2dc74e3` |
+| Whole-block setup slack | 0 or more | +178.7 ps WC, +629.7 ps BC | `make synth` | `c564798` |
+| Unit layouts with every net routed, no DRC, no negative slack at WC and BC | every unit | 9 of 16 on the RTL that ships (see Layout by unit) | `make pnr SYN_TOP=<unit>` | per unit |
+| Whole-block netlist from X, control outputs known after reset | pass | pass, at cycle 46 as on the RTL | `make gate`, `tb_gate_top` | `c564798` |
+| One top-level test on the whole-block netlist | pass | pass, `top_qd1_prp_list` at cycle 2,910 as on the RTL, in Verilator | `make gate` | `c564798` |
 
-The seven laid-out units are `hnv_recovery`, `hnv_host_port`, `hnv_regs`,
-`hnv_dispatch`, `hnv_irq_coalesce`, `hnv_fw_queue` and `hnv_cmd_parser`. CI
-took 22 minutes for the whole `.ci/run` on the 8-core machine.
+CI took 24 minutes for the whole `.ci/run` on the 8-core machine, with `JOBS=4`
+and a layout running beside it.
+
+## Layout by unit
+
+Each unit of `hnv_top` is laid out alone by `make pnr SYN_TOP=<unit>`. "RTL
+of" is the last commit that changed a file of the unit. A pass has every net
+routed, no router DRC or antenna violation and no negative setup or hold
+slack at WC and BC with the extracted parasitics. Details are in
+`doc/synthesis.rst` (Sign-off by unit).
+
+| Unit | RTL of | Layout on | Result |
+| --- | --- | --- | --- |
+| `hnv_recovery` | `42a5fad` | `703f70f` | pass |
+| `hnv_host_port` | `c9854c9` | `703f70f` | pass |
+| `hnv_regs` | `2605c8a` | `3073f2e` | pass |
+| `hnv_dispatch` | `3acf012` | `2c8793c` | pass |
+| `hnv_irq_coalesce` | `11daf78` | `ae3ce7b` | pass (RAM wrapper parameter added since, same shapes) |
+| `hnv_cmd_parser` | `f104c84` | `2a31867` | pass |
+| `hnv_fw_queue` | `11daf78` | `2a31867` | pass (RAM wrapper parameter added since, same shapes) |
+| `hnv_seg_walk` | `0d49bd9` | `a85605a` | pass |
+| `hnv_sq_fetch` | `f6e5b87` | `e879bcc` | pass |
+| `hnv_dma_c2h` | `11daf78` | `e4cb413` | routed with no DRC, BC hold -33.6 ps at the stage RAM write data |
+| `hnv_ctx_table` | `bfd89d2` | `bfca443` | stopped in clock tree synthesis (hold buffers unplaced) in four runs, RTL changed since |
+| `hnv_desc_fetch` | `bfd89d2` | `e4cb413` | stopped in clock tree synthesis, RTL changed since |
+| `hnv_cpl_engine` | `f340da6` | `e4cb413` | placed at full size, not routed (memory) |
+| `hnv_queue_state` | `7ce6fcc` | | not run |
+| `hnv_sq_arbiter` | `90d9cb8` | | not run |
+| `hnv_dma_h2c` | `11daf78` | | not run |
 
 ## Not run
 
-- Layouts of `hnv_queue_state` and `hnv_cpl_engine`, which are above the
-  60,000 cells that one layout holds (88,722 and 85,057 cells), and of
-  `hnv_sq_arbiter`, `hnv_dma_h2c`, `hnv_dma_c2h`, `hnv_ctx_table`,
-  `hnv_desc_fetch`, `hnv_seg_walk` and `hnv_sq_fetch` on the RTL that ships.
-- Whole-block synthesis figures and the acceptance run on the RTL with the
-  queue status flags.
-- Gate-level tests of nine units, top-level tests on a netlist other than
-  `top_qd1_prp_list`, and simulation with back-annotated delays.
+- Layouts of `hnv_sq_arbiter`, `hnv_dma_h2c` and `hnv_queue_state`, of
+  `hnv_cpl_engine` past placement, and of `hnv_ctx_table` and
+  `hnv_desc_fetch` on the RTL that ships, and a second `hnv_dma_c2h` layout
+  with a hold margin (see the table above).
+- The acceptance run of 200,000 commands on the RTL that ships.
+- Gate-level tests of `hnv_cmd_parser`, `hnv_cpl_engine`, `hnv_desc_fetch`,
+  `hnv_dma_h2c`, `hnv_queue_state` and `hnv_sq_arbiter`, top-level tests on
+  a netlist other than `top_qd1_prp_list`, and simulation with
+  back-annotated delays.
 - The disable tests on more than one seed.
