@@ -122,8 +122,8 @@ release, and are printed by the coverage build that CI runs.
 | Whole-block netlist from X, control outputs known after reset | pass | pass, at cycle 46 as on the RTL | `make gate`, `tb_gate_top` | `c564798` |
 | One top-level test on the whole-block netlist | pass | pass, `top_qd1_prp_list` at cycle 2,910 as on the RTL, in Verilator | `make gate` | `c564798` |
 
-CI took 24 minutes for the whole `.ci/run` on the 8-core machine, with `JOBS=4`
-and a layout running beside it.
+CI took 18 minutes for the whole `.ci/run` on the 8-core machine when nothing
+else ran (on `d845bae`).
 
 ## Layout by unit
 
