@@ -649,13 +649,20 @@ Their sources in ``e879bcc`` are those of ``f6e5b87`` (fetcher) and
    ``hnv_seg_walk``      routed (eight ``fakeram7_256x32``)      ``a85605a``  137    no
    ``hnv_dispatch``      routed                                  ``2c8793c``  107    no
    ``hnv_sq_fetch``      synthesized (22,589 cells, one macro)   ``e879bcc``  119    no
-   ``hnv_ctx_table``     synthesized (31,654 cells, 36 macros)   ``e879bcc``  122    no
+   ``hnv_ctx_table``     synthesized (31,654 cells, 36 macros)   ``e879bcc``  122    yes
+   ``hnv_ctx_table``     synthesized (31,783 cells, 36 macros)   ``bfd89d2``  fails  no
    ``hnv_dma_c2h``       synthesized (42,169 cells, 4 macros)    ``e879bcc``  111    no
    ``hnv_sq_fetch``      routed                                  ``e879bcc``  119    no
    ``hnv_dma_c2h``       routed (BC hold fails)                  ``e4cb413``  111    no
    ====================  ======================================  ===========  =====  ===========
 
-Every run passed and ended on the same cycle as the RTL. The routed ``hnv_seg_walk``, ``hnv_sq_fetch`` and
+Every run passed and ended on the same cycle as the RTL, except the
+context table on the RTL that ships. From cycle 48 of that run, the
+completion and data-done valids and the idle output of the netlist are X,
+and the bench stops on its first check of the read command's completion.
+The same bench passes on the RTL in Verilator at cycle 122, as it did on the
+netlist of ``e879bcc``, before the firmware fetch hold of ``bfd89d2``. The
+X has not been traced. The routed ``hnv_seg_walk``, ``hnv_sq_fetch`` and
 ``hnv_dma_c2h`` netlists ran with the testbenches of ``99e1bcd`` (the
 fetcher's and the DMA's as tightened with the unit rules), 2 s, 3 s and 8 s
 in Icarus. On the fetcher's
