@@ -18,3 +18,9 @@ set_input_delay -clock core_clock -max [expr {0.30 * $clock_period}] $inputs
 set_input_delay -clock core_clock -min [expr {0.10 * $clock_period}] $inputs
 set_output_delay -clock core_clock -max [expr {0.30 * $clock_period}] $outputs
 set_output_delay -clock core_clock -min -20 $outputs
+
+# PORT DRIVE AND LOAD
+# Each input is driven by a BUFx2 of the neighbour, and each output drives
+# four BUFx2 input pins (0.51 fF each) and about 2 fF of wire.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 4.0 $outputs
