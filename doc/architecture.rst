@@ -696,13 +696,14 @@ Controller disable
 
 Queue deletion
    Firmware deletes an SQ through the firmware window. Fetching from it stops
-   at once. SQEs that reach the parser after that complete with Command
-   Aborted due to SQ Deletion, and commands already past the parser complete
-   normally. Each SQ counts its commands from the moment an SQE read is sized
-   to the CQE's B. Deletion completes when that count is zero, tested as a
-   level once the fetch stop has settled (32 cycles) and no read of the SQ is
-   being dropped. It therefore also completes when the count was already zero.
-   A CQ is deleted at once, and firmware deletes its SQs first.
+   at once. Hardware commands whose SQEs reach the parser after that complete
+   with Command Aborted due to SQ Deletion, and commands already past the
+   parser complete normally. Each SQ counts its commands from the moment an
+   SQE read is sized to the CQE's B. Deletion completes when that count is
+   zero, tested as a level once the fetch stop has settled (32 cycles) and no
+   read of the SQ is being dropped. It therefore also completes when the count
+   was already zero. A CQ is deleted at once, and firmware deletes its SQs
+   first.
 
 Reset
 -----

@@ -17,8 +17,9 @@ Ports
    Port               Dir  Type             Meaning
    =================  ===  ===============  ========================================================
    ``clk_i``          in   ``logic``        480 MHz clock of all ports.
-   ``rst_ni``         in   ``logic``        Asynchronous reset, active low, released synchronously
-                                            outside the block.
+   ``rst_ni``         in   ``logic``        Asynchronous reset, active low. Asserted and released
+                                            synchronously to ``clk_i``, unless the back end and
+                                            the PCIe controller are reset with the block.
    ``reg_req_i``      in   ``lite_req_t``   AXI4-Lite requests to BAR0 and the firmware window.
    ``reg_rsp_o``      out  ``lite_rsp_t``   AXI4-Lite responses.
    ``host_req_o``     out  ``host_req_t``   AXI4 requests to host memory (AW, W, AR, B and R ready).
@@ -103,7 +104,8 @@ BAR0 registers
 ~~~~~~~~~~~~~~
 
 Layouts are those of the NVM Express Base Specification, Revision 2.0, section
-3.1. Unless stated, fields are read-write and reset to 0.
+3.1. Unless stated, fields are read-write and reset to 0. Reserved bits read
+0 and ignore writes.
 
 .. table::
 
@@ -174,12 +176,13 @@ read-write registers are stored and read back, and firmware writes them as 0.
    0x004       FwEvtData      RO      Head event: code (31:24), argument (23:0). Reads 0 when
                                       empty.
    0x008       FwEvtPop       WO      Any write removes the head event. Ignored when empty.
+                                      Reads 0.
    0x00C       FwIrqStatus    RO      Event queue not empty (0), routed-command FIFO not empty
                                       (1).
    0x010       FwRcmdCount    RO      Routed commands queued, 0 to 32.
    0x014       FwRcmdHeader   RO      Head routed command: tag (9:0), SQID (23:16), valid (31).
    0x018       FwRcmdPop      WO      Any write removes the head routed command. Ignored when
-                                      empty.
+                                      empty. Reads 0.
    0x040 + 4n  FwRcmdSqe      RO      Dword n (0 to 15) of the head routed SQE. Defined only while
                                       FwRcmdHeader.valid is 1.
    0x080       FwCplDw0       RW      Dword 0 of the next firmware completion.
@@ -299,6 +302,9 @@ failing check giving the status:
    PRP2 bits 11:0 are not 0. With more than two pages, PRP2 bits 2:0 are not
    0.
 
+Checks 4 to 6 and the descriptor checks below apply to Read and Write only. A
+Flush moves no data, and its PRP and SGL fields are not checked.
+
 The descriptor prefetch then checks the PRP list or SGL. A PRP list page holds
 entries from the list pointer to the end of its 4 KiB page. When more entries
 remain, the last one points to the next list page and must have bits 2:0
@@ -328,8 +334,8 @@ again, as the DNR column shows, and 0 in the others.
                                                  or DECERR. A transfer was aborted. A
                                                  descriptor read failed.
    06h  Internal Error                      0    The data buffer answered SLVERR or DECERR.
-   08h  Command Aborted due to SQ Deletion  0    The SQE reached the parser after its SQ
-                                                 began deletion.
+   08h  Command Aborted due to SQ Deletion  0    The SQE of a hardware command reached the
+                                                 parser after its SQ began deletion.
    0Bh  Invalid Namespace or Format         1    NSID is 0, above 32 or inactive.
    0Dh  Invalid SGL Segment Descriptor      1    A segment descriptor has a bad address or
                                                  length, is missing at the end of a
@@ -437,16 +443,17 @@ controller owns the MSI-X table, masking and pending bits, and the block does
 not see a mask. Only CQs created with interrupts enabled raise requests, on
 the vector given at creation.
 
-Each vector counts the CQEs whose B has arrived with OKAY. A request is made
-when the count is above THR, or when the count is above 0 and the vector's
-timer has run TIME units of 100 us (48,000 cycles, from a prescaler shared by
-all vectors, so the first unit may be short), or when the count is above 0 and
-CD is set or the vector is 0. TIME = 0 lets each credited CQE raise a request.
-The count and the timer are cleared at the handshake, and all CQEs credited
-before the handshake are covered by that request. The timer runs only while
-the count is above 0, so it starts at the first CQE credited after the
-handshake (or in the handshake cycle), not at the handshake itself. A vector
-that has not been written since ``rst_ni`` has THR 0, TIME 0 and CD clear.
+Each vector counts the CQEs whose B has arrived with OKAY. CQEs of a halted CQ
+are not counted. A request is made when the count is above THR, or when the
+count is above 0 and the vector's timer has run TIME units of 100 us (48,000
+cycles, from a prescaler shared by all vectors, so the first unit may be
+short), or when the count is above 0 and CD is set or the vector is 0.
+TIME = 0 lets each credited CQE raise a request. The count and the timer are
+cleared at the handshake, and all CQEs credited before the handshake are
+covered by that request. The timer runs only while the count is above 0, so
+it starts at the first CQE credited after the handshake (or in the handshake
+cycle), not at the handshake itself. A vector that has not been written since
+``rst_ni`` has THR 0, TIME 0 and CD clear.
 
 We check THR, CD, TIME = 0 and vector 0 when a credit is counted. The count,
 timer start and settings of vectors 1 to 128 are kept in one table with a
@@ -551,6 +558,10 @@ Rules the back end must follow:
   transfers of that tag.
 * While ``abort_all`` is high the back end starts no new work, and it still
   sends the command response of each command it accepted.
+* The back end moves the data of the commands it holds without waiting for
+  later command requests. A command with a PRP list or SGL can wait for
+  descriptor pool space, which earlier commands free only once their command
+  response has arrived and no transfer of theirs is open.
 
 What the block does when a rule is broken:
 
@@ -834,19 +845,42 @@ The turns follow these rules:
 
 * Inside a class SQs take turns by ascending QID, starting after the SQ that
   had the class's last grant.
+* After reset and after a drain each class starts at its lowest QID and the
+  turn at the high class.
 * A class is empty when none of its SQs is eligible. The turn of an empty
   class is skipped and its remaining grants are lost. The next class in the
-  order high, medium, low that is not empty starts a full turn.
+  order high, medium, low that is not empty starts a full turn. A turn is
+  skipped only when a grant is picked from another weighted class, so while
+  every weighted class is empty the turn stays.
 * A granted SQ is not picked again until its fetch pointer has moved. While
   every eligible SQ of the class to be served waits for this, the arbiter
   waits too, so the class keeps its turn however few SQs it has.
 * Admin and urgent grants neither count toward a turn nor move it. Grants
   picked before an admin or urgent SQ became eligible still go first. There
   are at most three, namely the read being sized, one grant waiting for the
-  fetcher and one in the pick pipeline.
+  fetcher and one in the pick pipeline. At the host port, at most four SQE
+  reads of other SQs start between the SQ's tail doorbell handshake and its
+  own SQE read (see below).
 * The high, medium and low classes share the normal pool. When it has no
   free context, staging slot or read slot, all three are empty at once and
   the turn stays where it was until the pool has room again.
+
+The four reads are counted from cycle 0, the cycle of the doorbell's write
+handshake, while the register target has no other access to serve, the SQ is
+eligible from its doorbell on and no other admin or urgent SQ is eligible.
+
+* The doorbell reaches the queue state in cycle 2 and the ready vector in
+  cycle 5. The five pick stages hand the SQ to the grant check in cycle 10,
+  so only grants loaded up to cycle 9 go ahead of it.
+* A load restarts the pick pipeline, so loads are at least 6 cycles apart
+  and at most two fall in cycles 0 to 9.
+* At cycle 0 one more grant can wait in the grant register, and two reads
+  that have not started can wait, one in the fetcher and one in the skid
+  entry of the AR register slice.
+* These five cannot all be reads. With both reads waiting, the fetcher hands
+  its read to the slice in cycle 1 at the earliest and takes the waiting
+  grant in cycle 2. It offers that grant's read in cycle 8 and takes the next
+  grant in cycle 9, so the second load comes in cycle 10 or later.
 
 A read fetches 2^burst SQEs (FwQueueCfg bits 18:16, capped at eight), or
 fewer when one of these is smaller: the SQEs posted and not yet fetched, the
@@ -1064,8 +1098,17 @@ drains its list without a slot and without a CQE write.
                            stop                   before raises the last new AW.
    Last CQE AW of a        starts no later than   The halted bit is set at the end of the B cycle
    halted CQ               1 cycle after the B    and drops the CQ's CQEs from the issue FIFO
-                           that halts it          from then on. A CQE loaded in the B cycle raises
-                                                  its AW in the next one.
+                           that halts it, and 4   from then on. A CQE loaded in the B cycle raises
+                           cycles after its       its AW in the next one. At the block's host
+                           handshake at the       port the B handshake is cycle 0. The B
+                           host port              register slice offers the B in cycle 1 and the
+                                                  engine raises the AW in cycle 2. The AW round
+                                                  robin may grant one data write first, so the
+                                                  AW enters the AW register slice in cycle 3 and
+                                                  is valid at the port in cycle 4. This holds
+                                                  when the engine takes the B as the slice
+                                                  offers it, the host takes every AW in the cycle
+                                                  it is offered and the W order queue has room.
    ======================  =====================  ===============================================
 
 Reinit deletes every CQ, sets every room flag and empties every list without
@@ -1120,8 +1163,11 @@ Requests that meet
    Doorbell and queue command  Order free. A doorbell checked before a create sees no queue
    on one queue                and raises EvtDoorbellReg. A create resets the queue's
                                pointers to 0.
-   Doorbell to an SQ being     Checked and applied as usual, but nothing is fetched. After
-   deleted                     EvtSqDeleted the SQ does not exist.
+   Doorbell to an SQ being     Checked and applied as usual, but nothing is fetched. A
+   deleted                     doorbell that meets the end of the deletion is applied or
+                               raises EvtDoorbellReg, order free. One that the target serves
+                               after its answer to the FwEvtData read that returned
+                               EvtSqDeleted raises EvtDoorbellReg.
    Namespace or vector write   Order free. Each command or request decision uses the setting
    and commands in flight      it meets. A change of the route bit does not move a command
                                that was already routed.

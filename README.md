@@ -100,7 +100,8 @@ release, and are printed by the coverage build that CI runs.
 | Figure | Target | Result | Measured by | Commit |
 | --- | --- | --- | --- | --- |
 | QD1 4 KiB read, cycles added, worst of five seeds | at most 120 | 118 | `make coverage`, `top_latency_s1` to `_s5` | `c564798` |
-| Urgent SQE doorbell to fetch under full WRR load, worst of five seeds | at most 256 cycles | 23 cycles | `make coverage`, `top_urgent_latency_s1` to `_s5` | `c564798` |
+| Urgent SQE doorbell to fetch under full WRR load, urgent SQ's CQ with an unreserved slot, worst of five seeds | at most 256 cycles | 23 cycles | `make coverage`, `top_urgent_latency_s1` to `_s5` | `c564798` |
+| Same with the urgent SQ's CQ shared with loaded normal SQs, worst of three seeds | at most 256 cycles | 3,477 cycles, not met (see known issues) | `make coverage`, `top_urgent_shared_cq_s1` to `_s3` | `c564798` |
 | 4 KiB random reads, 64 queues at QD 32, back end 60 us, worst of three seeds | 3.0 M/s | 3.72 M/s | `make coverage`, `top_perf_reads_s1` to `_s3` | `c564798` |
 | 128 KiB sequential reads, host latency 1 us, worst of three seeds | 13.5 GB/s | 15.36 GB/s | `make coverage`, `top_perf_seq_read_s1` to `_s3` | `c564798` |
 | 128 KiB sequential writes, host latency 1 us, worst of three seeds | 13.5 GB/s | 15.32 GB/s | `make coverage`, `top_perf_seq_write_s1` to `_s3` | `c564798` |
