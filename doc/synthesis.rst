@@ -5,7 +5,9 @@ We synthesize and lay out the block with the OpenROAD flow scripts on ASAP7,
 from one configuration (``syn/config.mk``) and one SDC
 (``syn/constraints.sdc``). The only clock is ``core_clock`` on ``clk_i`` at
 2,083 ps (480 MHz). Every port has a maximum delay of 30 % of the period and
-a separate minimum delay. Timing is checked at the WC (SS Liberty) and BC (FF
+a separate minimum delay. Every input but the clock is driven by a
+``BUFx2_ASAP7_75t_R``, and every output carries 4 fF, about four BUFx2 input
+pins and their wire. Timing is checked at the WC (SS Liberty) and BC (FF
 Liberty) corners. Slacks are in picoseconds and areas in square micrometres of
 Liberty area. Every run uses ``TMPDIR=/tmp`` and ``NUM_CORES`` of 4 or less.
 
