@@ -465,7 +465,7 @@ branch arm as ``rtl/<file>:<line>:<arm>``, each with its reason.
    ===================================  ===================================================
    Excluded                             Reason
    ===================================  ===================================================
-   ``hnv_cmd_parser.sv:318``,           Default arm of a state case. The state register is
+   ``hnv_cmd_parser.sv:320``,           Default arm of a state case. The state register is
    ``hnv_desc_list.sv:315``,            reset and only ever assigned named states, each of
    ``hnv_seg_walk.sv:418``,             which has an arm of its own.
    ``hnv_sq_fetch.sv:204``

@@ -275,13 +275,15 @@ module hnv_cmd_parser
 
   // OUTPUT: TAG, CONTEXT, ROUTED COMMAND
   // A command reaching this stage during a disable is dropped before it takes
-  // a tag, because the drain reinitializes the context table anyway.
+  // a tag, because the drain reinitializes the context table anyway. A routed
+  // command still waiting for FIFO room at the stop is dropped too. Only the
+  // reinitialization empties that FIFO, and it waits for this unit to go idle.
 
   assign halt_new        = ctrl_i.stop || !ctrl_i.enabled;
   assign tag_ready_o     = out_state_q == OutTag && !halt_new;
   assign ctx_new_valid_o = out_state_q == OutCtx;
   assign ctx_new_o       = out_ctx_q;
-  assign rcmd_valid_o    = out_state_q == OutRcmd;
+  assign rcmd_valid_o    = out_state_q == OutRcmd && !halt_new;
 
   always_comb begin
     rcmd_o      = '0;
@@ -313,7 +315,7 @@ module hnv_cmd_parser
           end
         end
         OutRcmd: begin
-          if (rcmd_ready_i) out_state_q <= OutEmpty;
+          if (rcmd_ready_i || halt_new) out_state_q <= OutEmpty;
         end
         default: out_state_q <= OutEmpty;
       endcase
@@ -341,11 +343,19 @@ module hnv_cmd_parser
       ctx_new_o
   ));
 
+  // Held until taken, unless the stop drops it
   a_rcmd_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni || ctrl_i.reinit)
-      rcmd_valid_o && !rcmd_ready_i |=> rcmd_valid_o && $stable(
+      rcmd_valid_o && !rcmd_ready_i |=> ctrl_i.stop || (rcmd_valid_o && $stable(
       rcmd_o
-  ));
+  )));
+
+  a_rcmd_none_under_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_i.stop |-> !rcmd_valid_o);
+
+  a_rcmd_dropped_at_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ctrl_i.reinit)
+      ctrl_i.stop && out_state_q == OutRcmd |=> out_state_q == OutEmpty);
 
   a_rcmd_only_routed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -45,6 +45,8 @@ module tb_cmd_parser;
   int                                 stall_pct;
   int                                 ns_routed_sent;
   bit                                 drop_outputs;
+  bit                                 rcmd_blocked;
+  string                              test_name;
 
   // CLOCK AND DUT
   initial begin
@@ -243,7 +245,7 @@ module tb_cmd_parser;
       end
       tag_valid     <= ($urandom_range(99) >= stall_pct);
       ctx_new_ready <= ($urandom_range(99) >= stall_pct);
-      rcmd_ready    <= ($urandom_range(99) >= stall_pct);
+      rcmd_ready    <= !rcmd_blocked && ($urandom_range(99) >= stall_pct);
     end
   end
 
@@ -475,6 +477,98 @@ module tb_cmd_parser;
     wait_drained();
   endtask
 
+  // STOP WITH A FULL ROUTED-COMMAND OUTPUT
+  // The FIFO takes nothing, so a routed command waits at the output with more
+  // behind it. The stop must drop them all and bring the parser to idle
+  // without a reinitialization.
+
+  task automatic stop_rcmd_full();
+    localparam int unsigned Routed = 8;
+    localparam int unsigned IdleBound = 16;
+    logic [TagW-1:0] tag_before;
+    int              waited;
+    bit              all_sent;
+
+    stall_pct = 0;
+    rcmd_blocked = 1'b1;
+    all_sent = 1'b0;
+    fork
+      begin
+        hnv_staged_sqe_t routed;
+        for (int i = 0; i < Routed; i++) begin
+          routed = base_sqe(8'h08, 1, 0, 0);
+          routed.sqid = 8'd1;
+          send(routed);
+        end
+        all_sent = 1'b1;
+      end
+    join_none
+
+    // pipeline full behind the waiting command
+    waited = 0;
+    while (!(rcmd_valid && !sqe_ready && sqe_valid) && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 200) fail("routed command did not come to wait at the output");
+    repeat (50) @(posedge clk);
+    if (!rcmd_valid || idle) fail("routed command stopped waiting while the FIFO was full");
+    if (rcmd_tags.size() != 1) fail("expected exactly one routed command to have its context");
+
+    // stop with the FIFO still full
+    @(negedge clk);
+    tag_before = tag;
+    ctrl.stop  = 1'b1;
+    fork
+      forever begin
+        @(posedge clk);
+        if (rcmd_valid) fail("routed command offered under stop");
+        if (ctx_new_valid) fail("context offered under stop");
+      end
+    join_none
+
+    waited = 0;
+    while (!(idle && all_sent) && waited < Routed * IdleBound) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!idle || !all_sent) fail("parser not idle under stop with the routed-command FIFO full");
+    else $display("idle %0d cycles after the stop", waited);
+
+    // FIFO room again, still under stop
+    @(negedge clk);
+    rcmd_blocked = 1'b0;
+    repeat (IdleBound) @(posedge clk);
+    if (!idle) fail("parser left idle under stop");
+    if (tag != tag_before) fail("tag taken under stop");
+    disable fork;
+
+    // reinitialization, then routed and checked traffic again
+    drop_outputs = 1'b1;
+    @(negedge clk);
+    ctrl.reinit = 1'b1;
+    @(negedge clk);
+    ctrl.reinit = 1'b0;
+    ctrl.stop   = 1'b0;
+    expected.delete();
+    expected_sqe.delete();
+    rcmd_tags.delete();
+    rcmd_sqes.delete();
+    tags_given.delete();
+    drop_outputs = 1'b0;
+    stall_pct = 20;
+    for (int i = 0; i < 4; i++) send(base_sqe(8'h08, 1, 0, 0));
+    for (int i = 0; i < 200; i++) send(random_sqe());
+    wait_drained();
+  endtask
+
+  task automatic finish_test();
+    $display("%0d commands checked", checked);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  endtask
+
   // MAIN
 
   initial begin
@@ -483,6 +577,8 @@ module tb_cmd_parser;
     ns_routed_sent = 0;
     stall_pct = 30;
     drop_outputs = 1'b0;
+    rcmd_blocked = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     rst_n = 1'b0;
     ctrl = '0;
     sqe_valid = 1'b0;
@@ -506,6 +602,11 @@ module tb_cmd_parser;
     end
     program_ns(4, 64'd100000, 1'b1, 1'b0, 1'b1);
     program_ns(5, 64'd100000, 1'b0, 1'b0, 1'b1);
+
+    if (test_name == "stop_rcmd_full") begin
+      stop_rcmd_full();
+      finish_test();
+    end
 
     directed();
 
@@ -608,10 +709,7 @@ module tb_cmd_parser;
     if (status_seen.size() < 7) fail("an outcome was never produced");
     $display("%0d Read or Write commands routed by their namespace", ns_routed_sent);
     if (ns_routed_sent == 0) fail("no command routed by its namespace");
-    $display("%0d commands checked", checked);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
   initial begin
