@@ -677,7 +677,8 @@ Controller disable
    * W beats of writes whose AW was taken are sent, and arriving R data is
      dropped.
    * Queued and running transfers and new transfer requests are answered as
-     aborted. Staged SQEs and pending CQEs are dropped.
+     aborted. Staged SQEs, a routed command not yet in the routed-command
+     FIFO and pending CQEs are dropped.
    * ``abort_all`` goes high to the back end, and firmware gets EvtDisable.
    * The recovery unit waits until all units report idle, which means that
      all responses owed to requests issued before the disable have arrived.

@@ -1152,6 +1152,9 @@ Controller disable
 When the host writes CC.EN = 0 the block starts the drain and raises
 EvtDisable. Cycle 0 below is the cycle in which BVALID of that write rises.
 CC.EN reads 0 from cycle 0, and every unit sees the stop from cycle 1.
+No routed command enters the routed-command FIFO after cycle 0. A routed
+command that has not entered it by then is dropped and never reaches
+firmware.
 
 .. table::
 
