@@ -557,7 +557,8 @@ Rules the back end must follow:
 * The command response comes only after the transfer responses of all
   transfers of that tag.
 * While ``abort_all`` is high the back end starts no new work, and it still
-  sends the command response of each command it accepted.
+  sends the command response of each command it accepted. A command request
+  that was offered when ``abort_all`` rose stays offered and must be taken.
 * The back end moves the data of the commands it holds without waiting for
   later command requests. A command with a PRP list or SGL can wait for
   descriptor pool space, which earlier commands free only once their command
