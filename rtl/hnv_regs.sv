@@ -321,12 +321,16 @@ module hnv_regs
     hnv_fw_rcmd_header_reg_t       header;
     logic                    [3:0] sqe_dword;
 
+    // Fields read 0 while the routed-command FIFO is empty, because its
+    // storage is not reset.
     header       = '0;
     header.valid = rcmd_valid_i;
-    header.sqid  = rcmd_i.sqid;
-    header.tag   = rcmd_i.tag;
-    sqe_dword    = read_decode.offset[5:2];
-    read_value   = '0;
+    if (rcmd_valid_i) begin
+      header.sqid = rcmd_i.sqid;
+      header.tag  = rcmd_i.tag;
+    end
+    sqe_dword  = read_decode.offset[5:2];
+    read_value = '0;
 
     if (read_decode.bar0) begin
       unique case (read_decode.offset)
@@ -379,7 +383,7 @@ module hnv_regs
           read_value[FwStatusEvtLostBit] = evt_lost_q;
         end
         default: begin
-          if (read_decode.mapped && read_decode.offset[11:6] == FwRcmdSqe[11:6]) begin
+          if (rcmd_valid_i && read_decode.mapped && read_decode.offset[11:6] == FwRcmdSqe[11:6]) begin
             read_value = rcmd_i.sqe[32*sqe_dword+:32];
           end
         end
