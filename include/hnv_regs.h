@@ -51,6 +51,7 @@
 #define HNV_FW_RCMD_COUNT         (HNV_FW_BASE + 0x010u)
 #define HNV_FW_RCMD_HEADER        (HNV_FW_BASE + 0x014u)
 #define HNV_FW_RCMD_POP           (HNV_FW_BASE + 0x018u)
+#define HNV_FW_EVT_TAKE           (HNV_FW_BASE + 0x01cu)
 #define HNV_FW_RCMD_SQE(dword)    (HNV_FW_BASE + 0x040u + 4u * (uint32_t)(dword))
 #define HNV_FW_CPL_DW0            (HNV_FW_BASE + 0x080u)
 #define HNV_FW_CPL_CTRL           (HNV_FW_BASE + 0x084u)

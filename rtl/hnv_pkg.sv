@@ -397,6 +397,7 @@ package hnv_pkg;
   localparam logic [11:0] FwRcmdCount = 12'h010;
   localparam logic [11:0] FwRcmdHeader = 12'h014;
   localparam logic [11:0] FwRcmdPop = 12'h018;
+  localparam logic [11:0] FwEvtTake = 12'h01c;
   localparam logic [11:0] FwRcmdSqe = 12'h040;  // 16 dwords
   localparam logic [11:0] FwCplDw0 = 12'h080;
   localparam logic [11:0] FwCplCtrl = 12'h084;

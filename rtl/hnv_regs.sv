@@ -115,6 +115,7 @@ module hnv_regs
     end else if (result.fw) begin
       unique case (fw_offset)
         FwEvtCount, FwEvtData, FwEvtPop, FwIrqStatus, FwRcmdCount, FwRcmdHeader, FwRcmdPop,
+        FwEvtTake,
         FwCplDw0, FwCplCtrl, FwXferOffset, FwXferLength, FwXferBuffer, FwXferCtrl,
         FwFetchLength, FwFetchCtrl, FwQueueBaseLo, FwQueueBaseHi, FwQueueCfg, FwQueueCmd,
         FwNsSizeLo, FwNsSizeHi, FwNsCtrl, FwArbWeights, FwVectorCtrl, FwCtrl, FwStatus: begin
@@ -179,6 +180,8 @@ module hnv_regs
   hnv_fw_vector_reg_t                     vector_q;
 
   logic                                   evt_pop_q;
+  logic                                   evt_take;
+  logic                                   evt_pop_write;
   logic                                   evt_push;
   logic                                   evt_fifo_ready;
   logic                                   evt_fifo_valid;
@@ -348,31 +351,31 @@ module hnv_regs
       endcase
     end else if (read_decode.fw) begin
       unique case (read_decode.offset[11:0])
-        FwEvtCount:    read_value = 32'(evt_count);
-        FwEvtData:     read_value = evt_fifo_valid ? 32'(evt_fifo_head) : '0;
+        FwEvtCount:           read_value = 32'(evt_count);
+        FwEvtData, FwEvtTake: read_value = evt_fifo_valid ? 32'(evt_fifo_head) : '0;
         FwIrqStatus: begin
           read_value[FwIrqEventBit] = evt_fifo_valid;
           read_value[FwIrqRcmdBit]  = rcmd_valid_i;
         end
-        FwRcmdCount:   read_value = 32'(rcmd_count_i);
-        FwRcmdHeader:  read_value = 32'(header);
-        FwCplDw0:      read_value = cpl_dw0_q;
-        FwCplCtrl:     read_value = 32'(cpl_ctrl_q);
-        FwXferOffset:  read_value = xfer_offset_q;
-        FwXferLength:  read_value = xfer_length_q;
-        FwXferBuffer:  read_value = 32'(xfer_buffer_q);
-        FwXferCtrl:    read_value = 32'(xfer_ctrl_q);
-        FwFetchLength: read_value = fetch_length_q;
-        FwFetchCtrl:   read_value = 32'(fetch_ctrl_q);
-        FwQueueBaseLo: read_value = {queue_base_lo_q, 12'd0};
-        FwQueueBaseHi: read_value = queue_base_hi_q;
-        FwQueueCfg:    read_value = 32'(queue_cfg_q);
-        FwQueueCmd:    read_value = 32'(queue_cmd_q);
-        FwNsSizeLo:    read_value = ns_size_lo_q;
-        FwNsSizeHi:    read_value = ns_size_hi_q;
-        FwNsCtrl:      read_value = 32'(ns_ctrl_q);
-        FwArbWeights:  read_value = 32'(arb_q);
-        FwVectorCtrl:  read_value = 32'(vector_q);
+        FwRcmdCount:          read_value = 32'(rcmd_count_i);
+        FwRcmdHeader:         read_value = 32'(header);
+        FwCplDw0:             read_value = cpl_dw0_q;
+        FwCplCtrl:            read_value = 32'(cpl_ctrl_q);
+        FwXferOffset:         read_value = xfer_offset_q;
+        FwXferLength:         read_value = xfer_length_q;
+        FwXferBuffer:         read_value = 32'(xfer_buffer_q);
+        FwXferCtrl:           read_value = 32'(xfer_ctrl_q);
+        FwFetchLength:        read_value = fetch_length_q;
+        FwFetchCtrl:          read_value = 32'(fetch_ctrl_q);
+        FwQueueBaseLo:        read_value = {queue_base_lo_q, 12'd0};
+        FwQueueBaseHi:        read_value = queue_base_hi_q;
+        FwQueueCfg:           read_value = 32'(queue_cfg_q);
+        FwQueueCmd:           read_value = 32'(queue_cmd_q);
+        FwNsSizeLo:           read_value = ns_size_lo_q;
+        FwNsSizeHi:           read_value = ns_size_hi_q;
+        FwNsCtrl:             read_value = 32'(ns_ctrl_q);
+        FwArbWeights:         read_value = 32'(arb_q);
+        FwVectorCtrl:         read_value = 32'(vector_q);
         FwCtrl: begin
           read_value[FwCtrlCfsBit]       = cfs_q;
           read_value[FwCtrlTagsClearBit] = tags_clear_q;
@@ -533,7 +536,7 @@ module hnv_regs
       vec_valid_o <= 1'b0;
       rcmd_pop_o  <= 1'b0;
       drain_ack_o <= 1'b0;
-      evt_pop_q   <= 1'b0;
+      evt_pop_q   <= evt_fifo_valid && (evt_take || evt_pop_write);
 
       if (write_go && write_decode.doorbell) begin
         db_valid_o <= 1'b1;
@@ -544,7 +547,6 @@ module hnv_regs
 
       if (write_go && write_decode.fw) begin
         unique case (write_decode.offset[11:0])
-          FwEvtPop: evt_pop_q <= 1'b1;
           FwRcmdPop: rcmd_pop_o <= 1'b1;
           FwNsCtrl: ns_valid_o <= 1'b1;
           FwVectorCtrl: vec_valid_o <= 1'b1;
@@ -613,6 +615,12 @@ module hnv_regs
   end
 
   // EVENT QUEUE
+  // FwEvtTake and FwEvtPop remove the head in the cycle after they are taken.
+  // Such accesses are at least two cycles apart, so the head stays put in
+  // between. A removal is dropped when the queue was empty at the take, so
+  // that an event pushed in that cycle is not lost.
+  assign evt_take = read_go && read_decode.fw && read_decode.offset[11:0] == FwEvtTake;
+  assign evt_pop_write = write_go && write_decode.fw && write_decode.offset[11:0] == FwEvtPop;
 
   hnv_rr_arb #(
       .N(NumEvtSrc)
@@ -693,6 +701,21 @@ module hnv_regs
   a_request_in_handoff :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (qcmd_valid_o || fw_cpl_valid_o || fw_xfer_valid_o || fw_fetch_valid_o) |-> state_q == RegHandoff);
+
+  // Event removal
+  a_take_returns_removed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    evt_take && evt_fifo_valid |=> evt_pop_q && rdata_q == 32'(evt_fifo_head));
+
+  a_take_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    evt_take && !evt_fifo_valid |=> !evt_pop_q && rdata_q == '0);
+
+  a_pop_has_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) evt_pop_q |-> evt_fifo_valid);
+
+  a_pop_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) evt_pop_q |=> !evt_pop_q);
 
   a_evt_ready_granted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(evt_ready_o & evt_valid_i));

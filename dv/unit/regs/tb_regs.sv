@@ -465,7 +465,7 @@ module tb_regs;
         32'h3ffc
     };
     errors_at = '{
-        FwBase + 32'h01c,
+        FwBase + 32'h020,
         FwBase + 32'h03c,
         FwBase + 32'h088,
         FwBase + 32'h08c,

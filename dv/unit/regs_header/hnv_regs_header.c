@@ -33,6 +33,7 @@ static const struct header_entry entries[] = {
     {"FW_RCMD_COUNT", HNV_FW_RCMD_COUNT},
     {"FW_RCMD_HEADER", HNV_FW_RCMD_HEADER},
     {"FW_RCMD_POP", HNV_FW_RCMD_POP},
+    {"FW_EVT_TAKE", HNV_FW_EVT_TAKE},
     {"FW_RCMD_SQE15", HNV_FW_RCMD_SQE(15)},
     {"FW_CPL_DW0", HNV_FW_CPL_DW0},
     {"FW_CPL_CTRL", HNV_FW_CPL_CTRL},

@@ -56,6 +56,7 @@ module tb_regs_header;
     expected["FW_RCMD_COUNT"] = 32'(RegFwBase) + 32'(FwRcmdCount);
     expected["FW_RCMD_HEADER"] = 32'(RegFwBase) + 32'(FwRcmdHeader);
     expected["FW_RCMD_POP"] = 32'(RegFwBase) + 32'(FwRcmdPop);
+    expected["FW_EVT_TAKE"] = 32'(RegFwBase) + 32'(FwEvtTake);
     expected["FW_RCMD_SQE15"] = 32'(RegFwBase) + 32'(FwRcmdSqe) + 32'd60;
     expected["FW_CPL_DW0"] = 32'(RegFwBase) + 32'(FwCplDw0);
     expected["FW_CPL_CTRL"] = 32'(RegFwBase) + 32'(FwCplCtrl);
