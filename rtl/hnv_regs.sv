@@ -77,12 +77,11 @@ module hnv_regs
     16'(Cfg.queue_entries_max - 1)  // MQES
   };
 
-  typedef enum logic [2:0] {
-    RegIdle,
-    RegHandoff,
-    RegWriteResp,
-    RegReadResp
-  } reg_state_e;
+  typedef enum logic [1:0] {
+    WriteIdle,
+    WriteHandoff,
+    WriteResp
+  } write_state_e;
 
   typedef enum logic [1:0] {
     HandoffQueue,
@@ -131,8 +130,9 @@ module hnv_regs
 
   // STATE
 
-  reg_state_e                             state_q;
+  write_state_e                           write_state_q;
   handoff_e                               handoff_q;
+  logic                                   read_resp_q;  // R offered
   logic                                   active_q;  // low in reset and the cycle after
   logic                                   aw_held_q;
   logic                                   w_held_q;
@@ -141,9 +141,12 @@ module hnv_regs
   logic                  [ LiteDataW-1:0] w_data_q;
   logic                  [ LiteAddrW-1:0] ar_addr_q;
   logic                                   prefer_read_q;
-  logic                  [           1:0] resp_q;
+  logic                  [           1:0] b_resp_q;
+  logic                  [           1:0] r_resp_q;
   logic                  [ LiteDataW-1:0] rdata_q;
   logic                                   handoff_ready;
+  logic                                   write_free;
+  logic                                   read_free;
   logic                                   write_go;
   logic                                   read_go;
   decode_t                                write_decode;
@@ -207,9 +210,13 @@ module hnv_regs
   };
 
   // AXI4-LITE CHANNELS
-
-  assign write_go = state_q == RegIdle && aw_held_q && w_held_q && (!ar_held_q || !prefer_read_q);
-  assign read_go = state_q == RegIdle && ar_held_q && !write_go;
+  // A write is taken only with both sides idle. Reads are also taken while a
+  // handoff waits for its unit, because firmware may have to take events
+  // before that unit can go on.
+  assign write_free = write_state_q == WriteIdle && !read_resp_q;
+  assign read_free = !read_resp_q && write_state_q != WriteResp;
+  assign write_go = write_free && aw_held_q && w_held_q && (!ar_held_q || !prefer_read_q);
+  assign read_go = read_free && ar_held_q && !write_go;
   assign write_decode = decode(aw_addr_q[LiteAddrW-1:2]);
   assign read_decode = decode(ar_addr_q[LiteAddrW-1:2]);
 
@@ -218,10 +225,10 @@ module hnv_regs
     reg_rsp_o.aw_ready = active_q && !aw_held_q;
     reg_rsp_o.w_ready  = active_q && !w_held_q;
     reg_rsp_o.ar_ready = active_q && !ar_held_q;
-    reg_rsp_o.b_valid  = state_q == RegWriteResp;
-    reg_rsp_o.b_resp   = resp_q;
-    reg_rsp_o.r_valid  = state_q == RegReadResp;
-    reg_rsp_o.r_resp   = resp_q;
+    reg_rsp_o.b_valid  = write_state_q == WriteResp;
+    reg_rsp_o.b_resp   = b_resp_q;
+    reg_rsp_o.r_valid  = read_resp_q;
+    reg_rsp_o.r_resp   = r_resp_q;
     reg_rsp_o.r_data   = rdata_q;
   end
 
@@ -236,8 +243,9 @@ module hnv_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= RegIdle;
+      write_state_q <= WriteIdle;
       handoff_q     <= HandoffQueue;
+      read_resp_q   <= 1'b0;
       active_q      <= 1'b0;
       aw_held_q     <= 1'b0;
       w_held_q      <= 1'b0;
@@ -246,7 +254,8 @@ module hnv_regs
       w_data_q      <= '0;
       ar_addr_q     <= '0;
       prefer_read_q <= 1'b0;
-      resp_q        <= AxiRespOkay;
+      b_resp_q      <= AxiRespOkay;
+      r_resp_q      <= AxiRespOkay;
     end else begin
       active_q <= 1'b1;
 
@@ -263,58 +272,57 @@ module hnv_regs
         ar_addr_q <= reg_req_i.ar_addr;
       end
 
-      unique case (state_q)
-        RegIdle: begin
+      unique case (write_state_q)
+        WriteIdle: begin
           if (write_go) begin
             aw_held_q     <= 1'b0;
             w_held_q      <= 1'b0;
             prefer_read_q <= 1'b1;
-            resp_q        <= write_decode.mapped ? AxiRespOkay : AxiRespSlverr;
-            state_q       <= RegWriteResp;
+            b_resp_q      <= write_decode.mapped ? AxiRespOkay : AxiRespSlverr;
+            write_state_q <= WriteResp;
             if (write_decode.fw) begin
               unique case (write_decode.offset[11:0])
                 FwQueueCmd: begin
-                  handoff_q <= HandoffQueue;
-                  state_q   <= RegHandoff;
+                  handoff_q     <= HandoffQueue;
+                  write_state_q <= WriteHandoff;
                 end
                 FwCplCtrl: begin
-                  handoff_q <= HandoffCpl;
-                  state_q   <= RegHandoff;
+                  handoff_q     <= HandoffCpl;
+                  write_state_q <= WriteHandoff;
                 end
                 FwXferCtrl: begin
-                  handoff_q <= HandoffXfer;
-                  state_q   <= RegHandoff;
+                  handoff_q     <= HandoffXfer;
+                  write_state_q <= WriteHandoff;
                 end
                 FwFetchCtrl: begin
-                  handoff_q <= HandoffFetch;
-                  state_q   <= RegHandoff;
+                  handoff_q     <= HandoffFetch;
+                  write_state_q <= WriteHandoff;
                 end
                 default: ;
               endcase
             end
-          end else if (read_go) begin
-            ar_held_q     <= 1'b0;
-            prefer_read_q <= 1'b0;
-            resp_q        <= read_decode.mapped ? AxiRespOkay : AxiRespSlverr;
-            state_q       <= RegReadResp;
           end
         end
-        RegHandoff: begin
+        WriteHandoff: begin
           if (handoff_ready) begin
-            state_q <= RegWriteResp;
-          end
-        end
-        RegWriteResp: begin
-          if (reg_req_i.b_ready) begin
-            state_q <= RegIdle;
+            write_state_q <= WriteResp;
           end
         end
         default: begin
-          if (reg_req_i.r_ready) begin
-            state_q <= RegIdle;
+          if (reg_req_i.b_ready) begin
+            write_state_q <= WriteIdle;
           end
         end
       endcase
+
+      if (read_go) begin
+        ar_held_q     <= 1'b0;
+        prefer_read_q <= 1'b0;
+        r_resp_q      <= read_decode.mapped ? AxiRespOkay : AxiRespSlverr;
+        read_resp_q   <= 1'b1;
+      end else if (reg_req_i.r_ready) begin
+        read_resp_q <= 1'b0;
+      end
     end
   end
 
@@ -574,8 +582,8 @@ module hnv_regs
     end
   end
 
-  // Request payloads come straight from the stored registers, which cannot
-  // change while a request waits because only one access runs at a time.
+  // Request payloads come straight from the stored registers, which hold
+  // still because no write is taken while a request waits.
   always_comb begin
     qcmd_o                   = '0;
     qcmd_o.op                = hnv_qop_e'(queue_cmd_q.op);
@@ -700,7 +708,59 @@ module hnv_regs
 
   a_request_in_handoff :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (qcmd_valid_o || fw_cpl_valid_o || fw_xfer_valid_o || fw_fetch_valid_o) |-> state_q == RegHandoff);
+    (qcmd_valid_o || fw_cpl_valid_o || fw_xfer_valid_o || fw_fetch_valid_o) |->
+    write_state_q == WriteHandoff);
+
+  a_handoff_has_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_state_q == WriteHandoff |->
+    (qcmd_valid_o || fw_cpl_valid_o || fw_xfer_valid_o || fw_fetch_valid_o));
+
+  a_b_after_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    reg_rsp_o.b_valid |-> !(qcmd_valid_o || fw_cpl_valid_o || fw_xfer_valid_o || fw_fetch_valid_o));
+
+  // Channel rules
+  a_one_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(write_go && read_go));
+
+  a_write_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_state_q != WriteIdle || read_resp_q |-> !write_go);
+
+  a_read_in_handoff :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_state_q == WriteHandoff && ar_held_q && !read_resp_q |-> read_go);
+
+  a_alternate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_free && aw_held_q && w_held_q && ar_held_q |-> (prefer_read_q ? read_go : write_go));
+
+  a_b_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    reg_rsp_o.b_valid && reg_req_i.b_ready |=> !reg_rsp_o.b_valid);
+
+  a_r_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    reg_rsp_o.r_valid && reg_req_i.r_ready |=> !reg_rsp_o.r_valid);
+
+  a_r_follows_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !reg_rsp_o.r_valid ##1 reg_rsp_o.r_valid |-> $past(
+      read_go
+  ));
+
+  a_b_follows_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !reg_rsp_o.b_valid ##1 reg_rsp_o.b_valid |->
+    $past(
+      write_go || write_state_q == WriteHandoff && handoff_ready
+  ));
+
+  a_ready_after_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+      rst_ni
+  ) |-> !(reg_rsp_o.aw_ready || reg_rsp_o.w_ready || reg_rsp_o.ar_ready));
 
   // Event removal
   a_take_returns_removed :
