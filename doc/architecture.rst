@@ -209,8 +209,10 @@ are listed below.
    ===================  ==========================================================
    Unit                 Stages
    ===================  ==========================================================
-   Register target      One access at a time. A doorbell write reaches the queue
-                        state one cycle after the write is taken.
+   Register target      One read and one write at a time. A write is taken alone,
+                        but reads go on while a handoff write waits for its unit.
+                        A doorbell write reaches the queue state one cycle after
+                        the write is taken.
    Doorbell check       Three stages: queue select, ring distances, compare and
                         write.
    Arbiter              Five pick stages (eligible queues, class, first request in

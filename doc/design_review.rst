@@ -358,6 +358,68 @@ The fix changed the context phases and the prefetch's context events.
        still raises ``data_done``.
      - ``ctx_table_late_fetch``, ``top_fw_cpl_before_fetch``
 
+Register target during a handoff
+--------------------------------
+
+Top-level tests found that a handoff write waiting for room in the event
+queue held the register target until ``rst_ni``, because the FwEvtPop that
+would make the room was queued behind it. The change was reviewed before its
+RTL by reviewers who had no part in it and were given the requirements and
+the changed plan. The plan they were first given also took writes behind a
+waiting handoff and held their B responses, and rows 34 and 35 come from that
+variant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 28 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 34
+     - FwEvtPop is a write, so a handoff that needs more pops than the
+       target can hold B responses for never goes on. A fetch answer behind
+       eight others, or a Delete CQ behind five other event sources, is
+       enough, and fewer when host doorbell writes take places. CC.EN = 0 is
+       then never taken either.
+     - hang
+     - FwEvtTake reads the head event and removes it. No write is taken while
+       a handoff waits, so no B responses are held and firmware has no limit
+       on outstanding writes.
+     - ``top_handoff_evt_full_queue`` (40 Delete CQ) and
+       ``top_handoff_evt_full_xfer`` (128 firmware transfers), both taking
+       events with FwEvtTake while the host reads CSTS, and
+       ``regs_handoff_reads``
+   * - 35
+     - CC.EN = 0 and the drain acknowledge are taken while a Create SQ of
+       SQ 6 waits for the queue state, and the drain finishes before the
+       create is applied, so SQ 6 exists after the reinitialization.
+     - data corruption
+     - No write is taken while a handoff waits, so CC.EN = 0 and the drain
+       acknowledge are taken only after the unit has taken the handoff.
+     - ``regs_handoff_write_waits`` (CC.EN = 0 or a doorbell presented
+       while each kind of handoff waits, each taken after the handoff's B)
+   * - 36
+     - ``rst_ni`` while a handoff waits leaves the accesses already taken
+       without a response, and their masters wait for good.
+     - hang of the masters
+     - The interface states that accesses taken before ``rst_ni`` get no
+       response and that a request no unit has taken is lost. The
+       interconnect on the register port is reset with the block.
+     - ``top_reset_mid_traffic``, ``top_reset_first_cycle`` and
+       ``regs_reset_in_handoff`` (reset with a handoff, a read and a write
+       in the target, then a read and a write in the first cycle after it)
+   * - 37
+     - The parser dropped a routed command waiting in its output stage only
+       while the routed-command FIFO was full. A firmware pop after
+       EvtDisable let it into the FIFO during the drain.
+     - minor
+     - The parser drops it from the first stop cycle whether or not the FIFO
+       has room.
+     - ``top_disable_full_rcmd`` and the parser unit tests
+
 Model check
 -----------
 

@@ -85,9 +85,17 @@ the bit is set.
 Register target
 ---------------
 
-The target takes one access at a time. When a read and a write wait together,
-reads and writes alternate. Each access is a whole dword. Address bits 1:0 and
-the write strobes are ignored.
+The target serves one read and one write at a time and takes at most one
+access per cycle. While it serves an access it holds one more read address and
+one more write (AW and W) at its port. A write is taken only when no read or
+write is in service. A read is taken when no other read is in service and no
+write is in service, unless that write is a handoff write waiting for its
+unit. When a read and a write wait together, reads and writes alternate. Each
+access is a whole dword. Address bits 1:0 and the write strobes are ignored.
+
+An access is taken in the cycle before its RVALID or BVALID rises, except a
+handoff write, whose B follows later. A read returns the values of the cycle
+in which it is taken, and a write takes effect in that cycle.
 
 * BAR0 is offsets 0x0000 to 0x3FFF. Reserved BAR0 offsets read 0, ignore
   writes and answer OKAY. The integrator maps only these 16 KiB into the
@@ -95,8 +103,19 @@ the write strobes are ignored.
 * The firmware window is offsets 0x1_0000 to 0x1_0FFF. An unmapped offset in
   it answers SLVERR, and a write there has no effect.
 * Any other address answers SLVERR.
-* A write to FwQueueCmd, FwCplCtrl, FwXferCtrl or FwFetchCtrl hands a request
-  to a unit. Its B response waits until that unit has taken the request.
+* A write to FwQueueCmd, FwCplCtrl, FwXferCtrl or FwFetchCtrl is a handoff
+  write. It hands a request, built from the stored registers, to a unit, and
+  its B response waits until that unit has taken the request.
+* While a handoff write waits, reads from the host and firmware are taken and
+  answered as usual, and no other write is taken. Host writes (doorbells, CC)
+  therefore wait behind it too, and each is taken only after the handoff's B
+  handshake.
+* A handoff write can wait for room in the event queue (Firmware events). The
+  firmware CPU must be able to take interrupts and issue reads while one of
+  its stores waits for its B.
+* Accesses taken before ``rst_ni`` falls get no response, and a handoff
+  request that no unit has taken by then is lost. The interconnect on this
+  port is reset with the block (Reset).
 * Firmware window registers are not changed by a controller disable.
 
 BAR0 registers
@@ -178,10 +197,13 @@ read-write registers are stored and read back, and firmware writes them as 0.
                                       (1).
    0x010       FwRcmdCount    RO      Routed commands queued, 0 to 32.
    0x014       FwRcmdHeader   RO      Head routed command: tag (9:0), SQID (23:16), valid (31).
+                                      Reads 0 when empty.
    0x018       FwRcmdPop      WO      Any write removes the head routed command. Ignored when
                                       empty.
-   0x040 + 4n  FwRcmdSqe      RO      Dword n (0 to 15) of the head routed SQE. Defined only while
-                                      FwRcmdHeader.valid is 1.
+   0x01C       FwEvtTake      RO      Head event as in FwEvtData, removed from the queue by the
+                                      read. Reads 0 and removes nothing when empty.
+   0x040 + 4n  FwRcmdSqe      RO      Dword n (0 to 15) of the head routed SQE. Reads 0 when
+                                      empty.
    0x080       FwCplDw0       RW      Dword 0 of the next firmware completion.
    0x084       FwCplCtrl      RW      Tag (9:0), status (31:17) laid out as CQE dword 3 bits
                                       31:17: SC (24:17), SCT (27:25), CRD (29:28), M (30), DNR
@@ -230,6 +252,18 @@ The event queue holds 32 events. Sources wait for room, except the doorbell
 checks, whose queue holds four events and drops later ones while it is full.
 Firmware must read events without waiting on I/O progress, because a full
 queue stalls the units that raise them.
+
+Firmware reads the head event with FwEvtData and removes it with a FwEvtPop
+write, or does both with one FwEvtTake read. FwEvtTake and FwEvtPop remove the
+event that was at the head in the cycle in which the target takes them, or
+nothing if the queue was empty in that cycle. FwEvtCount, FwIrqStatus and
+``fw_irq_o`` show a removal from the cycle after the access's RVALID or BVALID
+rises.
+
+A handoff write can wait until a unit has room for its event, and a FwEvtPop
+write then waits behind it. While a handoff write waits for its B, firmware
+takes events with FwEvtTake reads from a context that does not wait for that
+B, for example its interrupt handler.
 
 A dropped EvtDoorbellValue or EvtDoorbellReg sets FwStatus bit 5, which
 stays set until firmware writes 1 to it. A drop in the cycle of that write
@@ -1080,8 +1114,22 @@ Requests that meet
    ==========================  ==============================================================
    Requests                    Outcome
    ==========================  ==============================================================
-   Two doorbells to one queue  The target takes one access at a time, and each doorbell is
+   Two doorbells to one queue  The target takes one write at a time, and each doorbell is
                                checked against the pointers left by the previous one.
+   A read and a waiting        The read is taken and answered while the handoff waits. It
+   handoff write               returns the handoff's register as written, and unit state as
+                               it is in the cycle the read is taken, which may be before or
+                               after the unit takes the request.
+   A write and a waiting       The write is held at the port and taken after the handoff's B
+   handoff write               handshake, so its B comes second. A CC.EN = 0 write starts the
+                               drain only after the unit has taken the handoff.
+   FwEvtTake and FwEvtPop      They are taken at least two cycles apart, so they remove two
+                               events, in the order taken. When both wait, reads and writes
+                               alternate.
+   FwEvtTake and an event      An event pushed in the cycle in which the read is taken, or
+   push                        later, is neither returned nor removed by it.
+   FwEvtTake and FwEvtData     FwEvtData returns the head without removing it. A FwEvtData
+                               read taken after a FwEvtTake read returns the next event.
    SQ tail doorbell and an     The fetcher sizes its read from the tail it reads two cycles
    SQE fetch of that SQ        after its lookup. A later doorbell leaves the SQ ready and a
                                later grant fetches it. When the doorbell's write and the fetch
