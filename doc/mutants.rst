@@ -228,7 +228,8 @@ m34 was killed by ``coal_scan_all`` before it left. Rows whose lines only
 moved were run again with ``scripts/mutants.py run`` and killed by the same
 tests: m02 and m17 when the pending lists moved into ``hnv_cpl_list``, m24
 when the coalescer's tables moved into RAM and again when they were merged,
-and m11 and m33 when the ring pointers moved into ``hnv_queue_ptrs``.
+m11 and m33 when the ring pointers moved into ``hnv_queue_ptrs``, and m13 and
+m27 when the register target split into a read side and a write side.
 
 Survivors
 ---------
