@@ -77,12 +77,11 @@ module hnv_regs
     16'(Cfg.queue_entries_max - 1)  // MQES
   };
 
-  typedef enum logic [2:0] {
-    RegIdle,
-    RegHandoff,
-    RegWriteResp,
-    RegReadResp
-  } reg_state_e;
+  typedef enum logic [1:0] {
+    WriteIdle,
+    WriteHandoff,
+    WriteResp
+  } write_state_e;
 
   typedef enum logic [1:0] {
     HandoffQueue,
@@ -115,6 +114,7 @@ module hnv_regs
     end else if (result.fw) begin
       unique case (fw_offset)
         FwEvtCount, FwEvtData, FwEvtPop, FwIrqStatus, FwRcmdCount, FwRcmdHeader, FwRcmdPop,
+        FwEvtTake,
         FwCplDw0, FwCplCtrl, FwXferOffset, FwXferLength, FwXferBuffer, FwXferCtrl,
         FwFetchLength, FwFetchCtrl, FwQueueBaseLo, FwQueueBaseHi, FwQueueCfg, FwQueueCmd,
         FwNsSizeLo, FwNsSizeHi, FwNsCtrl, FwArbWeights, FwVectorCtrl, FwCtrl, FwStatus: begin
@@ -130,8 +130,9 @@ module hnv_regs
 
   // STATE
 
-  reg_state_e                             state_q;
+  write_state_e                           write_state_q;
   handoff_e                               handoff_q;
+  logic                                   read_resp_q;  // R offered
   logic                                   active_q;  // low in reset and the cycle after
   logic                                   aw_held_q;
   logic                                   w_held_q;
@@ -140,9 +141,12 @@ module hnv_regs
   logic                  [ LiteDataW-1:0] w_data_q;
   logic                  [ LiteAddrW-1:0] ar_addr_q;
   logic                                   prefer_read_q;
-  logic                  [           1:0] resp_q;
+  logic                  [           1:0] b_resp_q;
+  logic                  [           1:0] r_resp_q;
   logic                  [ LiteDataW-1:0] rdata_q;
   logic                                   handoff_ready;
+  logic                                   write_free;
+  logic                                   read_free;
   logic                                   write_go;
   logic                                   read_go;
   decode_t                                write_decode;
@@ -179,6 +183,8 @@ module hnv_regs
   hnv_fw_vector_reg_t                     vector_q;
 
   logic                                   evt_pop_q;
+  logic                                   evt_take;
+  logic                                   evt_pop_write;
   logic                                   evt_push;
   logic                                   evt_fifo_ready;
   logic                                   evt_fifo_valid;
@@ -204,9 +210,13 @@ module hnv_regs
   };
 
   // AXI4-LITE CHANNELS
-
-  assign write_go = state_q == RegIdle && aw_held_q && w_held_q && (!ar_held_q || !prefer_read_q);
-  assign read_go = state_q == RegIdle && ar_held_q && !write_go;
+  // A write is taken only with both sides idle. Reads are also taken while a
+  // handoff waits for its unit, because firmware may have to take events
+  // before that unit can go on.
+  assign write_free = write_state_q == WriteIdle && !read_resp_q;
+  assign read_free = !read_resp_q && write_state_q != WriteResp;
+  assign write_go = write_free && aw_held_q && w_held_q && (!ar_held_q || !prefer_read_q);
+  assign read_go = read_free && ar_held_q && !write_go;
   assign write_decode = decode(aw_addr_q[LiteAddrW-1:2]);
   assign read_decode = decode(ar_addr_q[LiteAddrW-1:2]);
 
@@ -215,10 +225,10 @@ module hnv_regs
     reg_rsp_o.aw_ready = active_q && !aw_held_q;
     reg_rsp_o.w_ready  = active_q && !w_held_q;
     reg_rsp_o.ar_ready = active_q && !ar_held_q;
-    reg_rsp_o.b_valid  = state_q == RegWriteResp;
-    reg_rsp_o.b_resp   = resp_q;
-    reg_rsp_o.r_valid  = state_q == RegReadResp;
-    reg_rsp_o.r_resp   = resp_q;
+    reg_rsp_o.b_valid  = write_state_q == WriteResp;
+    reg_rsp_o.b_resp   = b_resp_q;
+    reg_rsp_o.r_valid  = read_resp_q;
+    reg_rsp_o.r_resp   = r_resp_q;
     reg_rsp_o.r_data   = rdata_q;
   end
 
@@ -233,8 +243,9 @@ module hnv_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= RegIdle;
+      write_state_q <= WriteIdle;
       handoff_q     <= HandoffQueue;
+      read_resp_q   <= 1'b0;
       active_q      <= 1'b0;
       aw_held_q     <= 1'b0;
       w_held_q      <= 1'b0;
@@ -243,7 +254,8 @@ module hnv_regs
       w_data_q      <= '0;
       ar_addr_q     <= '0;
       prefer_read_q <= 1'b0;
-      resp_q        <= AxiRespOkay;
+      b_resp_q      <= AxiRespOkay;
+      r_resp_q      <= AxiRespOkay;
     end else begin
       active_q <= 1'b1;
 
@@ -260,58 +272,57 @@ module hnv_regs
         ar_addr_q <= reg_req_i.ar_addr;
       end
 
-      unique case (state_q)
-        RegIdle: begin
+      unique case (write_state_q)
+        WriteIdle: begin
           if (write_go) begin
             aw_held_q     <= 1'b0;
             w_held_q      <= 1'b0;
             prefer_read_q <= 1'b1;
-            resp_q        <= write_decode.mapped ? AxiRespOkay : AxiRespSlverr;
-            state_q       <= RegWriteResp;
+            b_resp_q      <= write_decode.mapped ? AxiRespOkay : AxiRespSlverr;
+            write_state_q <= WriteResp;
             if (write_decode.fw) begin
               unique case (write_decode.offset[11:0])
                 FwQueueCmd: begin
-                  handoff_q <= HandoffQueue;
-                  state_q   <= RegHandoff;
+                  handoff_q     <= HandoffQueue;
+                  write_state_q <= WriteHandoff;
                 end
                 FwCplCtrl: begin
-                  handoff_q <= HandoffCpl;
-                  state_q   <= RegHandoff;
+                  handoff_q     <= HandoffCpl;
+                  write_state_q <= WriteHandoff;
                 end
                 FwXferCtrl: begin
-                  handoff_q <= HandoffXfer;
-                  state_q   <= RegHandoff;
+                  handoff_q     <= HandoffXfer;
+                  write_state_q <= WriteHandoff;
                 end
                 FwFetchCtrl: begin
-                  handoff_q <= HandoffFetch;
-                  state_q   <= RegHandoff;
+                  handoff_q     <= HandoffFetch;
+                  write_state_q <= WriteHandoff;
                 end
                 default: ;
               endcase
             end
-          end else if (read_go) begin
-            ar_held_q     <= 1'b0;
-            prefer_read_q <= 1'b0;
-            resp_q        <= read_decode.mapped ? AxiRespOkay : AxiRespSlverr;
-            state_q       <= RegReadResp;
           end
         end
-        RegHandoff: begin
+        WriteHandoff: begin
           if (handoff_ready) begin
-            state_q <= RegWriteResp;
-          end
-        end
-        RegWriteResp: begin
-          if (reg_req_i.b_ready) begin
-            state_q <= RegIdle;
+            write_state_q <= WriteResp;
           end
         end
         default: begin
-          if (reg_req_i.r_ready) begin
-            state_q <= RegIdle;
+          if (reg_req_i.b_ready) begin
+            write_state_q <= WriteIdle;
           end
         end
       endcase
+
+      if (read_go) begin
+        ar_held_q     <= 1'b0;
+        prefer_read_q <= 1'b0;
+        r_resp_q      <= read_decode.mapped ? AxiRespOkay : AxiRespSlverr;
+        read_resp_q   <= 1'b1;
+      end else if (reg_req_i.r_ready) begin
+        read_resp_q <= 1'b0;
+      end
     end
   end
 
@@ -321,12 +332,16 @@ module hnv_regs
     hnv_fw_rcmd_header_reg_t       header;
     logic                    [3:0] sqe_dword;
 
+    // Fields read 0 while the routed-command FIFO is empty, because its
+    // storage is not reset.
     header       = '0;
     header.valid = rcmd_valid_i;
-    header.sqid  = rcmd_i.sqid;
-    header.tag   = rcmd_i.tag;
-    sqe_dword    = read_decode.offset[5:2];
-    read_value   = '0;
+    if (rcmd_valid_i) begin
+      header.sqid = rcmd_i.sqid;
+      header.tag  = rcmd_i.tag;
+    end
+    sqe_dword  = read_decode.offset[5:2];
+    read_value = '0;
 
     if (read_decode.bar0) begin
       unique case (read_decode.offset)
@@ -344,31 +359,31 @@ module hnv_regs
       endcase
     end else if (read_decode.fw) begin
       unique case (read_decode.offset[11:0])
-        FwEvtCount:    read_value = 32'(evt_count);
-        FwEvtData:     read_value = evt_fifo_valid ? 32'(evt_fifo_head) : '0;
+        FwEvtCount:           read_value = 32'(evt_count);
+        FwEvtData, FwEvtTake: read_value = evt_fifo_valid ? 32'(evt_fifo_head) : '0;
         FwIrqStatus: begin
           read_value[FwIrqEventBit] = evt_fifo_valid;
           read_value[FwIrqRcmdBit]  = rcmd_valid_i;
         end
-        FwRcmdCount:   read_value = 32'(rcmd_count_i);
-        FwRcmdHeader:  read_value = 32'(header);
-        FwCplDw0:      read_value = cpl_dw0_q;
-        FwCplCtrl:     read_value = 32'(cpl_ctrl_q);
-        FwXferOffset:  read_value = xfer_offset_q;
-        FwXferLength:  read_value = xfer_length_q;
-        FwXferBuffer:  read_value = 32'(xfer_buffer_q);
-        FwXferCtrl:    read_value = 32'(xfer_ctrl_q);
-        FwFetchLength: read_value = fetch_length_q;
-        FwFetchCtrl:   read_value = 32'(fetch_ctrl_q);
-        FwQueueBaseLo: read_value = {queue_base_lo_q, 12'd0};
-        FwQueueBaseHi: read_value = queue_base_hi_q;
-        FwQueueCfg:    read_value = 32'(queue_cfg_q);
-        FwQueueCmd:    read_value = 32'(queue_cmd_q);
-        FwNsSizeLo:    read_value = ns_size_lo_q;
-        FwNsSizeHi:    read_value = ns_size_hi_q;
-        FwNsCtrl:      read_value = 32'(ns_ctrl_q);
-        FwArbWeights:  read_value = 32'(arb_q);
-        FwVectorCtrl:  read_value = 32'(vector_q);
+        FwRcmdCount:          read_value = 32'(rcmd_count_i);
+        FwRcmdHeader:         read_value = 32'(header);
+        FwCplDw0:             read_value = cpl_dw0_q;
+        FwCplCtrl:            read_value = 32'(cpl_ctrl_q);
+        FwXferOffset:         read_value = xfer_offset_q;
+        FwXferLength:         read_value = xfer_length_q;
+        FwXferBuffer:         read_value = 32'(xfer_buffer_q);
+        FwXferCtrl:           read_value = 32'(xfer_ctrl_q);
+        FwFetchLength:        read_value = fetch_length_q;
+        FwFetchCtrl:          read_value = 32'(fetch_ctrl_q);
+        FwQueueBaseLo:        read_value = {queue_base_lo_q, 12'd0};
+        FwQueueBaseHi:        read_value = queue_base_hi_q;
+        FwQueueCfg:           read_value = 32'(queue_cfg_q);
+        FwQueueCmd:           read_value = 32'(queue_cmd_q);
+        FwNsSizeLo:           read_value = ns_size_lo_q;
+        FwNsSizeHi:           read_value = ns_size_hi_q;
+        FwNsCtrl:             read_value = 32'(ns_ctrl_q);
+        FwArbWeights:         read_value = 32'(arb_q);
+        FwVectorCtrl:         read_value = 32'(vector_q);
         FwCtrl: begin
           read_value[FwCtrlCfsBit]       = cfs_q;
           read_value[FwCtrlTagsClearBit] = tags_clear_q;
@@ -379,7 +394,7 @@ module hnv_regs
           read_value[FwStatusEvtLostBit] = evt_lost_q;
         end
         default: begin
-          if (read_decode.mapped && read_decode.offset[11:6] == FwRcmdSqe[11:6]) begin
+          if (rcmd_valid_i && read_decode.mapped && read_decode.offset[11:6] == FwRcmdSqe[11:6]) begin
             read_value = rcmd_i.sqe[32*sqe_dword+:32];
           end
         end
@@ -529,7 +544,7 @@ module hnv_regs
       vec_valid_o <= 1'b0;
       rcmd_pop_o  <= 1'b0;
       drain_ack_o <= 1'b0;
-      evt_pop_q   <= 1'b0;
+      evt_pop_q   <= evt_fifo_valid && (evt_take || evt_pop_write);
 
       if (write_go && write_decode.doorbell) begin
         db_valid_o <= 1'b1;
@@ -540,7 +555,6 @@ module hnv_regs
 
       if (write_go && write_decode.fw) begin
         unique case (write_decode.offset[11:0])
-          FwEvtPop: evt_pop_q <= 1'b1;
           FwRcmdPop: rcmd_pop_o <= 1'b1;
           FwNsCtrl: ns_valid_o <= 1'b1;
           FwVectorCtrl: vec_valid_o <= 1'b1;
@@ -568,8 +582,8 @@ module hnv_regs
     end
   end
 
-  // Request payloads come straight from the stored registers, which cannot
-  // change while a request waits because only one access runs at a time.
+  // Request payloads come straight from the stored registers, which hold
+  // still because no write is taken while a request waits.
   always_comb begin
     qcmd_o                   = '0;
     qcmd_o.op                = hnv_qop_e'(queue_cmd_q.op);
@@ -609,6 +623,12 @@ module hnv_regs
   end
 
   // EVENT QUEUE
+  // FwEvtTake and FwEvtPop remove the head in the cycle after they are taken.
+  // Such accesses are at least two cycles apart, so the head stays put in
+  // between. A removal is dropped when the queue was empty at the take, so
+  // that an event pushed in that cycle is not lost.
+  assign evt_take = read_go && read_decode.fw && read_decode.offset[11:0] == FwEvtTake;
+  assign evt_pop_write = write_go && write_decode.fw && write_decode.offset[11:0] == FwEvtPop;
 
   hnv_rr_arb #(
       .N(NumEvtSrc)
@@ -688,7 +708,74 @@ module hnv_regs
 
   a_request_in_handoff :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (qcmd_valid_o || fw_cpl_valid_o || fw_xfer_valid_o || fw_fetch_valid_o) |-> state_q == RegHandoff);
+    (qcmd_valid_o || fw_cpl_valid_o || fw_xfer_valid_o || fw_fetch_valid_o) |->
+    write_state_q == WriteHandoff);
+
+  a_handoff_has_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_state_q == WriteHandoff |->
+    (qcmd_valid_o || fw_cpl_valid_o || fw_xfer_valid_o || fw_fetch_valid_o));
+
+  a_b_after_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    reg_rsp_o.b_valid |-> !(qcmd_valid_o || fw_cpl_valid_o || fw_xfer_valid_o || fw_fetch_valid_o));
+
+  // Channel rules
+  a_one_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(write_go && read_go));
+
+  a_write_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_state_q != WriteIdle || read_resp_q |-> !write_go);
+
+  a_read_in_handoff :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_state_q == WriteHandoff && ar_held_q && !read_resp_q |-> read_go);
+
+  a_alternate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_free && aw_held_q && w_held_q && ar_held_q |-> (prefer_read_q ? read_go : write_go));
+
+  a_b_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    reg_rsp_o.b_valid && reg_req_i.b_ready |=> !reg_rsp_o.b_valid);
+
+  a_r_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    reg_rsp_o.r_valid && reg_req_i.r_ready |=> !reg_rsp_o.r_valid);
+
+  a_r_follows_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !reg_rsp_o.r_valid ##1 reg_rsp_o.r_valid |-> $past(
+      read_go
+  ));
+
+  a_b_follows_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !reg_rsp_o.b_valid ##1 reg_rsp_o.b_valid |->
+    $past(
+      write_go || write_state_q == WriteHandoff && handoff_ready
+  ));
+
+  a_ready_after_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+      rst_ni
+  ) |-> !(reg_rsp_o.aw_ready || reg_rsp_o.w_ready || reg_rsp_o.ar_ready));
+
+  // Event removal
+  a_take_returns_removed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    evt_take && evt_fifo_valid |=> evt_pop_q && rdata_q == 32'(evt_fifo_head));
+
+  a_take_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    evt_take && !evt_fifo_valid |=> !evt_pop_q && rdata_q == '0);
+
+  a_pop_has_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) evt_pop_q |-> evt_fifo_valid);
+
+  a_pop_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) evt_pop_q |=> !evt_pop_q);
 
   a_evt_ready_granted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(evt_ready_o & evt_valid_i));
