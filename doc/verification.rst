@@ -43,7 +43,7 @@ below 90 %, a missed cover point or an exclusion without a reason fails it.
 The instrumented build takes random values in another order, so its cycle
 counts can differ by a few cycles from ``make test`` on the same seed. A test
 listed in ``dv/known_issues.txt`` is run and reported but does not fail the
-target. The list is empty.
+target.
 
 Top-level testbench
 -------------------
@@ -67,7 +67,10 @@ media that the reference model expects share that hash.
    ===============  ==========================================================================
    Register target  One AXI4-Lite master shared by the host driver and the firmware model,
                     with random B and R ready. An access cut by a reset, or offered while
-                    a test drives the port by hand, is not counted as answered.
+                    a test drives the port by hand, is not counted as answered. The
+                    handoff tests take the port for a channel-level master that keeps up
+                    to seven writes and several reads open and matches each B and R to
+                    the oldest write or read taken.
    Host memory      AXI4 slave. Read data and write responses come after a latency drawn
                     per burst (up to 960 cycles, 2 us), in order per ID and in any order
                     across IDs when reordering is on. R beats of different IDs may
@@ -232,6 +235,11 @@ The recovery tests add these checks:
   EvtSqResumed follows the resume, and every SQE reaches the back end once.
 * CQE write error. EvtCqeWriteError names the CQ, and no CQE write and no
   MSI-X on its vector follow in the next 8,000 cycles.
+* Handoffs with the event queue full. A CSTS read made once a handoff has
+  waited 2,000 cycles for its B must be answered within 1,000 cycles and
+  before that B. Events are read from 5,000 cycles, each event must come
+  exactly as often as expected, every write must get an OKAY B, and no wait
+  of the phase may pass 400,000 cycles.
 
 Measurements
 ~~~~~~~~~~~~
@@ -329,6 +337,8 @@ seeds of one test.
    disable_host, _buffer, _backend,        The same with a slow host (ready 30 %), buffer or back end
    _msix, _desc                            (ready 10 %), MSI-X ready 3 %, or list reads 1,500 cycles late
    disable_routed_fifo, disable_full_cq    Twelve routed commands queued, or a full CQ of list commands
+   disable_full_rcmd                       33 routed Write Zeroes that firmware never pops, so the FIFO is
+                                           full and one waits in the parser, then the disable
    disable_enable_during_drain             New admin queues and CC.EN = 1 written during the drain
    delete_sq_in_flight                     Delete SQ with SQEs at every stage, re-create, admin delete
    cqe_write_error_delete                  SLVERR on a CQE write, the CQ halt, then deletion
@@ -349,6 +359,12 @@ seeds of one test.
                                            FIFO, and a namespace routed to firmware
    fw_window_regs, fw_events               Firmware window read-back, back-end rule breaches, shutdown
    fw_backend_tag                          A back-end transfer for the tag of a routed command
+   rcmd_header_reset                       FwRcmdHeader and FwRcmdSqe read 0 with the FIFO empty after
+                                           reset, a pop, a drain and a reset after routed commands
+   handoff_evt_full_queue                  40 Delete CQ writes while firmware reads no event, a CSTS read
+                                           while one waits, then a second context pops the events
+   handoff_evt_full_xfer                   The same with 128 firmware transfers of a 512 KiB routed Read,
+                                           the next transfer's parameters written while one waits
    admin_behind_stalled_backend            Routed commands while a stalled back end holds the contexts
    backend_stall_release                   200 commands behind a stalled back end, then released
    cpl_early_cmd_response_waits_data_b     Command responses early, host B 1,500 to 3,000 cycles late

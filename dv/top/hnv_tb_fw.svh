@@ -409,7 +409,8 @@
         if (!fw_rcmd_hold) do fw_pop_rcmd(found, tag, sqid, sqe); while (found && vif.rst_n);
         fw_deletes.delete();
         fw_held.delete();
-        fw_write(FwCtrl, 32'd1 << FwCtrlDrainAckBit);
+        fw_write(FwCtrl, (32'd1 << FwCtrlDrainAckBit) |
+                         (32'(fw_ack_tags_clear) << FwCtrlTagsClearBit));
         fw_ack_cycle = lite_b_cycle;
       end
       default: ;

@@ -90,6 +90,7 @@ package hnv_tb_pkg;
   bit          fw_auto_resume = 0;     // firmware resumes an SQ after an SQE fetch error
   bit          fw_tags_clear_hold = 0; // the test, not the firmware model, sets tags clear
   int unsigned fw_drain_ack_delay = 0; // cycles from a quiet back end to the drain acknowledge
+  bit          fw_ack_tags_clear = 0;  // the drain acknowledge also writes the tags-clear bit
   int unsigned host_db_batch = 1;      // SQEs written per SQ tail doorbell
 
   int unsigned watchdog_cycles = 400000;
@@ -893,6 +894,22 @@ package hnv_tb_pkg;
     foreach (fw_events[i]) if (fw_events[i].event_word.code == code) n++;
     return n;
   endfunction
+
+  // REGISTER ACCESSES AT THE CHANNEL LEVEL
+  // One access of the pipelined register master. B and R are matched to
+  // accesses in the order their AW and W, or AR, were taken.
+
+  class tb_lite_op;
+    bit              is_write;
+    bit [31:0]       addr;
+    bit [31:0]       data;         // written, or read back
+    bit [1:0]        resp;
+    bit              taken;        // AW and W, or AR, handshake done
+    bit              answered;
+    longint unsigned post_cycle;
+    longint unsigned taken_cycle;
+    longint unsigned answer_cycle;
+  endclass
 
   // DISABLE TRACKING
   // No new request valid may rise more than DisableBound cycles after the B

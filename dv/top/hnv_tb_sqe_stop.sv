@@ -68,8 +68,8 @@ module hnv_tb_sqe_stop
 
   localparam logic [31:0] FwBase = 32'(RegFwBase);
 
-  logic [31:0]     lite_aw_addr, lite_w_data, lite_ar_addr;
-  logic [3:0]      lite_w_strb;
+  logic [31:0]     lite_aw_addr[$], lite_w_data[$], lite_ar_addr[$];  // taken, not yet answered
+  logic [3:0]      lite_w_strb[$];
   bit              lite_b_waiting;
   logic [31:0]     queue_base_lo, queue_base_hi, queue_cfg, queue_cmd;
   logic [31:0]     aqa, asq_lo, asq_hi, cc;
@@ -325,6 +325,10 @@ module hnv_tb_sqe_stop
       held_cycles = 0;
       ar_waiting = 0;
       lite_b_waiting = 0;
+      lite_aw_addr.delete();
+      lite_w_data.delete();
+      lite_w_strb.delete();
+      lite_ar_addr.delete();
       queue_base_lo = '0;
       queue_base_hi = '0;
       queue_cfg = '0;
@@ -358,16 +362,19 @@ module hnv_tb_sqe_stop
       if (host_req_i.ar_valid && !host_rsp_i.ar_ready) held_cycles++;
       ar_waiting = host_req_i.ar_valid && !host_rsp_i.ar_ready;
 
-      if (reg_req_i.aw_valid && reg_rsp_i.aw_ready) lite_aw_addr = reg_req_i.aw_addr;
+      // A master may keep several accesses open, so B and R are matched to
+      // the oldest taken write and read
+      if (reg_req_i.aw_valid && reg_rsp_i.aw_ready) lite_aw_addr.push_back(reg_req_i.aw_addr);
       if (reg_req_i.w_valid && reg_rsp_i.w_ready) begin
-        lite_w_data = reg_req_i.w_data;
-        lite_w_strb = reg_req_i.w_strb;
+        lite_w_data.push_back(reg_req_i.w_data);
+        lite_w_strb.push_back(reg_req_i.w_strb);
       end
-      if (reg_req_i.ar_valid && reg_rsp_i.ar_ready) lite_ar_addr = reg_req_i.ar_addr;
-      if (reg_rsp_i.r_valid && reg_req_i.r_ready && lite_ar_addr == FwBase + 32'(FwEvtData))
-        event_read(reg_rsp_i.r_data);
-      if (reg_rsp_i.b_valid && !lite_b_waiting)
-        write_answered(lite_aw_addr, lite_w_data, lite_w_strb);
+      if (reg_req_i.ar_valid && reg_rsp_i.ar_ready) lite_ar_addr.push_back(reg_req_i.ar_addr);
+      if (reg_rsp_i.r_valid && reg_req_i.r_ready && lite_ar_addr.size() > 0)
+        if (lite_ar_addr.pop_front() == FwBase + 32'(FwEvtData)) event_read(reg_rsp_i.r_data);
+      if (reg_rsp_i.b_valid && !lite_b_waiting && lite_aw_addr.size() > 0 &&
+          lite_w_data.size() > 0)
+        write_answered(lite_aw_addr.pop_front(), lite_w_data.pop_front(), lite_w_strb.pop_front());
       lite_b_waiting = reg_rsp_i.b_valid && !reg_req_i.b_ready;
     end
   end

@@ -975,6 +975,7 @@
         if (!found) run_test_backend(name, found);
         if (!found) run_test_queues(name, found);
         if (!found) run_test_checks(name, found);
+        if (!found) run_test_target(name, found);
         if (!found) tb_error($sformatf("unknown test %s", name));
       end
     endcase
