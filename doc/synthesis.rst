@@ -343,78 +343,56 @@ are the worst of the two corners.
 Whole-block synthesis
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` on ``c564798`` (RTL of ``bfd89d2``, the RTL that ships) with
-``NUM_CORES=2`` took 25 minutes and a largest process of 2.2 GB, at a load
-of 10 to 18 on the 8 cores.
+``make synth`` on ``83d4840`` (the RTL that ships) with ``NUM_CORES=2`` took
+19 minutes and a largest process of 1.3 GB, at a load of 10 to 13 on the 8
+cores.
 
 .. table::
 
    ==============  =====  =====
    Slack           WC     BC
    ==============  =====  =====
-   Setup           178.7  629.7
+   Setup           204.3  570.7
    Hold            47.9   -1.9
    ==============  =====  =====
 
 No setup path fails. The BC hold figure is before clock tree synthesis and
-hold repair, with an ideal clock, and does not fail the target. These are the
-ten worst WC setup endpoints:
-
-.. table::
-
-   ====  ============================================================  =====
-   Rank  Endpoint in ``u_cpl_engine``                                  Slack
-   ====  ============================================================  =====
-   1     ``s1_tag_q[3]``                                               178.7
-   2     ``s1_tag_q[2]``                                               184.0
-   3     ``s1_tag_q[0]``                                               210.5
-   4-10  ``raddr_in[3]`` of seven of the 24 ``fakeregfile_128x64`` of   304.8
-         ``u_entry_ram``
-   ====  ============================================================  =====
-
-All ten start at the pick index of ``u_pick``, which reaches the per-CQ tag
-selects through a chain of twelve ``BUFx2`` fanout buffers (about 730 ps),
-and end behind one ``AO221x1`` that drives the ``s1_tag_q`` bit and the read
-address of the 24 entry RAM macros (25 loads, 120 fF, 806 ps). Synthesis
-sizes neither the chain nor that gate, and the slack of these endpoints moves
-between runs with the mapping (68.3 ps on ``e879bcc`` and 188.0 ps on
-``a85605a``, with the same completion engine RTL). The two paths under
-200 ps are this one gate, so we timed the completion engine placed at full
-size (see Layouts that did not pass): after the flow's repair the
-``s1_tag_q`` endpoints have 636.8 ps and the unit's worst WC setup slack is
-253.2 ps. We left the RTL as it is, because registering the entry RAM
-address would add a cycle to the completion path, which the QD1 latency (118
-of its 120 cycles) includes. The worst BC setup path is ``be_rsp_i`` to ``be_req_o`` through the
-dispatcher (629.7 ps), which takes both port budgets.
+hold repair, with an ideal clock, and does not fail the target. The ten worst
+WC setup endpoints are bits of ``pending_q`` in the CQ credit of
+``u_sq_arbiter`` (204.3 to 227.6 ps). They start at the state register of
+``u_sq_fetch``, whose sizing result reaches the credit's return adders
+through about 36 gates. The worst BC setup path is ``be_rsp_i`` to
+``be_req_o`` through the dispatcher (570.7 ps), which takes both port
+budgets and now also the BUFx2 drive and the 4 fF load of the SDC.
 
 Per unit, the cells include flops and macros, and the area includes the
 macros. The RTL commit is the last one that changed a file of the unit. The
-package changed last in ``bfd89d2``, by two values of the context phase and
-event types that only the context table and the descriptor prefetch use.
+package changed last in ``a22b9a8``, by the FwEvtTake offset that only the
+register file uses.
 
 .. table::
 
    ====================  ===========  =======  ======  ======  =======
    Unit                  RTL of       Cells    Flops   Macros  Area
    ====================  ===========  =======  ======  ======  =======
-   ``hnv_cmd_parser``    ``f104c84``  20,639   4,480   0       3,055
-   ``hnv_cpl_engine``    ``f340da6``  85,169   12,795  24      17,728
-   ``hnv_ctx_table``     ``bfd89d2``  31,783   3,584   36      23,912
-   ``hnv_desc_fetch``    ``bfd89d2``  36,407   5,214   26      17,481
-   ``hnv_dispatch``      ``3acf012``  16,709   2,940   0       2,279
-   ``hnv_dma_c2h``       ``11daf78``  41,821   7,035   4       6,806
-   ``hnv_dma_h2c``       ``11daf78``  42,892   7,132   5       17,107
+   ``hnv_cmd_parser``    ``6bea80e``  20,701   4,480   0       3,063
+   ``hnv_cpl_engine``    ``f340da6``  84,994   12,795  24      17,724
+   ``hnv_ctx_table``     ``bfd89d2``  30,933   3,584   36      23,818
+   ``hnv_desc_fetch``    ``bfd89d2``  36,351   5,214   26      17,474
+   ``hnv_dispatch``      ``3acf012``  16,826   2,940   0       2,292
+   ``hnv_dma_c2h``       ``11daf78``  42,577   7,035   4       6,839
+   ``hnv_dma_h2c``       ``11daf78``  42,537   7,132   5       17,075
    ``hnv_fw_queue``      ``11daf78``  14,320   2,744   12      3,018
-   ``hnv_host_port``     ``c9854c9``  8,040    1,539   0       1,163
-   ``hnv_irq_coalesce``  ``11daf78``  8,110    1,319   1       1,421
-   ``hnv_queue_state``   ``7ce6fcc``  88,617   12,652  4       12,895
+   ``hnv_host_port``     ``c9854c9``  8,036    1,539   0       1,162
+   ``hnv_irq_coalesce``  ``11daf78``  8,318    1,319   1       1,419
+   ``hnv_queue_state``   ``7ce6fcc``  88,062   12,652  4       12,861
    ``hnv_recovery``      ``42a5fad``  537      105     0       78
-   ``hnv_regs``          ``2605c8a``  11,836   1,905   0       1,589
-   ``hnv_seg_walk``      ``0d49bd9``  12,338   2,045   8       4,445
-   ``hnv_sq_arbiter``    ``90d9cb8``  43,789   2,795   0       5,331
-   ``hnv_sq_fetch``      ``f6e5b87``  22,637   4,144   1       5,938
+   ``hnv_regs``          ``18ce4ec``  11,904   1,906   0       1,636
+   ``hnv_seg_walk``      ``0d49bd9``  12,438   2,045   8       4,456
+   ``hnv_sq_arbiter``    ``90d9cb8``  43,804   2,795   0       5,326
+   ``hnv_sq_fetch``      ``f6e5b87``  22,671   4,144   1       5,937
    ``hnv_top``                        3        0       0       0
-   Total                              485,647  72,428  121     124,246
+   Total                              485,012  72,429  121     124,181
    ====================  ===========  =======  ======  ======  =======
 
 The 121 macros are 11 ``fakeram7_256x256``, 20 ``fakeram7_256x32``, 77
