@@ -68,9 +68,10 @@ media that the reference model expects share that hash.
    Register target  One AXI4-Lite master shared by the host driver and the firmware model,
                     with random B and R ready. An access cut by a reset, or offered while
                     a test drives the port by hand, is not counted as answered. The
-                    handoff tests take the port for a channel-level master that keeps up
-                    to seven writes and several reads open and matches each B and R to
-                    the oldest write or read taken.
+                    handoff tests take the port for a channel-level master that offers
+                    reads and writes while a handoff waits and matches each B and R to
+                    the oldest access accepted. It counts an access as taken in the
+                    cycle before its BVALID or RVALID rises.
    Host memory      AXI4 slave. Read data and write responses come after a latency drawn
                     per burst (up to 960 cycles, 2 us), in order per ID and in any order
                     across IDs when reordering is on. R beats of different IDs may
@@ -235,11 +236,19 @@ The recovery tests add these checks:
   EvtSqResumed follows the resume, and every SQE reaches the back end once.
 * CQE write error. EvtCqeWriteError names the CQ, and no CQE write and no
   MSI-X on its vector follow in the next 8,000 cycles.
-* Handoffs with the event queue full. A CSTS read made once a handoff has
-  waited 2,000 cycles for its B must be answered within 1,000 cycles and
-  before that B. Events are read from 5,000 cycles, each event must come
-  exactly as often as expected, every write must get an OKAY B, and no wait
-  of the phase may pass 400,000 cycles.
+* Handoffs with the event queue full. Once a handoff has waited 2,000 cycles
+  for its B, a CSTS read and reads of the handoff's own registers must be
+  answered within 1,000 cycles and before that B, and the registers must
+  read as written. From 5,000 cycles a second context reads FwEvtCount and
+  then takes events with FwEvtTake. The takes must find at least as many
+  events as FwEvtCount showed, each event must come exactly as often as
+  expected, and at the end the events taken plus FwEvtCount must equal the
+  events raised.
+* Writes during a handoff. A write that follows a handoff must be taken
+  after the handoff's B, at least one write must be offered while a handoff
+  waits, and the target may accept only one access per channel beyond the
+  one it serves. Every write must get an OKAY B, and no wait of the phase
+  may pass 400,000 cycles.
 
 Measurements
 ~~~~~~~~~~~~
@@ -361,10 +370,13 @@ seeds of one test.
    fw_backend_tag                          A back-end transfer for the tag of a routed command
    rcmd_header_reset                       FwRcmdHeader and FwRcmdSqe read 0 with the FIFO empty after
                                            reset, a pop, a drain and a reset after routed commands
-   handoff_evt_full_queue                  40 Delete CQ writes while firmware reads no event, a CSTS read
-                                           while one waits, then a second context pops the events
+   handoff_evt_full_queue                  40 Delete CQ writes while firmware takes no event. While one
+                                           waits, FwEvtCount reads 32, and an SQ doorbell and an INTMS
+                                           write are held until its B. A second context then takes the
+                                           events with FwEvtTake, and the rung Read must complete
    handoff_evt_full_xfer                   The same with 128 firmware transfers of a 512 KiB routed Read,
-                                           the next transfer's parameters written while one waits
+                                           the next transfer's parameter writes held behind each
+                                           FwXferCtrl
    admin_behind_stalled_backend            Routed commands while a stalled back end holds the contexts
    backend_stall_release                   200 commands behind a stalled back end, then released
    cpl_early_cmd_response_waits_data_b     Command responses early, host B 1,500 to 3,000 cycles late

@@ -897,17 +897,21 @@ package hnv_tb_pkg;
 
   // REGISTER ACCESSES AT THE CHANNEL LEVEL
   // One access of the pipelined register master. B and R are matched to
-  // accesses in the order their AW and W, or AR, were taken.
+  // accesses in the order their AW and W, or AR, were accepted. The target
+  // may accept an access and hold it, so an access counts as taken only in
+  // the cycle before its BVALID or RVALID rises.
 
   class tb_lite_op;
     bit              is_write;
     bit [31:0]       addr;
-    bit [31:0]       data;         // written, or read back
+    bit [31:0]       data;          // written, or read back
     bit [1:0]        resp;
-    bit              taken;        // AW and W, or AR, handshake done
+    bit              accepted;      // AW and W, or AR, handshake done
+    bit              taken;
     bit              answered;
     longint unsigned post_cycle;
-    longint unsigned taken_cycle;
+    longint unsigned accept_cycle;
+    longint unsigned taken_cycle;   // not seen for a handoff write
     longint unsigned answer_cycle;
   endclass
 

@@ -1,17 +1,23 @@
   // REGISTER TARGET, DRAIN AND ROUTED FIFO TESTS
 
-  localparam int unsigned ChanWritesMax = 7;          // writes outstanding, AW taken to B
+  localparam int unsigned ChanWritesMax = 7;          // writes posted and not answered
+  localparam int unsigned TargetOpenMax = 2;          // one access in service and one held
   localparam int unsigned HandoffReadAfter = 2000;    // handoff wait before the CSTS read
-  localparam int unsigned HandoffEventsAfter = 5000;  // handoff wait before events are read
+  localparam int unsigned HandoffEventsAfter = 5000;  // handoff wait before events are taken
   localparam int unsigned ReadAnswerLimit = 1000;
-  localparam int unsigned PopSettle = 16;             // cycles from a pop's handshake to the next read
   localparam int unsigned HandoffPhaseLimit = 400000;
 
+  typedef enum int unsigned {
+    ChanAccepted,
+    ChanTaken,
+    ChanAnswered
+  } chan_stage_e;
+
   // CHANNEL-LEVEL REGISTER MASTER
-  // Keeps several accesses open on the register port, so that a write can
-  // wait for its B while other reads and writes go on. The caller holds
-  // lite_lock, which keeps the host driver and the firmware model off the
-  // port.
+  // Keeps several accesses open on the register port, so that reads go on
+  // and the next write is offered while a handoff write waits for its B.
+  // The caller holds lite_lock, which keeps the host driver and the
+  // firmware model off the port.
 
   tb_lite_op chan_write_todo[$];
   tb_lite_op chan_read_todo[$];
@@ -22,6 +28,20 @@
   bit        chan_aw_done;
   bit        chan_w_done;
   bit        chan_on;
+
+  function automatic bit chan_is_handoff(bit [31:0] addr);
+    return addr == fw_addr(FwQueueCmd) || addr == fw_addr(FwCplCtrl) ||
+           addr == fw_addr(FwXferCtrl) || addr == fw_addr(FwFetchCtrl);
+  endfunction
+
+  // The oldest open access owns a BVALID or RVALID that rises, and was
+  // taken in the cycle before
+  function automatic void chan_note_valid(tb_lite_op open[$]);
+    if (open.size() == 0 || open[0].taken) return;
+    if (open[0].is_write && chan_is_handoff(open[0].addr)) return;
+    open[0].taken = 1;
+    open[0].taken_cycle = cycle - 1;
+  endfunction
 
   task automatic chan_port();
     tb_lite_op op;
@@ -40,18 +60,20 @@
         if (vif.reg_req.aw_valid && vif.reg_rsp.aw_ready) chan_aw_done = 1;
         if (vif.reg_req.w_valid && vif.reg_rsp.w_ready) chan_w_done = 1;
         if (chan_aw_done && chan_w_done) begin
-          chan_write_now.taken = 1;
-          chan_write_now.taken_cycle = cycle;
+          chan_write_now.accepted = 1;
+          chan_write_now.accept_cycle = cycle;
           chan_write_open.push_back(chan_write_now);
           chan_write_now = null;
         end
       end
       if (chan_read_now != null && vif.reg_req.ar_valid && vif.reg_rsp.ar_ready) begin
-        chan_read_now.taken = 1;
-        chan_read_now.taken_cycle = cycle;
+        chan_read_now.accepted = 1;
+        chan_read_now.accept_cycle = cycle;
         chan_read_open.push_back(chan_read_now);
         chan_read_now = null;
       end
+      if (vif.reg_rsp.b_valid) chan_note_valid(chan_write_open);
+      if (vif.reg_rsp.r_valid) chan_note_valid(chan_read_open);
       if (vif.reg_rsp.b_valid && vif.reg_req.b_ready) begin
         if (chan_write_open.size() == 0) tb_error("register B with no write open");
         else begin
@@ -71,9 +93,12 @@
           op.answer_cycle = cycle;
         end
       end
-      if (chan_write_open.size() > ChanWritesMax)
-        tb_error($sformatf("%0d register writes outstanding, the masters keep at most %0d",
-                           chan_write_open.size(), ChanWritesMax));
+      if (chan_write_open.size() > TargetOpenMax)
+        tb_error($sformatf("%0d register writes accepted without B, the target holds at most %0d",
+                           chan_write_open.size(), TargetOpenMax));
+      if (chan_read_open.size() > TargetOpenMax)
+        tb_error($sformatf("%0d register reads accepted without R, the target holds at most %0d",
+                           chan_read_open.size(), TargetOpenMax));
 
       // next offers
       if (chan_write_now == null && chan_write_todo.size() > 0) begin
@@ -115,23 +140,31 @@
 
   // Nothing on the port can make progress any more, so the test ends here
   task automatic chan_abort(input string reason);
-    $display("  register port: %0d writes and %0d reads taken without answer, %0d and %0d not taken",
+    $display("  register port: %0d writes and %0d reads open, %0d and %0d not accepted",
              chan_write_open.size(), chan_read_open.size(),
              chan_write_todo.size() + (chan_write_now != null ? 1 : 0),
              chan_read_todo.size() + (chan_read_now != null ? 1 : 0));
     abort_with_state(reason);
   endtask
 
-  // Waits until the access is taken, or answered
-  task automatic chan_await(input tb_lite_op op, input bit answer, input longint unsigned limit,
-                            input string what);
+  function automatic bit chan_reached(tb_lite_op op, chan_stage_e stage);
+    case (stage)
+      ChanAccepted: return op.accepted;
+      ChanTaken: return op.taken;
+      default: return op.answered;
+    endcase
+  endfunction
+
+  task automatic chan_await(input tb_lite_op op, input chan_stage_e stage,
+                            input longint unsigned limit, input string what);
     longint unsigned start;
     string missing, state;
     start = cycle;
-    while (answer ? !op.answered : !op.taken) begin
+    while (!chan_reached(op, stage)) begin
       if (cycle - start >= limit) begin
-        missing = !answer ? "not taken" : op.is_write ? "no B" : "no R";
-        state = op.taken ? $sformatf("taken at %0d", op.taken_cycle) : "not taken";
+        missing = stage == ChanAccepted ? "not accepted" : stage == ChanTaken ? "not taken" :
+            op.is_write ? "no B" : "no R";
+        state = op.accepted ? $sformatf("accepted at %0d", op.accept_cycle) : "not accepted";
         tb_error($sformatf("%s: %s within %0d cycles (posted at %0d, %s)", what, missing, limit,
                            op.post_cycle, state));
         chan_abort("register port hang");
@@ -153,50 +186,57 @@
     end
   endtask
 
-  // A write that takes effect when it is taken, whose B may be held
+  // A write that may be held at the port, whose B is not waited for
   task automatic chan_write_posted(input bit [31:0] addr, input bit [31:0] data, input string what,
                                    output tb_lite_op op);
     chan_write_room();
     op = chan_post(1, addr, data);
-    chan_await(op, 0, HandoffPhaseLimit, what);
+    chan_await(op, ChanAccepted, HandoffPhaseLimit, what);
   endtask
 
   task automatic chan_read(input bit [31:0] addr, input string what, output bit [31:0] data);
     tb_lite_op op;
     op = chan_post(0, addr, 0);
-    chan_await(op, 1, ReadAnswerLimit, what);
+    chan_await(op, ChanAnswered, ReadAnswerLimit, what);
     if (op.resp != AxiRespOkay) tb_error($sformatf("%s: response %0d", what, op.resp));
     data = op.data;
   endtask
 
   // HANDOFF WITH THE EVENT QUEUE FULL
-  // A firmware main thread sends handoffs and reads no event. A host read is
-  // made while a handoff waits, and a separate event context starts reading
-  // and popping events only once the main thread has waited some thousands
-  // of cycles. Under the rules of the register target each master waits for
-  // the B of a handoff before its next one, and together they keep at most
-  // seven writes outstanding.
+  // A firmware main thread sends handoffs and takes no event. Once a handoff
+  // has waited some thousands of cycles, the host reads CSTS, firmware reads
+  // back the registers the handoff was sent with and, in the queue test, the
+  // host rings a doorbell and writes a reserved offset. A separate event
+  // context starts later and takes events with FwEvtTake reads, which the
+  // target answers while the handoff waits. Each write behind a handoff is
+  // held at the port until the handoff's B.
 
-  tb_lite_op       handoff_now;  // the main thread's handoff, until its B
+  tb_lite_op       handoff_now;                 // the main thread's handoff, until its B
   string           handoff_what;
+  bit [31:0]       handoff_regs[bit [31:0]];    // registers of handoff_now, by address
   bit              handoff_main_done;
   longint unsigned handoff_main_end;
   longint unsigned handoff_longest;
-  hnv_event_t      handoff_events[$];
-  tb_lite_op       handoff_pops[$];
-  tb_lite_op       handoff_writes[$];  // every write of the phase, in order
+  hnv_event_t      handoff_events[$];           // returned by FwEvtTake, in order
+  int unsigned     handoff_expected;            // events the phase raises
+  int unsigned     handoff_count_start;         // FwEvtCount before the first take
+  bit              handoff_count_waiting;       // that read was answered before the B
+  tb_lite_op       handoff_writes[$];           // every write of the phase, in order
   int unsigned     handoff_ready_pct;
 
-  task automatic handoff_begin();
+  task automatic handoff_begin(input int unsigned expected);
     window_lock();
     fw_event_hold = 1;
     handoff_ready_pct = lite_ready_pct;
     lite_ready_pct = 70;
     handoff_now = null;
+    handoff_regs.delete();
     handoff_main_done = 0;
     handoff_longest = 0;
     handoff_events.delete();
-    handoff_pops.delete();
+    handoff_expected = expected;
+    handoff_count_start = 0;
+    handoff_count_waiting = 0;
     handoff_writes.delete();
     chan_on = 1;
     fork
@@ -205,24 +245,57 @@
     @(posedge vif.clk);
   endtask
 
-  task automatic handoff_end();
-    bit [31:0] count;
+  // Every write of the phase gets an OKAY B, and one that follows a handoff
+  // is taken only after that handoff's B. At least one write must have been
+  // offered while the handoff before it waited.
+  task automatic handoff_check_writes();
+    tb_lite_op prior, op;
+    int unsigned held;
     foreach (handoff_writes[i])
-      chan_await(handoff_writes[i], 1, HandoffPhaseLimit,
+      chan_await(handoff_writes[i], ChanAnswered, HandoffPhaseLimit,
                  $sformatf("write %0d of the phase to %h", i, handoff_writes[i].addr));
-    foreach (handoff_writes[i])
-      if (handoff_writes[i].resp != AxiRespOkay)
-        tb_error($sformatf("write %0d of the phase to %h answered %0d", i, handoff_writes[i].addr,
-                           handoff_writes[i].resp));
-    chan_read(fw_addr(FwEvtCount), "FwEvtCount read after the events", count);
-    if (count != 0) tb_error($sformatf("%0d events left after the event context", count));
+    held = 0;
+    foreach (handoff_writes[i]) begin
+      op = handoff_writes[i];
+      if (op.resp != AxiRespOkay)
+        tb_error($sformatf("write %0d of the phase to %h answered %0d", i, op.addr, op.resp));
+      if (i == 0) continue;
+      prior = handoff_writes[i-1];
+      if (op.answer_cycle <= prior.answer_cycle)
+        tb_error($sformatf("B of write %0d to %h at %0d, not after the B of write %0d to %h at %0d",
+                           i, op.addr, op.answer_cycle, i - 1, prior.addr,
+                           prior.answer_cycle));
+      if (!chan_is_handoff(prior.addr)) continue;
+      if (op.taken && op.taken_cycle <= prior.answer_cycle)
+        tb_error($sformatf({"write %0d to %h (accepted at %0d) taken at %0d, not after the B",
+                            " of the handoff write to %h at %0d"}, i, op.addr,
+                           op.accept_cycle, op.taken_cycle, prior.addr, prior.answer_cycle));
+      if (op.post_cycle >= prior.accept_cycle && op.post_cycle < prior.answer_cycle) held++;
+    end
+    if (held == 0) tb_error("no write was offered while a handoff waited for its B");
+    $display("  %0d writes offered while a handoff waited for its B", held);
+  endtask
+
+  // The events taken and those still queued add up to the events raised
+  task automatic handoff_end();
+    bit [31:0] count, data;
+    handoff_check_writes();
+    chan_read(fw_addr(FwEvtCount), "FwEvtCount read after the event context", count);
+    if (handoff_events.size() + count != handoff_expected)
+      tb_error($sformatf("%0d events taken and FwEvtCount %0d at the end, %0d events raised",
+                         handoff_events.size(), count, handoff_expected));
+    if (count == 0) begin
+      chan_read(fw_addr(FwEvtTake), "FwEvtTake read of the empty queue", data);
+      if (data != 0)
+        tb_error($sformatf("FwEvtTake reads %h with the queue empty, expected 0", data));
+    end
     chan_on = 0;
     repeat (2) @(posedge vif.clk);
     fw_event_hold = 0;
     lite_ready_pct = handoff_ready_pct;
     lite_lock.put();
-    $display("  longest handoff wait %0d cycles, %0d events read, %0d pops", handoff_longest,
-             handoff_events.size(), handoff_pops.size());
+    $display("  longest handoff wait %0d cycles, %0d events taken, FwEvtCount %0d then %0d",
+             handoff_longest, handoff_events.size(), handoff_count_start, count);
   endtask
 
   task automatic handoff_send(input bit [31:0] addr, input bit [31:0] data, input string what);
@@ -230,11 +303,11 @@
     handoff_now = chan_post(1, addr, data);
     handoff_what = what;
     handoff_writes.push_back(handoff_now);
-    chan_await(handoff_now, 0, HandoffPhaseLimit, what);
+    chan_await(handoff_now, ChanAccepted, HandoffPhaseLimit, what);
   endtask
 
   task automatic handoff_finish(input tb_lite_op op);
-    chan_await(op, 1, HandoffPhaseLimit, handoff_what);
+    chan_await(op, ChanAnswered, HandoffPhaseLimit, handoff_what);
     if (op.answer_cycle - op.post_cycle > handoff_longest)
       handoff_longest = op.answer_cycle - op.post_cycle;
   endtask
@@ -243,13 +316,25 @@
     return handoff_now != null && !handoff_now.answered && cycle - handoff_now.post_cycle >= cycles;
   endfunction
 
-  // The host reads CSTS while the main thread's handoff waits for its B
-  task automatic handoff_host_read();
-    tb_lite_op waiting, read;
+  function automatic void handoff_read_first(input tb_lite_op read, input tb_lite_op waiting,
+                                             input string what, input string handoff);
+    if (waiting.answered && waiting.answer_cycle < read.answer_cycle)
+      tb_error($sformatf("the %s got its B at %0d, before the %s was answered at %0d", handoff,
+                         waiting.answer_cycle, what, read.answer_cycle));
+  endfunction
+
+  // Reads and writes while the main thread's handoff waits for its B. With
+  // sq set, the host rings that SQ's doorbell with the tail placed before
+  // the phase and writes all ones to the reserved INTMS.
+  task automatic handoff_reads(input int unsigned sq);
+    tb_lite_op waiting, csts, doorbell;
+    tb_lite_op reads[bit [31:0]];
+    bit [31:0] expected[bit [31:0]];
+    int unsigned tail;
     string what;
     while (!handoff_waited(HandoffReadAfter)) begin
       if (handoff_main_done) begin
-        tb_error($sformatf("no handoff waited %0d cycles for its B, so no read met a waiting handoff",
+        tb_error($sformatf("no handoff waited %0d cycles for its B, so no access met one",
                            HandoffReadAfter));
         return;
       end
@@ -257,62 +342,98 @@
     end
     waiting = handoff_now;
     what = handoff_what;
-    read = chan_post(0, 32'(RegCsts), 0);
-    chan_await(read, 1, ReadAnswerLimit,
+    expected = handoff_regs;
+    csts = chan_post(0, 32'(RegCsts), 0);
+    foreach (expected[addr]) reads[addr] = chan_post(0, addr, 0);
+    if (sq != 0) begin
+      tail = sqs[sq].tail;
+      doorbell = chan_post(1, 32'(RegDoorbellBase) + 8 * sq, 32'(tail));
+      handoff_writes.push_back(doorbell);
+      handoff_writes.push_back(chan_post(1, 32'(RegIntms), '1));
+    end
+
+    // reads answered ahead of the B
+    chan_await(csts, ChanAnswered, ReadAnswerLimit,
                $sformatf("CSTS read while the %s waits for its B", what));
     $display("  CSTS read answered %0d cycles after its post, the %s waited %0d cycles by then",
-             read.answer_cycle - read.post_cycle, what, read.answer_cycle - waiting.post_cycle);
-    if (waiting.answered && waiting.answer_cycle < read.answer_cycle)
-      tb_error($sformatf("the %s got its B at %0d, before the CSTS read was answered", what,
-                         waiting.answer_cycle));
-    if (read.resp != AxiRespOkay || read.data[3:0] != 4'b0001)
-      tb_error($sformatf("CSTS read while a handoff waits: %h, response %0d, expected RDY 1, CFS 0, SHST 0",
-                         read.data, read.resp));
+             csts.answer_cycle - csts.post_cycle, what, csts.answer_cycle - waiting.post_cycle);
+    handoff_read_first(csts, waiting, "CSTS read", what);
+    if (csts.resp != AxiRespOkay || csts.data[3:0] != 4'b0001)
+      tb_error($sformatf("CSTS reads %h, response %0d, while a handoff waits, expected RDY 1 only",
+                         csts.data, csts.resp));
+    foreach (reads[addr]) begin
+      chan_await(reads[addr], ChanAnswered, ReadAnswerLimit,
+                 $sformatf("read of %h while the %s waits for its B", addr, what));
+      handoff_read_first(reads[addr], waiting, $sformatf("read of %h", addr), what);
+      if (reads[addr].resp != AxiRespOkay || reads[addr].data != expected[addr])
+        tb_error($sformatf("%h reads %h, response %0d, while the %s waits, expected %h as written",
+                           addr, reads[addr].data, reads[addr].resp, what, expected[addr]));
+    end
+
+    // doorbell held until the B, then applied
+    if (sq != 0) begin
+      chan_await(doorbell, ChanTaken, HandoffPhaseLimit, $sformatf("SQ %0d doorbell", sq));
+      note_sq_doorbell(sq, tail, doorbell.taken_cycle);
+      if (!waiting.answered || doorbell.taken_cycle <= waiting.answer_cycle)
+        tb_error($sformatf("SQ %0d doorbell taken at %0d, before the B of the %s", sq,
+                           doorbell.taken_cycle, what));
+      $display("  SQ %0d doorbell posted at %0d, accepted at %0d, taken at %0d, %s B at %0d", sq,
+               doorbell.post_cycle, doorbell.accept_cycle, doorbell.taken_cycle, what,
+               waiting.answer_cycle);
+    end
   endtask
 
-  function automatic int unsigned handoff_event_count(hnv_evt_code_e code);
-    int unsigned count;
-    count = 0;
-    foreach (handoff_events[i]) if (handoff_events[i].code == code) count++;
-    return count;
-  endfunction
-
-  // Reads FwEvtData and pops until the expected events are in. Each pop is
-  // taken before the next read is made, and its B is not waited for,
-  // because it is held behind the B of a waiting handoff.
-  task automatic handoff_event_context(input hnv_evt_code_e code, input int unsigned expected);
-    tb_lite_op read, pop;
+  // Takes events until the phase's events are in. It reads FwEvtCount
+  // first, and the takes that follow must find at least that many events.
+  task automatic handoff_event_context();
+    tb_lite_op waiting, count, take;
     longint unsigned start;
+    string what;
+    bit empty_reported;
     while (!handoff_waited(HandoffEventsAfter) &&
            !(handoff_main_done && cycle - handoff_main_end >= HandoffEventsAfter))
       @(posedge vif.clk);
+    waiting = handoff_now;
+    what = handoff_what;
     $display("  event context starts at %0d%s", cycle,
-             handoff_now != null ? $sformatf(", the %s has waited %0d cycles", handoff_what,
-                                             cycle - handoff_now.post_cycle) : "");
+             waiting != null ? $sformatf(", the %s has waited %0d cycles", what,
+                                         cycle - waiting.post_cycle) : "");
+
+    count = chan_post(0, fw_addr(FwEvtCount), 0);
+    chan_await(count, ChanAnswered, ReadAnswerLimit, "FwEvtCount read of the event context");
+    if (count.resp != AxiRespOkay) tb_error($sformatf("FwEvtCount read answered %0d", count.resp));
+    if (count.data > HnvDefaultCfg.event_fifo_entries)
+      tb_error($sformatf("FwEvtCount reads %0d, the queue holds %0d", count.data,
+                         HnvDefaultCfg.event_fifo_entries));
+    handoff_count_start = count.data;
+    if (waiting != null) begin
+      handoff_read_first(count, waiting, "FwEvtCount read", what);
+      handoff_count_waiting = !waiting.answered || waiting.answer_cycle > count.answer_cycle;
+    end
+
     start = cycle;
-    while (handoff_event_count(code) < expected) begin
+    empty_reported = 0;
+    while (handoff_events.size() < handoff_expected) begin
       if (cycle - start >= HandoffPhaseLimit) begin
-        tb_error($sformatf("%0d of %0d %s events within %0d cycles", handoff_event_count(code),
-                           expected, code.name(), HandoffPhaseLimit));
+        tb_error($sformatf("%0d of %0d events taken within %0d cycles", handoff_events.size(),
+                           handoff_expected, HandoffPhaseLimit));
         chan_abort("events missing");
       end
-      read = chan_post(0, fw_addr(FwEvtData), 0);
-      chan_await(read, 1, ReadAnswerLimit, "FwEvtData read of the event context");
-      if (read.resp != AxiRespOkay)
-        tb_error($sformatf("FwEvtData read answered %0d", read.resp));
-      if (read.data[31:24] == 0) begin
+      take = chan_post(0, fw_addr(FwEvtTake), 0);
+      chan_await(take, ChanAnswered, ReadAnswerLimit, "FwEvtTake read of the event context");
+      if (take.resp != AxiRespOkay) tb_error($sformatf("FwEvtTake read answered %0d", take.resp));
+      if (take.data[31:24] == 0) begin
+        if (take.data != 0)
+          tb_error($sformatf("FwEvtTake reads %h, an event of code 0", take.data));
+        if (handoff_events.size() < handoff_count_start && !empty_reported)
+          tb_error($sformatf("FwEvtTake reads empty at %0d after %0d events, FwEvtCount read %0d",
+                             take.answer_cycle, handoff_events.size(), handoff_count_start));
+        empty_reported = 1;
         repeat (8) @(posedge vif.clk);
         continue;
       end
-      handoff_events.push_back(hnv_event_t'(read.data));
-      fw_events.push_back('{event_word: hnv_event_t'(read.data), stamp: cycle});
-      chan_write_posted(fw_addr(FwEvtPop), 0, "FwEvtPop write of the event context", pop);
-      handoff_pops.push_back(pop);
-      handoff_writes.push_back(pop);
-
-      // The target may hold a write it has taken for a few cycles before it
-      // acts on it, so the next read waits to avoid reading the popped event
-      repeat (PopSettle) @(posedge vif.clk);
+      handoff_events.push_back(hnv_event_t'(take.data));
+      fw_events.push_back('{event_word: hnv_event_t'(take.data), stamp: cycle});
     end
   endtask
 
@@ -352,6 +473,8 @@
       qcmd = '0;
       qcmd.op = QopDeleteCq;
       qcmd.qid = q[7:0];
+      handoff_regs.delete();
+      handoff_regs[fw_addr(FwQueueCmd)] = qcmd;
       handoff_send(fw_addr(FwQueueCmd), qcmd, $sformatf("FwQueueCmd write of Delete CQ %0d", q));
       op = handoff_now;
       handoff_finish(op);
@@ -365,8 +488,10 @@
     hnv_fw_queue_cfg_reg_t cfg;
     longint unsigned base;
     bit [31:0] count;
-    int unsigned qids[$], queues;
+    tb_cmd cmd;
+    int unsigned qids[$], queues, sq;
     if (!$value$plusargs("COUNT=%d", queues)) queues = 40;
+    sq = queues + 1;
     knobs_fast();
     bring_up();
 
@@ -384,23 +509,37 @@
     fw_read(FwEvtCount, count);
     if (count != 0) tb_error($sformatf("%0d events after the CQ creates", count));
 
-    handoff_begin();
+    // a Read placed on a pair of its own, rung while a handoff waits
+    host_create_pair(sq, 64, 1);
+    cmd = build_rw(sq, OpcRead, Ns4k, 100, 0, layout_default());
+    host_place(cmd);
+
+    handoff_begin(queues);
     fork
       handoff_delete_cqs(1, queues);
-      handoff_host_read();
-      handoff_event_context(EvtCqDeleted, queues);
+      handoff_reads(sq);
+      handoff_event_context();
     join
     handoff_end();
     handoff_check_events(EvtCqDeleted, qids, 24'h00_00ff, 1);
+    if (handoff_count_waiting && handoff_count_start != HnvDefaultCfg.event_fifo_entries)
+      tb_error($sformatf("FwEvtCount reads %0d while a Delete CQ waits, expected %0d",
+                         handoff_count_start, HnvDefaultCfg.event_fifo_entries));
     foreach (qids[i]) model_drop_cq(qids[i]);
+
+    // the held doorbell was applied and the reserved write ignored
+    host_wait(cmd);
+    reg_read(32'(RegIntms), count);
+    if (count != 0)
+      tb_error($sformatf("INTMS reads %h after a write of all ones, expected 0", count));
 
     host_create_pair(1, 64, 1);
     rw_one(1, OpcRead, Ns4k, 100, 0, layout_default());
   endtask
 
   // 128 firmware transfers of one routed Read. The three parameter writes of
-  // a transfer are posted while the previous FwXferCtrl still waits for its
-  // B, so the transfer it sent must keep the parameters it was written with.
+  // a transfer are offered while the previous FwXferCtrl still waits for its
+  // B, so they are held until that B, and the transfer must use them.
 
   task automatic handoff_send_xfers(input int unsigned tag, input tb_fw_xfer xfers[$]);
     hnv_fw_tag_dir_reg_t ctrl;
@@ -420,6 +559,11 @@
       ctrl = '0;
       ctrl.tag = tag[9:0];
       ctrl.to_device = 1'b0;
+      handoff_regs.delete();
+      handoff_regs[fw_addr(FwXferOffset)] = 32'(xfers[n].offset);
+      handoff_regs[fw_addr(FwXferLength)] = 32'(xfers[n].length);
+      handoff_regs[fw_addr(FwXferBuffer)] = 32'(xfers[n].buf_addr);
+      handoff_regs[fw_addr(FwXferCtrl)] = ctrl;
       handoff_send(fw_addr(FwXferCtrl), ctrl, $sformatf("FwXferCtrl write of transfer %0d", n));
       last = handoff_now;
     end
@@ -484,11 +628,11 @@
                                         to_device: 0, tag: tag};
     end
 
-    handoff_begin();
+    handoff_begin(transfers);
     fork
       handoff_send_xfers(tag, xfers);
-      handoff_host_read();
-      handoff_event_context(EvtXferDone, transfers);
+      handoff_reads(0);
+      handoff_event_context();
     join
     handoff_end();
     args.push_back({6'b0, 2'(XferOk), 6'b0, 10'(tag)});
