@@ -710,32 +710,28 @@ itself. The Verilator C++ is compiled after Verilator has ended, with
 ``make -j4`` and ``-O0``, so that its 6.5 GB are free for the compilers. Each
 of the Yosys, Verilator, compile and run steps fails at one hour.
 
-We ran ``make gate SYN_TOP=hnv_top GATE_NETLIST=<1_2_yosys.v>`` from a clone
-of ``99e1bcd`` on the netlist of the whole-block ``make synth`` of
-``c564798``, the RTL that ships (485,647 cells, of which 24,630 are
-``DFFASRHQNx1`` and 47,798 ``DFFHQx4``, and 121 macros). Yosys turned the
-cells into 1,122,560 gates and the same 72,428 flops. It ran at a load of 8 to
-12 on the 8 cores, beside a layout. The memory is that of the largest
-process of each step.
+We ran ``make gate SYN_TOP=hnv_top`` in the clone of ``83d4840`` that ran
+the whole-block ``make synth`` above, on its netlist (485,012 cells, of which
+24,631 are ``DFFASRHQNx1`` and 47,798 ``DFFHQx4``, and 121 macros). It ran at
+a load of 10 to 13 on the 8 cores, beside three layouts. The memory column
+of the table below is from the earlier run on ``c564798`` and was not
+measured again.
 
 .. table::
 
    ============================  ===============  =========  ======
    Step                          Tool             Wall time  Memory
    ============================  ===============  =========  ======
-   Reset case, compile           Icarus 13.0      58 s
-   Reset case, run               Icarus 13.0      52 s
-   Cells to Liberty functions    Yosys 0.69       157 s      4.7 GB
-   Verilation and C++ compile    Verilator 5.052  595 s      6.6 GB
-   ``top_qd1_prp_list``          Verilator 5.052  9 s        34 MB
+   Reset case, compile           Icarus 13.0      50 s
+   Reset case, run               Icarus 13.0      40 s
+   Cells to Liberty functions    Yosys 0.69       144 s      4.7 GB
+   Verilation and C++ compile    Verilator 5.052  509 s      6.6 GB
+   ``top_qd1_prp_list``          Verilator 5.052  2 s
    ============================  ===============  =========  ======
 
-Both cases passed, and ``make gate`` took 15 minutes 16 seconds in all, with
-a largest process of 6.6 GB. The reset case ended at cycle 46 as on the RTL,
-and ``top_qd1_prp_list`` completed its four commands at cycle 2,910, as it
-does on the RTL with the same seed. The same steps on the netlist of
-``a85605a`` passed at the same cycles in 19 minutes 18 seconds (Yosys 408 s,
-Verilator 439 s, C++ 172 s), at a higher load.
+Both cases passed, and ``make gate`` took 13 minutes in all. The reset case
+ended at cycle 46 as on the RTL, and ``top_qd1_prp_list`` completed its four
+commands at cycle 2,910, as it does on the RTL with the same seed.
 
 The top-level case failed on a scratch copy of the netlist in which one
 ``AO21x1`` of the host port's W register slice (W data bit 71) was changed to

@@ -120,8 +120,8 @@ release, and are printed by the coverage build that CI runs.
 | Acceptance, random commands with every check passing | 200,000 | 200,000 in 16 of 16 jobs, on RTL before the queue status flags | `make acceptance JOBS=8` | `52efc84` |
 | Whole-block setup slack | 0 or more | +204.3 ps WC, +570.7 ps BC | `make synth` | `83d4840` |
 | Unit layouts with every net routed, no DRC, no negative slack at WC and BC | every unit | 9 of 16 on the RTL that ships (see Layout by unit) | `make pnr SYN_TOP=<unit>` | per unit |
-| Whole-block netlist from X, control outputs known after reset | pass | pass, at cycle 46 as on the RTL | `make gate`, `tb_gate_top` | `c564798` |
-| One top-level test on the whole-block netlist | pass | pass, `top_qd1_prp_list` at cycle 2,910 as on the RTL, in Verilator | `make gate` | `c564798` |
+| Whole-block netlist from X, control outputs known after reset | pass | pass, at cycle 46 as on the RTL | `make gate`, `tb_gate_top` | `83d4840` |
+| One top-level test on the whole-block netlist | pass | pass, `top_qd1_prp_list` at cycle 2,910 as on the RTL, in Verilator | `make gate` | `83d4840` |
 
 CI took 18 minutes for the whole `.ci/run` on the 8-core machine when nothing
 else ran (on `d845bae`).
