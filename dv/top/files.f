@@ -10,6 +10,7 @@ dv/top/hnv_backend_model.sv
 dv/top/hnv_msix_sink.sv
 dv/top/hnv_tb_xrsp_check.sv
 dv/top/hnv_tb_sqe_stop.sv
+dv/top/hnv_tb_port_bounds.sv
 dv/top/hnv_tb_checks.sv
 dv/top/hnv_tb_cover.sv
 dv/top/hnv_tb_env.sv

@@ -348,7 +348,9 @@ module hnv_host_mem
         cqe_error_stamp[burst.cq] = cycle;
         cqe_error_tail[burst.cq] = cqs[burst.cq].dut_tail;
       end
-      if (burst.cmd != null && cqs[burst.cq].ien && burst.resp == AxiRespOkay) begin
+      // CQEs of a halted CQ raise no interrupt, even with an OKAY B
+      if (burst.cmd != null && cqs[burst.cq].ien && burst.resp == AxiRespOkay &&
+          cqe_error_stamp[burst.cq] == 0) begin
         vec_credit[cqs[burst.cq].vector].push_back(cycle);
         if (cqs[burst.cq].vector != 0)
           credit_log.push_back('{stamp: cycle, vector: cqs[burst.cq].vector});

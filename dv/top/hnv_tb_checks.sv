@@ -150,6 +150,17 @@ module hnv_tb_checks
       .host_rsp_i(host_rsp_i)
   );
 
+  // STRICT SQE READS AND HALTED CQ WRITES
+
+  hnv_tb_port_bounds u_port_bounds (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .reg_req_i (reg_req_i),
+      .reg_rsp_i (reg_rsp_i),
+      .host_req_i(host_req_i),
+      .host_rsp_i(host_rsp_i)
+  );
+
   // TRANSFER RESPONSES AFTER HOST B
 
   hnv_tb_xrsp_check u_xrsp_check (

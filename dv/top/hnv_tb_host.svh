@@ -185,6 +185,7 @@
     cqs[q].dut_tail = 0;
     cqs[q].dut_phase = 1;
     cqs[q].arrived = 0;
+    cqe_error_stamp[q] = 0;
     // a CQ starts with every phase bit clear
     for (int unsigned i = 0; i < entries * CqeBytes; i += 32) wr_bytes(SpHost, base + i, '0, 32);
     queue_register(1, q, base, entries * CqeBytes);

@@ -1023,6 +1023,82 @@ package hnv_tb_pkg;
   int unsigned bound_halts_unchecked = 0;  // four other fetch error events not popped
   int unsigned bound_unchecked_reads = 0;
 
+  // Bounds of the SQ arbitration turn rules and of the completion engine
+  // table, applied at the ports by hnv_tb_port_bounds
+  localparam int unsigned StrictReadsAhead = 4;  // other SQE reads before an admin or urgent one
+  localparam int unsigned HaltedCqeAwCycles = 4; // last CQE AW of a halted CQ after the failed B
+
+  // A doorbell window is checked only where every condition of the rule
+  // held. The others are measured and counted by the first condition missed.
+  typedef enum int unsigned {
+    StrictChecked,
+    StrictTargetBusy,    // the register target had another access
+    StrictNotEligible,   // the ports do not show the SQ eligible throughout
+    StrictOtherStrict,   // another admin or urgent SQ may have been served
+    StrictOutcomes
+  } strict_outcome_e;
+
+  typedef enum int unsigned {
+    HaltChecked,
+    HaltBHeld,           // BREADY low between cycle 0 and cycle 4
+    HaltAwHeld,          // an AW offered and not taken in that time
+    HaltWOwed,           // a data write owing W, or a W beat not taken, in that time
+    HaltOutcomes
+  } halt_outcome_e;
+
+  int          strict_worst[StrictOutcomes] = '{default: -1};
+  int unsigned strict_windows[StrictOutcomes];
+  int unsigned strict_admin_checked = 0;
+  int unsigned strict_urgent_checked = 0;
+  int unsigned strict_waiting = 0;       // doorbells that found SQEs of the SQ not yet fetched
+  int unsigned strict_ahead_checked[StrictReadsAhead + 2];  // checked windows by reads ahead
+
+  int          halt_aw_worst[HaltOutcomes] = '{default: -1};
+  int unsigned halt_windows[HaltOutcomes];
+  int unsigned halt_aw_late[HaltOutcomes];  // CQE AWs of the halted CQ started after cycle 0
+
+  function automatic string worst_text(int value);
+    return value < 0 ? "none" : $sformatf("%0d", value);
+  endfunction
+
+  function automatic string strict_summary();
+    int unsigned measured;
+    int          worst;
+    measured = 0;
+    worst = -1;
+    for (int k = StrictTargetBusy; k < StrictOutcomes; k++) begin
+      measured += strict_windows[k];
+      if (strict_worst[k] > worst) worst = strict_worst[k];
+    end
+    return $sformatf({"%s of %0d, %0d doorbells checked (%0d admin, %0d urgent), %0d measured ",
+                      "only with worst %s (register target busy %0d, SQ not shown eligible %0d, ",
+                      "another admin or urgent SQ %0d), %0d not measured with SQEs waiting"},
+                     worst_text(strict_worst[StrictChecked]), StrictReadsAhead,
+                     strict_windows[StrictChecked], strict_admin_checked, strict_urgent_checked,
+                     measured, worst_text(worst), strict_windows[StrictTargetBusy],
+                     strict_windows[StrictNotEligible], strict_windows[StrictOtherStrict],
+                     strict_waiting);
+  endfunction
+
+  function automatic string halt_summary();
+    int unsigned measured, late;
+    int          worst;
+    measured = 0;
+    late = 0;
+    worst = -1;
+    for (int k = HaltBHeld; k < HaltOutcomes; k++) begin
+      measured += halt_windows[k];
+      late += halt_aw_late[k];
+      if (halt_aw_worst[k] > worst) worst = halt_aw_worst[k];
+    end
+    return $sformatf({"%s of %0d, %0d halts checked with %0d CQE AWs after cycle 0, %0d ",
+                      "measured only with %0d AWs and worst %s (B held %0d, AW held %0d, ",
+                      "W owed %0d)"}, worst_text(halt_aw_worst[HaltChecked]),
+                     HaltedCqeAwCycles, halt_windows[HaltChecked], halt_aw_late[HaltChecked],
+                     measured, late, worst_text(worst), halt_windows[HaltBHeld],
+                     halt_windows[HaltAwHeld], halt_windows[HaltWOwed]);
+  endfunction
+
   function automatic void sq_stop_clear(int unsigned q);
     sq_halted[q] = 0;
     sq_dropping[q] = 0;

@@ -1019,6 +1019,7 @@
       foreach (admin[i]) host_wait(admin[i]);
     end
     load_stop = 1;
+    $display("METRIC strict_reads_ahead %s", strict_summary());
   endtask
 
   // Round robin: every queue, whatever its priority, gets one grant per round
@@ -1266,7 +1267,74 @@
     be_lat_min = 1;
     be_lat_max = 1;
     $display("METRIC urgent_fetch_cycles %0d seed_index %0d", worst, index);
+    $display("METRIC strict_reads_ahead %s, seed_index %0d", strict_summary(), index);
     if (worst > 256) tb_error($sformatf("urgent SQE waits %0d cycles, target 256", worst));
+  endtask
+
+  // Admin and urgent SQEs rung one at a time while normal grants stream
+  // through the fetcher. The register port is left quiet from a few cycles
+  // before each doorbell to its SQE read, and the gap before the doorbell
+  // moves by one cycle a round to meet the grant stream at every phase. In
+  // the second half the host holds AR now and then, so that reads wait in
+  // the fetcher and the AR register slice.
+  task automatic test_strict_reads_ahead();
+    tb_cmd cmd;
+    hnv_sqe_t sqe;
+    int unsigned rounds, admin_before, urgent_before;
+    int unsigned normal[$];
+    if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 96;
+    knobs_fast();
+    bring_up(1);
+
+    // queues 1 and 2 high, 3 and 4 medium, 5 and 6 low, 7 urgent
+    for (int unsigned q = 1; q <= 6; q++) begin
+      fw_sq_burst = (q - 1) % 2;
+      host_create_pair(q, 256, 1, QprioHigh + (q - 1) / 2);
+      normal.push_back(q);
+    end
+    fw_sq_burst = 0;
+    host_create_pair(7, 64, 2, QprioUrgent);
+    admin_before = strict_admin_checked;
+    urgent_before = strict_urgent_checked;
+
+    for (int unsigned round = 0; round < rounds; round++) begin
+      host_ready_pct = (round < rounds / 2) ? 100 : 60;
+      foreach (normal[k]) begin
+        while (sq_free(normal[k]) > 0 && sqs[normal[k]].outstanding < 160)
+          host_place(build_flush(normal[k], Ns4k));
+        host_ring(normal[k]);
+      end
+      repeat (200) @(posedge vif.clk);
+      host_cq_hold = 1;
+      repeat (48 + round % 16) @(posedge vif.clk);
+      if (round % 2 == 0) cmd = build_flush(7, Ns4k);
+      else begin
+        sqe = '0;
+        sqe.cdw0.opcode = AdmIdentify;
+        cmd = build_raw(0, sqe);
+      end
+      host_submit(cmd);
+      while (cmd.state == CmdSubmitted && cycle - cmd.db_cycle < 20000) @(posedge vif.clk);
+      host_cq_hold = 0;
+      if (cmd.state == CmdSubmitted) begin
+        tb_error($sformatf("round %0d: %s not fetched within 20,000 cycles", round,
+                           cmd.describe()));
+        break;
+      end
+      host_wait(cmd);
+    end
+    host_ready_pct = 100;
+
+    $display("METRIC strict_reads_ahead %s", strict_summary());
+    $display("  checked doorbells by reads of other SQs ahead, 0 to 4: %0d %0d %0d %0d %0d, more %0d",
+             strict_ahead_checked[0], strict_ahead_checked[1], strict_ahead_checked[2],
+             strict_ahead_checked[3], strict_ahead_checked[4], strict_ahead_checked[5]);
+    if (strict_admin_checked == admin_before || strict_urgent_checked == urgent_before)
+      tb_error($sformatf("only %0d admin and %0d urgent doorbells met every condition",
+                         strict_admin_checked - admin_before,
+                         strict_urgent_checked - urgent_before));
+    if (strict_worst[StrictChecked] < 1)
+      tb_error("no SQE read of another SQ started ahead of a checked admin or urgent read");
   endtask
 
   // DISPATCH
@@ -1289,6 +1357,7 @@
       "hol_blocking": test_hol_blocking();
       "latency": test_latency();
       "urgent_latency": test_urgent_latency();
+      "strict_reads_ahead": test_strict_reads_ahead();
       default: found = 0;
     endcase
   endtask

@@ -838,6 +838,7 @@
       tb_error($sformatf("CQ 1 tail moved from %0d to %0d after its failed B at cycle %0d",
                          halted_tail, cqs[1].dut_tail, cqe_error_stamp[1]));
     if (msix_count[1] != msix_before) tb_error("MSI-X on vector 1 after CQ 1 halted");
+    $display("METRIC halted_cqe_aw_cycles %s", halt_summary());
 
     // the failed CQE and the ones held back never complete at the host
     left = 0;
@@ -862,6 +863,65 @@
     model_drop_cq(2);
 
     check_capacity(1);
+  endtask
+
+  // LAST CQE WRITE OF A HALTED CQ
+  // Flushes on CQ 1 and CQ 2 keep the CQE writes close together, and no data
+  // write owes W beats at the port. Each round one CQE write of CQ 1 fails,
+  // with the B latency and the slot moved so that the failed B meets later
+  // CQEs of CQ 1 at every stage before their AW. CQ 1 is then deleted and
+  // created again.
+
+  task automatic test_cqe_error_last_aw();
+    int unsigned rounds, events_before, checked_before, late_before;
+    longint unsigned slot_addr;
+    bit seen;
+    if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 24;
+    knobs_fast();
+    bring_up();
+    host_create_pair(2, 64, 2);
+    fw_program_vector(1, 0, 0, 1);
+    checked_before = halt_windows[HaltChecked];
+    late_before = halt_aw_late[HaltChecked];
+
+    for (int unsigned round = 0; round < rounds; round++) begin
+      host_cqe_b_lat_min = 1 + round % 8;
+      host_cqe_b_lat_max = host_cqe_b_lat_min;
+      host_create_pair(1, 64, 1);
+      cqe_error_stamp[1] = 0;
+      slot_addr = cqs[1].base + (3 + round % 5) * CqeBytes;
+      host_errs.push_back('{lo: slot_addr, hi: slot_addr + CqeBytes,
+                            resp: (round % 2 == 1) ? AxiRespDecerr : AxiRespSlverr, on_read: 0,
+                            on_write: 1});
+      events_before = fw_event_count(EvtCqeWriteError);
+      for (int unsigned i = 0; i < 24; i++) host_place(build_flush(1, Ns4k));
+      for (int unsigned i = 0; i < 8; i++) host_place(build_flush(2, Ns4k));
+      host_ring(1);
+      host_ring(2);
+      wait_event(EvtCqeWriteError, events_before, 20000, seen);
+      if (!seen) begin
+        tb_error($sformatf("round %0d: no EvtCqeWriteError", round));
+        break;
+      end
+      host_wait_idle_except(1);
+
+      events_before = fw_event_count(EvtSqDeleted);
+      host_admin(build_delete(0, 1), "Delete SQ 1");
+      if (fw_event_count(EvtSqDeleted) == events_before) tb_error("no EvtSqDeleted for SQ 1");
+      host_errs.delete();
+      drop_sq_commands(1);
+      model_drop_sq(1);
+      host_admin(build_delete(1, 1), "Delete CQ 1");
+      model_drop_cq(1);
+    end
+    host_cqe_b_lat_min = 1;
+    host_cqe_b_lat_max = 1;
+
+    $display("METRIC halted_cqe_aw_cycles %s", halt_summary());
+    if (halt_windows[HaltChecked] == checked_before)
+      tb_error("no halt met every condition of the rule");
+    else if (halt_aw_late[HaltChecked] == late_before)
+      tb_error("no CQE AW of a halted CQ started after the failed B in a checked halt");
   endtask
 
   // Wait until only commands of one SQ are open
@@ -1249,6 +1309,7 @@
       "reset_stale_tag": test_reset_stale_tag();
       "delete_sq_in_flight": test_delete_sq_in_flight();
       "cqe_write_error_delete": test_cqe_write_error_delete();
+      "cqe_error_last_aw": test_cqe_error_last_aw();
       "sqe_fetch_error": test_sqe_fetch_error();
       "full_cq_lists": test_full_cq_lists();
       "errors_directed": test_errors_directed();
