@@ -1050,6 +1050,8 @@ package hnv_tb_pkg;
   int unsigned strict_windows[StrictOutcomes];
   int unsigned strict_admin_checked = 0;
   int unsigned strict_urgent_checked = 0;
+  int          strict_admin_worst = -1;  // checked windows of each class
+  int          strict_urgent_worst = -1;
   int unsigned strict_waiting = 0;       // doorbells that found SQEs of the SQ not yet fetched
   int unsigned strict_ahead_checked[StrictReadsAhead + 2];  // checked windows by reads ahead
 
@@ -1070,12 +1072,14 @@ package hnv_tb_pkg;
       measured += strict_windows[k];
       if (strict_worst[k] > worst) worst = strict_worst[k];
     end
-    return $sformatf({"%s of %0d, %0d doorbells checked (%0d admin, %0d urgent), %0d measured ",
-                      "only with worst %s (register target busy %0d, SQ not shown eligible %0d, ",
-                      "another admin or urgent SQ %0d), %0d not measured with SQEs waiting"},
+    return $sformatf({"%s of %0d, %0d doorbells checked (%0d admin with worst %s, %0d urgent ",
+                      "with worst %s), %0d measured only with worst %s (register target busy ",
+                      "%0d, SQ not shown eligible %0d, another admin or urgent SQ %0d), %0d not ",
+                      "measured with SQEs waiting"},
                      worst_text(strict_worst[StrictChecked]), StrictReadsAhead,
-                     strict_windows[StrictChecked], strict_admin_checked, strict_urgent_checked,
-                     measured, worst_text(worst), strict_windows[StrictTargetBusy],
+                     strict_windows[StrictChecked], strict_admin_checked,
+                     worst_text(strict_admin_worst), strict_urgent_checked,
+                     worst_text(strict_urgent_worst), measured, worst_text(worst), strict_windows[StrictTargetBusy],
                      strict_windows[StrictNotEligible], strict_windows[StrictOtherStrict],
                      strict_waiting);
   endfunction

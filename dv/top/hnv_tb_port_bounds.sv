@@ -252,8 +252,13 @@ module hnv_tb_port_bounds
     if (outcome != StrictChecked) return;
     if (window[q].ahead > StrictReadsAhead) strict_ahead_checked[StrictReadsAhead+1]++;
     else strict_ahead_checked[window[q].ahead]++;
-    if (q == 0) strict_admin_checked++;
-    else strict_urgent_checked++;
+    if (q == 0) begin
+      strict_admin_checked++;
+      if (int'(window[q].ahead) > strict_admin_worst) strict_admin_worst = window[q].ahead;
+    end else begin
+      strict_urgent_checked++;
+      if (int'(window[q].ahead) > strict_urgent_worst) strict_urgent_worst = window[q].ahead;
+    end
   endfunction
 
   // Another SQ's read counts against every open window, and fails a clean
