@@ -137,7 +137,8 @@ Every check fails the test at once with a line that names the command.
   For a command that reached the back end, the CQE's AW must also follow its
   back-end command response.
 * An MSI-X comes after a CQE. The sink counts each OKAY B of a CQE of an
-  interrupt-enabled CQ as a credit one cycle after the B handshake, and every
+  interrupt-enabled CQ as a credit one cycle after the B handshake, unless a
+  CQE B of that CQ has failed since the CQ was created, and every
   request must cover at least one credit counted before its handshake. A
   credit counted in the handshake cycle waits for the next request.
 * Coalescing. A request of a coalescing vector (CD clear, TIME not 0, vector
@@ -183,6 +184,37 @@ Every check fails the test at once with a line that names the command.
   refetches, the halts whose cycle 0 moved, and the halts left unchecked with
   their reads. A second line from the host memory model gives the reads
   checked by the rule above.
+* Admin and urgent SQE reads in WRR mode, against the four reads of the SQ
+  arbitration rules. ``hnv_tb_port_bounds`` watches the register and host
+  ports only. A tail doorbell of the admin SQ or an urgent SQ that finds
+  every posted SQE of its SQ read opens a window at its write handshake
+  (cycle 0), and the next SQE read of the SQ closes it. Each SQE read of
+  another SQ that starts in the window counts, and a fifth fails the test
+  when the window is checked. A window is checked only where the ports show
+  every condition of the rule, from cycle 0 to the SQ's own read:
+
+  - no other AR, AW or W valid on the register port,
+  - the SQ created, not deleted and without a failed SQE read,
+  - a free context in its pool, counted as SQEs read less CQEs acknowledged
+    64 cycles earlier, against 8 for the admin SQ and 16 for the urgent
+    class, where every CQ of an urgent SQ serves urgent SQs alone,
+  - no SQE read of the admin SQ or of an urgent SQ open or ended within the
+    last 8 cycles, so that the pool has a read slot,
+  - for an urgent SQ, a CQ slot not reserved, counted as SQEs read less the
+    head advances of CQ head doorbells taken 136 cycles earlier,
+  - no other admin or urgent SQ with SQEs posted and not read.
+
+  The other windows are measured only, and the end-of-test line counts them
+  by the first condition missed.
+* CQE writes of a halted CQ, against the last CQE AW of the completion
+  engine table. Cycle 0 is the handshake of the first CQE B of a CQ with
+  SLVERR or DECERR, which belongs to the oldest CQE AW without a B. Every
+  CQE AW into that CQ's memory that starts after cycle 0, until the CQ is
+  deleted or created again, must start by cycle 4. The ports show neither
+  when the engine takes the B nor the room in the W order queue, so the
+  rule is checked where, from cycle 0 to cycle 4, BREADY stays high, every
+  AW and W beat is taken when offered and no data write owes W beats. Other
+  halts are measured only.
 * Host data reads and writes touch only pages of a command in flight that
   has reached the back end, and writes only the bytes of its segments.
   Descriptor reads touch only list and segment pages of a command being
@@ -276,6 +308,13 @@ Throughput and share figures are taken over a window in steady state.
    ``wrr_strict``              Doorbell-to-fetch cycles of an urgent and an admin SQE rung
                                under that load. At most the three grants already picked
                                may come first.
+   ``strict_reads_ahead``      SQE reads of other SQs that start from the tail doorbell
+                               handshake of an admin or urgent SQ to its own SQE read, worst
+                               over the checked windows and then over the windows measured
+                               only. Bound 4.
+   ``halted_cqe_aw_cycles``    Cycles from a failed CQE B to the latest CQE AW of its CQ
+                               started after it, worst over the checked halts and then over
+                               the halts measured only. Bound 4.
    ``arb_burst``               SQEs and SQE reads of each burst case, against the posted
                                count, the burst and the page end
    ``coalesce_msix``,          MSI-X requests per vector after every CQE against the
@@ -332,6 +371,10 @@ seeds of one test.
    disable_enable_during_drain             New admin queues and CC.EN = 1 written during the drain
    delete_sq_in_flight                     Delete SQ with SQEs at every stage, re-create, admin delete
    cqe_write_error_delete                  SLVERR on a CQE write, the CQ halt, then deletion
+   cqe_error_last_aw                       24 failed CQE writes among Flushes on two CQs, with the B
+                                           latency swept from 1 to 8 cycles and the slot from 3 to 7,
+                                           the CQ deleted and created again each time. Fails unless a
+                                           checked halt has a CQE AW after its failed B.
    sqe_fetch_error                         SLVERR and DECERR on one of several SQE reads, resume at once
    halt_meets_grant                        A failing SQE read whose last beat is swept across the next two
                                            reads of its SQ, one held at the host port and one in the
@@ -358,6 +401,12 @@ seeds of one test.
    wrr_weights, rr_shares, arb_burst       Class shares, strict classes under load, SQ bursts
    hol_blocking                            4 KiB Reads beside a 1 MiB Read of 512-byte transfers
    latency, urgent_latency                 The QD1 and urgent figures, five seeds each
+   strict_reads_ahead                      48 urgent and 48 admin SQEs rung one at a time, with the
+                                           register port quiet, while six normal SQs stream grants.
+                                           The gap before each doorbell moves one cycle a round, and
+                                           AR ready is 60 % in the second half. Fails unless an admin
+                                           and an urgent window are checked and a read goes ahead in
+                                           one of them.
    perf_reads, perf_seq_read, _write       The three throughput figures
    ======================================  ===============================================================
 
@@ -373,7 +422,8 @@ Every firmware event code is raised and checked by a directed test:
                                                                                            cqe_write_error_delete
    EvtSqeFetchError      sqe_fetch_error                             EvtFetchDone          fw_routed_list,
                                                                                            fw_xfer_errors
-   EvtCqeWriteError      cqe_write_error_delete                      EvtFetchError         fw_xfer_errors
+   EvtCqeWriteError      cqe_write_error_delete,                     EvtFetchError         fw_xfer_errors
+                         cqe_error_last_aw
    EvtBackendBreach      fw_events, fw_backend_tag                   EvtXferDone           fw_routed_list,
                                                                                            fw_xfer_errors
    EvtDescNotReady       fw_backend_tag, reset_first_cycle,          EvtSqResumed          sqe_fetch_error
@@ -716,6 +766,48 @@ unchecked, as that test intends. The coverage build of
 ``top_sq_stop_late_reads`` gave 4, 2, 5 and 2 on the same seed, with 20
 reads after the deletions and 27 after the halts.
 
+Admin and urgent reads ahead, and halted CQs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These figures come from the end-of-test lines of ``make test-one`` in the
+plain build on ``1b5a7bf``. Reads ahead is the most SQE reads of other SQs
+that started in one window, and a window or halt is checked only where the
+ports show every condition of its rule.
+
+.. table::
+
+   =====================================  ==================================  =====================================
+   Test                                   Checked                             Measured only
+   =====================================  ==================================  =====================================
+   ``top_strict_reads_ahead``             4 reads ahead (62 admin and 48      none
+                                          urgent windows, 6 of them at 4)
+   ``top_urgent_latency_s1``, ``_s4``     0 (256 admin and 8 urgent windows)  none
+   ``top_urgent_latency_s2``, ``_s3``,    2 in urgent windows, 0 in admin     none
+   ``_s5``                                windows
+   ``top_wrr_weights``                    0 (14 admin windows)                8 windows, worst 2. Four met another
+                                                                              access at the register target and
+                                                                              four the other strict SQ rung with
+                                                                              them.
+   ``top_urgent_shared_cq_s1`` to         0 (58 admin windows)                8 urgent windows each, worst 396,
+   ``_s3``                                                                    406 and 355. The CQ is shared with
+                                                                              normal SQs, so the urgent SQ is not
+                                                                              shown eligible.
+   ``top_cqe_error_last_aw``              3 cycles (24 halts, 9 CQE AWs       none
+                                          after cycle 0)
+   ``top_cqe_write_error_delete``         none                                1 halt, no CQE AW after cycle 0.
+                                                                              Data writes owe W beats.
+   =====================================  ==================================  =====================================
+
+The plain build of every top-level test ran with the checks as committed in
+``8b1368b``, which gives the same figures without the split by class. Of the
+tests not in the table, only ``top_arb_burst`` (6 admin windows checked at
+0) and ``top_random_many_a`` (12 admin windows checked at 0, and 5 measured
+only with a worst of 3) meet an admin or urgent doorbell in WRR mode, and
+none meets a failed CQE write. Every test passed except
+``top_disable_msix``, whose MSI-X sink finds vector 3 not requested within
+``T_due`` at cycle 58,866. It fails in the same way on ``449eb26``, before
+these checks.
+
 Not run
 -------
 
@@ -729,6 +821,10 @@ Not run
   ``top_reset_stale_tag``, ``top_random_many_a`` and ``top_host_errors``,
   all of which passed.
 * The disable tests on more than one seed each.
+* ``make coverage`` with the checks of admin and urgent reads ahead and of
+  halted CQs.
+* A checked halt in which a data write is granted ahead of the last CQE AW,
+  since no data write may owe W beats in a checked halt.
 * ``make acceptance`` on the RTL with the queue status flags and the
   host-to-device request table in a macro. Its last run is on ``52efc84``.
   ``top_acceptance_a`` and ``_b`` (2,000 commands each) run in CI.

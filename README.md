@@ -95,7 +95,8 @@ full-size timing comes from `make synth` alone.
 The methods are in `doc/verification.rst` and `doc/synthesis.rst`, and open
 items in `doc/known_issues.rst`. The simulation figures come from one
 `.ci/run` on a clean clone of `c564798`, whose RTL is the RTL of this
-release, and are printed by the coverage build that CI runs.
+release, and are printed by the coverage build that CI runs. Rows measured by
+`make test-one` come from the plain build on the commit given.
 
 | Figure | Target | Result | Measured by | Commit |
 | --- | --- | --- | --- | --- |
@@ -112,6 +113,8 @@ release, and are printed by the coverage build that CI runs.
 | Same with 128 CQs regaining credit together, worst SQ | at most 1,038 cycles | 529 cycles | `make coverage`, `top_credit_flag_late` | `c564798` |
 | SQE read start after a Delete SQ B (`N_delete`), and reads started (`K_delete`) | at most 7 cycles, 2 reads | 4 cycles, 2 reads | `make coverage`, `top_sq_stop_late_reads` | `c564798` |
 | SQE read start after a failed SQE read (`N_halt`), and reads started (`K_halt`) | at most 5 cycles, 2 reads | 5 cycles, 2 reads | `make coverage`, `top_sq_stop_late_reads` | `c564798` |
+| SQE reads of other SQs started from an admin or urgent SQ's tail doorbell to its own SQE read, where every condition of the rule holds | at most 4 | 4 in `top_strict_reads_ahead` (110 windows), 2 in the urgent windows of `top_urgent_latency_s1` to `_s5`, worst of five seeds | `make test-one`, `top_strict_reads_ahead`, `top_urgent_latency_s1` to `_s5` | `1b5a7bf` |
+| Last CQE AW of a halted CQ after its failed B, where every condition of the rule holds | at most 4 cycles | 3 cycles over 24 halts | `make test-one`, `top_cqe_error_last_aw` | `1b5a7bf` |
 | Back-end transfers of 4 to 100 bytes with data in PRP1, cycles per transfer | at most 4 | 4.00 | `make coverage`, `top_small_xfers_read` and `_write` | `c564798` |
 | RTL lines hit | 90 % | 99.6 % (4,113 of 4,128) | `make coverage` | `c564798` |
 | RTL branch arms hit | 90 % | 99.5 % (4,746 of 4,768) | `make coverage` | `c564798` |
