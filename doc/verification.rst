@@ -404,7 +404,7 @@ seeds of one test.
    strict_reads_ahead                      48 urgent and 48 admin SQEs rung one at a time, with the
                                            register port quiet, while six normal SQs stream grants.
                                            The gap before each doorbell moves one cycle a round, and
-                                           AR ready is 60 % in the second half. Fails unless an admin
+                                           host ready is 60 % in the second half. Fails unless an admin
                                            and an urgent window are checked and a read goes ahead in
                                            one of them.
    perf_reads, perf_seq_read, _write       The three throughput figures

@@ -1275,8 +1275,8 @@
   // through the fetcher. The register port is left quiet from a few cycles
   // before each doorbell to its SQE read, and the gap before the doorbell
   // moves by one cycle a round to meet the grant stream at every phase. In
-  // the second half the host holds AR now and then, so that reads wait in
-  // the fetcher and the AR register slice.
+  // the second half the host ports are ready 60 % of the time, so that
+  // reads wait in the fetcher and the AR register slice.
   task automatic test_strict_reads_ahead();
     tb_cmd cmd;
     hnv_sqe_t sqe;
