@@ -145,6 +145,12 @@ Weaknesses found by reasoning or review
   queue counts other than 129 warns of index widths in ``hnv_queue_ptrs`` and
   an unused queue number bit in ``hnv_cpl_engine``. ``make lint`` runs the
   full-size build only, which is clean.
+- While a handoff write waits for room in the event queue, host writes
+  (doorbells, CC) wait behind it, so their latency then depends on how soon
+  firmware takes events. No bound is stated for that wait.
+- FwEvtTake removes an event when a read of it is taken. A bus or CPU that
+  issues a read of the firmware window speculatively, or repeats one, loses
+  events, so firmware must map the window as device memory.
 - The queue state's pointer tables have no reset. The valid bit of each queue
   keeps them out of every decision until the create writes them, but no
   gate-level testbench of ``hnv_queue_state`` has run with its flops started
@@ -185,6 +191,8 @@ belongs to RTL that was taken back and is not in the block.
    Pool wait of list commands                        no bound stated
    Firmware transfer past its fetch length           outcome not specified
    Fetcher return cycles in the gate testbench       stage order stated, cycles not
+   Host writes behind a waiting handoff              wait depends on firmware, no bound
+   Event lost to a repeated FwEvtTake read           firmware maps the window as device memory
    Queue pointers without reset                      no gate-level run of the queue state
    Firmware fetch twice or after completion          outcome not specified, not refused
    Lint of the reduced-size wrappers                 index width warnings, not in make lint
