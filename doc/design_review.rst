@@ -364,7 +364,7 @@ Register target during a handoff
 Top-level tests found that a handoff write waiting for room in the event
 queue held the register target until ``rst_ni``, because the FwEvtPop that
 would make the room was queued behind it. The change was reviewed before its
-RTL by reviewers who had no part in it and were given the requirements and
+RTL by a reviewer who had no part in it and was given the requirements and
 the changed plan. The plan they were first given also took writes behind a
 waiting handoff and held their B responses, and rows 34 and 35 come from that
 variant.
@@ -401,6 +401,8 @@ variant.
        acknowledge are taken only after the unit has taken the handoff.
      - ``regs_handoff_write_waits`` (CC.EN = 0 or a doorbell presented
        while each kind of handoff waits, each taken after the handoff's B)
+       and ``top_handoff_evt_full_queue`` (a host doorbell presented while
+       a Delete CQ waits, applied after its B)
    * - 36
      - ``rst_ni`` while a handoff waits leaves the accesses already taken
        without a response, and their masters wait for good.
@@ -418,7 +420,7 @@ variant.
      - minor
      - The parser drops it from the first stop cycle whether or not the FIFO
        has room.
-     - ``top_disable_full_rcmd`` and the parser unit tests
+     - ``top_disable_full_rcmd`` and ``cmd_parser_stop_rcmd_full``
 
 Model check
 -----------
