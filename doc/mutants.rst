@@ -109,6 +109,10 @@ pass, and it is never taken off.
      - the line as committed, without its indentation
    * - ``new``
      - the faulty line
+   * - ``above``
+     - the nearest non-blank line above it when the row was drawn
+   * - ``below``
+     - the nearest non-blank line below it when the row was drawn
    * - ``unit``
      - unit testbench directory under ``dv/unit``
    * - ``kind``
@@ -117,6 +121,17 @@ pass, and it is never taken off.
      - tests that should catch the fault, unit tests first
    * - ``waiver``
      - ``-``, or the reason the row may survive
+
+Edits above a row move its line, so the runner finds the line by its text
+and its neighbours rather than by ``line``. Runs of white space are folded
+before lines are compared, so a realigned line still matches. Of the lines
+that hold ``old``, the row takes the one whose neighbours match ``above`` and
+``below`` in the most places. A line that keeps one neighbour still counts,
+because an edit next to a drawn line should not lose the row. The row fails
+when no line with its text keeps a neighbour, when two such lines tie, or when
+the text has left its file for another RTL file. It is never dropped as gone
+while its text is still in the RTL. ``line`` is updated by hand when a row
+has moved, and ``file`` when its line has moved to another file.
 
 At most two rows may be waived. A waiver must give the reason, and the
 mutant must be shown equivalent with ``eqy`` or ``mcy`` or by an argument
@@ -145,7 +160,10 @@ top-level test. ``scripts/mutants.py run m07 m15`` runs selected rows.
    * - timeout
      - a test ran past the wall-clock limit (300 s)
    * - line gone
-     - the line in the file no longer matches ``old``
+     - no RTL file holds ``old`` any more
+   * - failed
+     - ``old`` is still in the RTL, but not on one line that keeps its
+       neighbours, so the row must be placed by hand
    * - no baseline
      - a row's test fails without the fault
 

@@ -14,7 +14,8 @@ WORK = ROOT / "build" / "mutants"
 COUNT = 30
 MAX_WAIVERS = 2
 SEED = "hualalai-nvme mutants"
-COLUMNS = ["id", "file", "line", "old", "new", "unit", "kind", "tests", "waiver"]
+COLUMNS = ["id", "file", "line", "old", "new", "above", "below", "unit", "kind", "tests",
+           "waiver"]
 NOTE = ("# Deliberate test bugs: each row is applied to a copy under build/mutants "
         "by scripts/mutants.py, never to the product.")
 EXCLUDED = {"rtl/hnv_pkg.sv", "rtl/hnv_top.sv"}
@@ -266,6 +267,44 @@ def write_table(rows, header):
     TABLE.write_text("\n".join(lines) + "\n")
 
 
+# LOCATING A ROW
+# Lines compare with their runs of white space folded, so that a realigned
+# line still matches.
+def flat(text):
+    return " ".join(text.split())
+
+
+def neighbours(lines, index):
+    """Returns the nearest non-blank lines above and below lines[index]."""
+    above = next((flat(line) for line in reversed(lines[:index]) if line.strip()), "")
+    below = next((flat(line) for line in lines[index + 1:] if line.strip()), "")
+    return above, below
+
+
+def locate(row, root):
+    """Returns (line number, "") for the row's line in the copy under root, or
+    (None, reason). Edits move lines, so the row is found by its text and the
+    neighbours it had when it was drawn, not by its line number. A text that
+    occurs on several lines is taken where the most neighbours still match,
+    and a tie or no match at all fails the row rather than guessing."""
+    lines = (root / row["file"]).read_text().split("\n")
+    old = flat(row["old"])
+    places = [index for index, line in enumerate(lines) if flat(line) == old]
+    if not places:
+        for path in sorted((root / "rtl").rglob("*.sv")):
+            if any(flat(line) == old for line in path.read_text().splitlines()):
+                return None, f"failed: text now in {path.relative_to(root)}"
+        return None, "line gone"
+    fit = {index: sum(a == b for a, b in zip(neighbours(lines, index), (row["above"], row["below"])))
+           for index in places}
+    best = max(fit.values())
+    chosen = [index for index in places if fit[index] == best]
+    if best == 0 or len(chosen) > 1:
+        where = ", ".join(str(index + 1) for index in chosen)
+        return None, f"failed: text on line {where}, neighbours fit {'none' if best == 0 else 'several'}"
+    return chosen[0] + 1, ""
+
+
 # DRAW
 def random_source(name):
     WORK.mkdir(parents=True, exist_ok=True)
@@ -298,8 +337,10 @@ def draw_row(unit, kind, owners, rows, used, retired):
         units = {names[0] for names in owners.values()}
         tests = [name for u in owners[file] if u in units for name in test_names(f"unit/{u}")]
         next_id = 1 + max([int(row["id"][1:]) for row in rows + retired] + [0])
+        above, below = neighbours((ROOT / file).read_text().split("\n"), int(number) - 1)
         rows.append({"id": f"m{next_id:02d}", "file": file, "line": number,
-                     "old": code.strip(), "new": result[1].strip(), "unit": unit, "kind": kind,
+                     "old": code.strip(), "new": result[1].strip(), "above": above,
+                     "below": below, "unit": unit, "kind": kind,
                      "tests": ",".join(tests + test_names("top")[:1]), "waiver": "-"})
         used.add((file, code.strip()))
         return len(lines)
@@ -369,21 +410,23 @@ def make_copy(name):
     return copy
 
 
+def apply_row(row, root, target):
+    """Writes the file of the row under root, with the fault applied, to target."""
+    number, reason = locate(row, root)
+    if number is not None:
+        lines = (root / row["file"]).read_text().split("\n")
+        indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+        lines[number - 1] = indent + row["new"]
+        target.parent.mkdir(parents=True, exist_ok=True)
+        target.write_text("\n".join(lines))
+    return number, reason
+
+
 def run_row(row, jobs, timeout):
     copy = make_copy(row["id"])
-    path = copy / row["file"]
-    lines = path.read_text().split("\n")
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        # Edits above a drawn line move it. The row follows its text when that
-        # text occurs exactly once in the file, and is gone otherwise.
-        matches = [i + 1 for i, line in enumerate(lines) if line.strip() == row["old"]]
-        if len(matches) != 1:
-            return "line gone", ""
-        number = matches[0]
-    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-    lines[number - 1] = indent + row["new"]
-    path.write_text("\n".join(lines))
+    number, reason = apply_row(row, copy, copy / row["file"])
+    if number is None:
+        return reason.split(": ", 1)[0], reason.partition(": ")[2]
 
     # The unit tests run first, and the top-level test only if they all pass.
     # A test listed as a known issue fails anyway, so it kills nothing.
@@ -447,10 +490,12 @@ def run(ids, jobs, per_row, timeout):
             failed += 1
         elif status != "killed":
             status += " (not in CI)"
-        where = f"{Path(row['file']).name}:{row['line']}"
+        number, _ = locate(row, ROOT)
+        where = f"{Path(row['file']).name}:{number or row['line']}"
         print(f"{row['id']:4} {row['unit']:13} {row['kind']:8} {where:26} {status:24} {detail}")
     counts = {s: sum(1 for r in results if r[0] == s)
-              for s in ("killed", "survived", "timeout", "no build", "line gone", "no baseline")}
+              for s in ("killed", "survived", "timeout", "no build", "line gone", "failed",
+                        "no baseline")}
     print(", ".join(f"{count} {status}" for status, count in counts.items()))
     if failed:
         print(f"run: {failed} row{'s' if failed > 1 else ''} of units in CI not killed")
