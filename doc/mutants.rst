@@ -133,9 +133,12 @@ the text has left its file for another RTL file. It is never dropped as gone
 while its text is still in the RTL. ``line`` is updated by hand when a row
 has moved, and ``file`` when its line has moved to another file.
 
-At most two rows may be waived. A waiver must give the reason, and the
-mutant must be shown equivalent with ``eqy`` or ``mcy`` or by an argument
-written in the column.
+At most two rows may be waived, each with its reason in the ``waiver``
+column. A survivor that no legal input sequence can expose is proved
+equivalent by ``scripts/mutants.py prove <id>``. It writes the faulty file
+with ``_mutant`` appended to the module name and runs every task of
+``formal/mutants/<file>.sby``, whose harness compares the two modules.
+Anything but a pass of every task fails.
 
 Outcomes
 --------

@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 import argparse
 import hashlib
+import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
@@ -505,6 +507,50 @@ def run(ids, jobs, per_row, timeout):
     return 1 if failed else 0
 
 
+# PROOF
+# A survivor that no test can reach is shown equivalent by the tasks of
+# formal/mutants/<file>.sby, which read the faulty copy written here under the
+# module name with _mutant appended.
+def prove(row_id, timeout):
+    rows, _ = read_table()
+    row = next((row for row in rows if row["id"] == row_id), None)
+    if row is None:
+        print(f"prove: no row {row_id}", file=sys.stderr)
+        return 1
+    module = Path(row["file"]).stem
+    config = ROOT / "formal" / "mutants" / f"{module.removeprefix('hnv_')}.sby"
+    if not config.is_file():
+        print(f"prove: {config.relative_to(ROOT)} is missing", file=sys.stderr)
+        return 1
+    copy = WORK / "prove" / f"{module}_mutant.sv"
+    number, reason = apply_row(row, ROOT, copy)
+    if number is None:
+        print(f"prove: {row_id} {reason}", file=sys.stderr)
+        return 1
+    copy.write_text(re.sub(rf"^module {module}$", f"module {module}_mutant", copy.read_text(),
+                           count=1, flags=re.M))
+
+    # Anything but PASS fails, an undecided proof included.
+    tasks = re.search(r"^\[tasks\]\n((?:\w+\n)+)", config.read_text(), re.M).group(1).split()
+    failed = 0
+    for task in tasks:
+        workdir = WORK / "prove" / f"{row_id}_{task}"
+        # A proof past the time-out is stopped with its solvers.
+        proof = subprocess.Popen(["sby", "-f", "-d", str(workdir), config.name, task],
+                                 cwd=config.parent, stdout=subprocess.DEVNULL,
+                                 stderr=subprocess.DEVNULL, start_new_session=True)
+        try:
+            proof.wait(timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(proof.pid, signal.SIGKILL)
+            proof.wait()
+        log = (workdir / "logfile.txt").read_text() if (workdir / "logfile.txt").is_file() else ""
+        passed = "DONE (PASS, rc=0)" in log
+        failed += not passed
+        print(f"{'PASS' if passed else 'FAIL'}   {row_id} {task} (see {workdir.relative_to(ROOT)})")
+    return 1 if failed else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     commands = parser.add_subparsers(dest="command", required=True)
@@ -514,9 +560,14 @@ def main():
     runner.add_argument("--jobs", type=int, default=8)
     runner.add_argument("--per-row", type=int, default=2)
     runner.add_argument("--timeout", type=int, default=300)
+    prover = commands.add_parser("prove")
+    prover.add_argument("id")
+    prover.add_argument("--timeout", type=int, default=3600)
     arguments = parser.parse_args()
     if arguments.command == "draw":
         return draw()
+    if arguments.command == "prove":
+        return prove(arguments.id, arguments.timeout)
     return run(arguments.ids, arguments.jobs, arguments.per_row, arguments.timeout)
 
 

@@ -1,0 +1,15 @@
+// Stand-in for the ASAP7 fakeram macro in proofs, with free read data.
+module fakeram7_256x256 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  7:0] addr_in,
+    input  logic [255:0] wd_in,
+    output logic [255:0] rd_out
+);
+
+  (* anyseq *) logic [255:0] free_data;
+
+  assign rd_out = free_data;
+
+endmodule
