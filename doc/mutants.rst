@@ -176,16 +176,16 @@ or survived with a waiver. Rows of other units are reported only.
 Results
 -------
 
-The table was drawn once over all 15 units, after the completion engine and
-the coalescer had landed with passing unit tests, and every unit joined CI in
-that landing. The first run was made before the table was committed, and the
-table was then committed exactly as drawn. That run killed 25 rows, and its
-four survivors led to the testbench checks under Survivors. The second run of
-``make mutants`` (4 jobs) killed 29 rows, and m28 survived under its waiver.
-The table now holds 30 rows with none waived.
-No row failed to build, timed out or lost its line. The commits of these runs
-were not recorded. ``make mutants`` runs in every ``.ci/run``, and the line
-of each row in ``dv/mutants.tsv`` follows later edits.
+The table holds 31 rows, 15 of control and 16 of data. m36 was drawn in place
+of m28 while the runner took the line of m28 for gone, although the line was
+still in the arbiter. m28 is back at its line, and m36 stays because a draw
+only adds rows.
+
+Every row was last run by ``scripts/mutants.py run --jobs 2`` on ``f374850``,
+whose RTL and tests are those of ``c564798``. It took 19 minutes. The run
+killed 30 rows, and m28 survived under its waiver. No row ended as no build,
+timeout, line gone or failed. The proof of m28 passed on the same commit (see
+Survivors). ``make mutants`` runs in every ``.ci/run``.
 
 .. table::
 
@@ -216,7 +216,8 @@ of each row in ``dv/mutants.tsv`` follows later edits.
    m24   irq_coalesce  data     ``hnv_irq_coalesce.sv``    killed             ``coal_disabled``
    m26   recovery      data     ``hnv_recovery.sv``        killed             ``recovery_random_1``
    m27   regs          data     ``hnv_regs.sv``            killed             ``regs_random_1`` (watchdog)
-   m29   sq_fetch      data     ``hnv_sq_fetch.sv``        killed             ``sq_fetch_random_1``
+   m28   sq_arbiter    data     ``hnv_sq_arbiter.sv``      survived, waived   proved equivalent (see Survivors)
+   m29   sq_fetch      data     ``hnv_sq_fetch.sv``        killed             ``sq_fetch_random_1`` (assertion)
    m30   desc_walk     data     ``hnv_desc_pool.sv``       killed             ``desc_walk_prp``
    m32   dispatch      control  ``hnv_dispatch.sv``        killed             ``dispatch_random_1`` (assertion)
    m33   queue_state   data     ``hnv_queue_state.sv``     killed             ``queue_state_random_1``
@@ -224,13 +225,8 @@ of each row in ``dv/mutants.tsv`` follows later edits.
    m36   cmd_parser    data     ``hnv_cmd_parser.sv``      killed             ``cmd_parser_random_1``
    ====  ============  =======  =========================  =================  =====================================
 
-Six rows left the table because later edits rewrote their lines. Each became
-a ``# removed`` line, ``scripts/mutants.py draw`` added a row, and the new row
-was run with ``scripts/mutants.py run``. The queue state testbench now compiles
-``hnv_sq_arbiter.sv`` too and comes first in alphabetical order, so the file
-belongs to ``queue_state`` in the draw, which already has its data row. The
-draw that replaced m28 therefore gave the row to ``hnv_cmd_parser``, the unit
-with the most data lines.
+Five rows are removed, because edits rewrote their lines. The text of each is
+in no RTL file now, and it was in none at the commit that removed the row.
 
 .. table::
 
@@ -239,30 +235,75 @@ with the most data lines.
    ====  =======  ===================================================================
    m05   m31      ``ready_ready_o`` of the dispatcher
    m31   m32      ``fld_req_valid_o`` of the dispatcher
-   m25   m33      the queue state's event FIFO, moved to ``hnv_queue_events.sv``
+   m25   m33      ``evt_for_finish`` of the queue state, when its event queue moved
+                  to ``hnv_queue_events.sv``
    m10   m34      the coalescer's per-vector timers, replaced by a timer scan
    m34   m35      the coalescer's scan banks, merged into one table
-   m28   m36      ``fetch_seen_q`` of the arbiter, whose text now occurs three times
    ====  =======  ===================================================================
-
-m34 was killed by ``coal_scan_all`` before it left. Rows whose lines only
-moved were run again with ``scripts/mutants.py run`` and killed by the same
-tests: m02 and m17 when the pending lists moved into ``hnv_cpl_list``, m24
-when the coalescer's tables moved into RAM and again when they were merged,
-and m11 and m33 when the ring pointers moved into ``hnv_queue_ptrs``.
 
 Survivors
 ---------
 
+Earlier survivors led to these testbench checks, which now kill their rows:
+
 - m07 resets ``active_q`` to 1, so ``buf_b_ready_o`` is high while the H2C
-  engine is in reset. Both DMA testbenches now check that every ready and
-  valid output is low in reset after its first edge.
-- m26 sets bit 5 of ``fw_status_o``. The recovery testbench now checks all
-  eight bits, with bits 7:5 always 0.
+  engine is in reset. Both DMA testbenches check that every ready and valid
+  output is low in reset after its first edge.
+- m26 sets bit 5 of ``fw_status_o``. The recovery testbench checks all eight
+  bits, with bits 7:5 always 0.
 - m15 and m29 make the ``read_slot_ok_o`` hint to the arbiter wrong while
-  ``grant_ready_o`` stays right. The SQ fetch testbench now compares the hint
+  ``grant_ready_o`` stays right. The SQ fetch testbench compares the hint
   with its own count of outstanding reads per pool, offers a grant only while
   the hint allows it, and fails when an offered grant waits more than 40
   cycles.
-- m28 was waived as equivalent by argument. It left the table with the
-  arbiter's rebuild, so no row is waived now.
+
+m28 is the one waived row. It sets ``fetch_seen_q`` to 1 instead of 0 on a
+grant handshake. The flop is read only together with ``grant_ready_i``, to
+end the mask of the granted SQ, and the two versions differ only in the cycle
+after the handshake. ``hnv_sq_fetch`` takes one grant at a time and leaves
+``FsIdle`` on every handshake, so its ready is low in that cycle. A reinit
+that comes with the handshake takes priority over the line in both versions.
+No test can reach the difference, because no legal fetcher raises ready
+there. The row
+survived its own tests, the five queue state unit tests (which compile the
+arbiter) and the top-level tests ``top_qd1_read``, ``top_random_many_a``,
+``top_urgent_latency_s1``, ``top_wrr_weights``, ``top_rr_shares``,
+``top_arb_burst`` and ``top_hol_blocking``.
+
+``scripts/mutants.py prove m28`` runs the two tasks of
+``formal/mutants/sq_arbiter.sby``. Both passed on ``f374850`` in 10 minutes
+on one core.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 50 20
+
+   * - Task
+     - What is proved
+     - Engine
+   * - ``miter``
+     - ``grant_valid_o`` and ``grant_o`` of the arbiter and its faulty copy
+       are equal in every cycle, for all inputs and every ready sequence that
+       keeps the fetcher's rule, at the full size of ``HnvDefaultCfg``
+     - ABC ``scorr -F 2`` then ``pdr``, unbounded
+   * - ``fetch``
+     - ``grant_ready_o`` of ``hnv_sq_fetch`` is low in the cycle after every
+       grant handshake that came without a reinit, with the staging RAM
+       macro returning free data
+     - ``smtbmc`` k-induction, unbounded
+
+In ``hnv_top`` the arbiter's ``grant_ready_i`` is the fetcher's
+``grant_ready_o``, and both units share ``rst_ni`` and ``ctrl_i``, so the two
+tasks together make m28 equivalent in the block.
+
+The proof is a miter in SymbiYosys rather than an ``eqy`` run. ``eqy`` pairs
+``fetch_seen_q`` of the two copies by name and reports the partition that
+drives it as not equivalent, because its next value on a handshake differs
+whatever the fetcher does. The rule that hides the difference spans two
+units and two cycles, which an ``eqy`` partition cannot hold.
+
+ABC closes the miter in ``scorr``, so we checked once by hand that the
+harness can fail. These runs are not kept as tasks. A BMC run of the miter
+without the rule, at three queues, finds the outputs of m28 apart at step 16.
+A BMC run with the rule at full size finds those of m14, which the tests
+kill, apart at step 7.

@@ -61,7 +61,7 @@ The design is described in `doc/architecture.rst`, the ports and registers in
 | `include/` | Register header for host and firmware software |
 | `doc/` | Architecture, interface, verification, synthesis, design review, known issues |
 | `model/` | Murphi models of the completion ordering |
-| `formal/` | SymbiYosys proofs |
+| `formal/` | SymbiYosys proofs, and in `formal/mutants/` the equivalence proofs of waived mutants |
 | `syn/` | OpenROAD flow configuration, SDC, timing and Liberty scripts |
 | `scripts/` | Test, mutation and gate-level runners, layout check |
 
@@ -95,7 +95,9 @@ full-size timing comes from `make synth` alone.
 The methods are in `doc/verification.rst` and `doc/synthesis.rst`, and open
 items in `doc/known_issues.rst`. The simulation figures come from one
 `.ci/run` on a clean clone of `c564798`, whose RTL is the RTL of this
-release, and are printed by the coverage build that CI runs.
+release, and are printed by the coverage build that CI runs. The mutant row
+comes from its own run on `f374850`, which has the RTL and tests of
+`c564798` (see Mutation testing, Results).
 
 | Figure | Target | Result | Measured by | Commit |
 | --- | --- | --- | --- | --- |
@@ -115,7 +117,7 @@ release, and are printed by the coverage build that CI runs.
 | RTL lines hit | 90 % | 99.6 % (4,113 of 4,128) | `make coverage` | `c564798` |
 | RTL branch arms hit | 90 % | 99.5 % (4,746 of 4,768) | `make coverage` | `c564798` |
 | Cover points of the test plan hit | all | 41 of 41 | `make coverage` | `c564798` |
-| Mutants killed | 30, at most two waived | 30 of 30, none waived | `make mutants` | `c564798` |
+| Mutants killed | 30, at most two waived | 30 of 31 killed, 1 waived (m28, proved equivalent), 5 removed rows with their lines rewritten | `scripts/mutants.py run --jobs 2`, `scripts/mutants.py prove m28` | `f374850` |
 | Acceptance, random commands with every check passing | 200,000 | 200,000 in 16 of 16 jobs, on RTL before the queue status flags | `make acceptance JOBS=8` | `52efc84` |
 | Whole-block setup slack | 0 or more | +178.7 ps WC, +629.7 ps BC | `make synth` | `c564798` |
 | Unit layouts with every net routed, no DRC, no negative slack at WC and BC | every unit | 9 of 16 on the RTL that ships (see Layout by unit) | `make pnr SYN_TOP=<unit>` | per unit |
