@@ -297,13 +297,15 @@ def locate(row, root):
             if any(flat(line) == old for line in path.read_text().splitlines()):
                 return None, f"failed: text now in {path.relative_to(root)}"
         return None, "line gone"
-    fit = {index: sum(a == b for a, b in zip(neighbours(lines, index), (row["above"], row["below"])))
+    drawn = (row["above"], row["below"])
+    fit = {index: sum(now == then for now, then in zip(neighbours(lines, index), drawn))
            for index in places}
     best = max(fit.values())
     chosen = [index for index in places if fit[index] == best]
     if best == 0 or len(chosen) > 1:
         where = ", ".join(str(index + 1) for index in chosen)
-        return None, f"failed: text on line {where}, neighbours fit {'none' if best == 0 else 'several'}"
+        match = "none" if best == 0 else "several"
+        return None, f"failed: text on line {where}, neighbours fit {match}"
     return chosen[0] + 1, ""
 
 
