@@ -27,7 +27,11 @@ module hnv_msix_sink
   longint unsigned valid_first[NumQueuesMax];  // first valid cycle since the handshake
   longint unsigned valid_last[NumQueuesMax];
   bit              late_reported[NumQueuesMax];
-  int unsigned     due_wait[NumQueuesMax];  // free port cycles since the vector became due
+  longint unsigned due_from[NumQueuesMax];  // cycle the vector became due, 0 while not due
+  int unsigned     due_wait[NumQueuesMax];  // free port cycles since due_from
+  int unsigned     handshake_thr[NumQueuesMax];  // settings at the last handshake or reset
+  int unsigned     handshake_time[NumQueuesMax];
+  bit              handshake_cd[NumQueuesMax];
 
   function automatic longint unsigned credit_cycle(longint unsigned stamp);
     return stamp + CreditDelay;
@@ -142,22 +146,41 @@ module hnv_msix_sink
   // DUE DEADLINE
   // While a vector's settings have not changed since its handshake, a credit
   // that makes it due (count above THR, CD set, TIME = 0 or vector 0) raises
-  // its request within T_due cycles in which no other request is valid.
+  // its request within T_due cycles in which no other request is valid. The
+  // cycle of the request is one of them, and a request that has not come by
+  // the T_due-th free cycle is late. Vector 0 ignores its settings.
+
+  // The count belongs to one due cycle. A drain or a reset can drop the
+  // credits without a handshake, so the count restarts whenever the vector
+  // stops being due or becomes due in another cycle.
 
   function automatic void check_due(int unsigned vector);
     longint unsigned due;
     int unsigned index;
-    if (disable_pending || valid_first[vector] != 0) return;
-    if (vec_thr_loose[vector] != vec_thr[vector] || vec_time_loose[vector] != vec_time[vector] ||
-        vec_cd_loose[vector] != vec_cd[vector])
-      return;
+    bit settled;
+    settled = vector == 0 ||
+        (vec_thr[vector] == handshake_thr[vector] && vec_thr_loose[vector] == vec_thr[vector] &&
+         vec_time[vector] == handshake_time[vector] &&
+         vec_time_loose[vector] == vec_time[vector] && vec_cd[vector] == handshake_cd[vector] &&
+         vec_cd_loose[vector] == vec_cd[vector]);
     index = (vector == 0 || vec_cd[vector] || vec_time[vector] == 0) ? 0 : vec_thr[vector];
-    if (vec_credit[vector].size() <= index) return;
+    if (disable_pending || valid_first[vector] != 0 || !settled ||
+        vec_credit[vector].size() <= index) begin
+      due_from[vector] = 0;
+      due_wait[vector] = 0;
+      return;
+    end
+
     due = credit_cycle(vec_credit[vector][index]);
     if (due < msix_last[vector]) due = msix_last[vector];
+    if (due != due_from[vector]) begin
+      due_from[vector] = due;
+      due_wait[vector] = 0;
+    end
     if (cycle <= due) return;
+
     if (!(valid_i && vector_i != vector)) due_wait[vector]++;
-    if (due_wait[vector] == DueBound + 1)
+    if (due_wait[vector] == DueBound)
       tb_error($sformatf({"no MSI-X on vector %0d %0d cycles after it became due, ",
                           "%0d free cycles, T_due %0d"}, vector, cycle - due, due_wait[vector],
                          DueBound));
@@ -182,10 +205,14 @@ module hnv_msix_sink
     time_high[vector] = vec_time[vector];
     valid_first[vector] = 0;
     late_reported[vector] = 0;
+    due_from[vector] = 0;
     due_wait[vector] = 0;
     vec_thr_loose[vector] = vec_thr[vector];
     vec_time_loose[vector] = vec_time[vector];
     vec_cd_loose[vector] = vec_cd[vector];
+    handshake_thr[vector] = vec_thr[vector];
+    handshake_time[vector] = vec_time[vector];
+    handshake_cd[vector] = vec_cd[vector];
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -199,7 +226,11 @@ module hnv_msix_sink
         valid_first[v] = 0;
         valid_last[v] = 0;
         late_reported[v] = 0;
+        due_from[v] = 0;
         due_wait[v] = 0;
+        handshake_thr[v] = 0;
+        handshake_time[v] = 0;
+        handshake_cd[v] = 0;
       end
     end else begin
       if (released == 0) begin
