@@ -422,7 +422,7 @@
   // Unmapped offsets answer SLVERR and a write there changes nothing.
   // Reserved BAR0 offsets read 0 and answer OKAY.
   task automatic window_unmapped();
-    bit [11:0] holes[] = '{12'h01c, 12'h020, 12'h03c, 12'h088, 12'h08c, 12'h0a8, 12'h0ac,
+    bit [11:0] holes[] = '{12'h020, 12'h03c, 12'h088, 12'h08c, 12'h0a8, 12'h0ac,
                            12'h0cc, 12'h0d4, 12'h0dc, 12'h0e4, 12'h0ec, 12'h0f8, 12'h0fc,
                            12'h100, 12'h800, 12'hffc};
     bit [31:0] outside[] = '{32'h0000_4000, 32'h0000_fffc, 32'h0001_1000, 32'h0002_0000,

@@ -425,10 +425,15 @@ module tb_regs;
     fetch_random <= $urandom_range(0, 3) == 0;
   end
 
+  // The event and the readies are apart, so that the event does not appear
+  // to depend on the grant that it requests.
   always_comb begin
     unit_event.code = qcmd_valid ? EvtCqDeleted : xfer_valid ? EvtXferDone :
         fetch_valid ? EvtFetchDone : EvtSqResumed;
     unit_event.arg = 24'h80_0000 | 24'(unit_serial);
+  end
+
+  always_comb begin
     if (unit_mode) begin
       qcmd_ready  = qcmd_valid && evt_ready[UnitSource];
       cpl_ready   = cpl_valid && evt_ready[UnitSource];
