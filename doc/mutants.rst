@@ -176,16 +176,13 @@ or survived with a waiver. Rows of other units are reported only.
 Results
 -------
 
-The table holds 31 rows, 15 of control and 16 of data. m36 was drawn in place
-of m28 while the runner took the line of m28 for gone, although the line was
-still in the arbiter. m28 is back at its line, and m36 stays because a draw
-only adds rows.
+The table holds 31 rows, 15 of control and 16 of data.
 
-Every row was last run by ``scripts/mutants.py run --jobs 2`` on ``f374850``,
-whose RTL and tests are those of ``c564798``. It took 19 minutes. The run
-killed 30 rows, and m28 survived under its waiver. No row ended as no build,
-timeout, line gone or failed. The proof of m28 passed on the same commit (see
-Survivors). ``make mutants`` runs in every ``.ci/run``.
+Every row was last run by ``make mutants`` in a ``.ci/run`` on a clean clone
+of ``859451e``, whose RTL is the RTL that ships. The run killed 30 rows, and
+m28 survived under its waiver. No row ended as no build, timeout, line gone
+or failed. The proof of m28 passed on ``f374850``, whose arbiter and fetcher
+are those of ``859451e`` (see Survivors).
 
 .. table::
 
