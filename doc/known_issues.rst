@@ -20,21 +20,15 @@ Failing tests
 Targets not yet met
 -------------------
 
-- Not every unit has a layout on the RTL that ships (Sign-off by unit in
-  ``doc/synthesis.rst``). ``hnv_ctx_table`` stopped in clock tree synthesis
-  in four runs (utilization 30 to 40 %, placement density 0.50 to 0.60) and
-  ``hnv_desc_fetch`` in one. In each, hold repair put chains of buffers on
-  the paths from input ports to flops, because the SDC's minimum input delay
-  (208 ps) is below the 310 to 320 ps that the unit's own clock tree takes at
-  BC, and the detailed placement could not fit them among the 36 and 26
-  macros (DPL-0036, 15 to 188 cells left unplaced). The best run left 15
-  unplaced. The next step is a minimum input delay that follows the layout's
-  clock insertion delay. Both units changed after these runs.
-- The ``hnv_dma_c2h`` layout routed with no DRC or antenna violation, but
-  its BC hold slack with the extracted parasitics is -33.6 ps, on the paths
-  from the ``fill_data_q`` flops to the write data of the stage RAM macros,
-  whose clock arrives 42 ps later. The next step is a hold margin for the
-  repairs after clock tree synthesis and global routing.
+- Seven of the 16 units have no passing layout with the port drive and load
+  of the SDC (Sign-off by unit in ``doc/synthesis.rst``). ``hnv_ctx_table``,
+  ``hnv_desc_fetch`` and ``hnv_sq_arbiter`` passed clock tree synthesis and
+  global routing, and their detail routes were stopped by the memory of a
+  shared machine (the context table took 19 GB). ``hnv_dma_c2h``,
+  ``hnv_dma_h2c``, ``hnv_cpl_engine`` and ``hnv_queue_state`` were not laid
+  out with this SDC. The last ``hnv_dma_c2h`` layout, on older RTL without
+  the drive and load, routed with no DRC or antenna violation and failed BC
+  hold by 33.6 ps at the write data of its stage RAM macros.
 - ``hnv_queue_state`` synthesizes to 88,617 cells and ``hnv_cpl_engine`` to
   85,169 in the whole block, above the 45,000 or so cells whose detail
   routing fits the memory of these machines (12.6 GB at 44,000 instances).
@@ -68,9 +62,7 @@ Targets not yet met
 Not yet run
 -----------
 
-- Layouts of ``hnv_sq_arbiter`` and ``hnv_dma_h2c``, and of
-  ``hnv_queue_state`` and ``hnv_cpl_engine`` at 33 queues (see Layout plan in
-  ``doc/synthesis.rst``).
+- Complete layouts of the seven units above, each alone on the machine.
 - The acceptance run of 200,000 commands on the RTL that ships. It last ran
   on ``52efc84``, before the queue status flags. CI runs
   ``top_acceptance_a`` and ``_b`` (2,000 commands each).
@@ -168,12 +160,10 @@ belongs to RTL that was taken back and is not in the block.
    Item                                              Reason
    ================================================  ===================================================
    Context table netlist X after the fetch hold      gate run fails, not traced
-   Context table and descriptor prefetch layouts     stopped in CTS, hold buffers left unplaced
-   Device-to-host DMA layout                         BC hold -33.6 ps after routing
+   Layouts of seven units with the SDC drive, load   detail routes need the machine alone, four not run
    Queue state and completion engine size            88,617 and 85,169 cells after two attempts each
    Small-transfer intake of list and SGL transfers   one-transfer walk, overlapped walk taken back
    Urgent SQ on a shared CQ                          reported only, bound applies with a free slot
-   Layouts of four units                             not run
    Acceptance run on the RTL that ships              last on RTL before the queue status flags
    Netlist tests other than ``top_qd1_prp_list``     not run
    Disable tests over several seeds                  one seed per test

@@ -312,32 +312,35 @@ file of the unit, and a layout counts for the RTL that ships when the unit's
 files have not changed since its commit. A passing layout has every net
 routed, no router DRC or antenna violation and no negative setup or hold
 slack at WC and BC with the extracted parasitics (``make pnr``). The slacks
-are the worst of the two corners.
+are the worst of the two corners. Every layout in the table ran with the
+SDC's BUFx2 drive on the inputs and 4 fF on the outputs.
 
 .. table::
 
    ====================  ===========  ===========  ==================================  =====  =====
    Unit                  RTL of       Layout on    Layout result                       Setup  Hold
    ====================  ===========  ===========  ==================================  =====  =====
-   ``hnv_recovery``      ``42a5fad``  ``703f70f``  pass                                906.7  36.0
-   ``hnv_host_port``     ``c9854c9``  ``703f70f``  pass                                575.0  38.8
-   ``hnv_regs``          ``2605c8a``  ``3073f2e``  pass                                355.8  37.4
-   ``hnv_dispatch``      ``3acf012``  ``2c8793c``  pass                                274.9  38.8
-   ``hnv_irq_coalesce``  ``11daf78``  ``ae3ce7b``  pass (RAM wrapper parameter added   368.5  22.2
-                                                   since, same shapes)
-   ``hnv_cmd_parser``    ``f104c84``  ``2a31867``  pass                                642.0  36.5
-   ``hnv_fw_queue``      ``11daf78``  ``2a31867``  pass (RAM wrapper parameter added   302.4  5.5
-                                                   since, same shapes)
-   ``hnv_seg_walk``      ``0d49bd9``  ``a85605a``  pass                                561.1  12.6
-   ``hnv_sq_fetch``      ``f6e5b87``  ``e879bcc``  pass                                436.6  29.0
-   ``hnv_dma_c2h``       ``11daf78``  ``e4cb413``  routed, BC hold fails               83.2   -33.6
-   ``hnv_ctx_table``     ``bfd89d2``  ``bfca443``  stopped in CTS in four runs, RTL
-                                                   changed since
-   ``hnv_desc_fetch``    ``bfd89d2``  ``e4cb413``  stopped in CTS, RTL changed since
-   ``hnv_cpl_engine``    ``f340da6``  ``e4cb413``  placed at full size, not routed
-   ``hnv_queue_state``   ``7ce6fcc``               not run
-   ``hnv_sq_arbiter``    ``90d9cb8``               not run
+   ``hnv_recovery``      ``42a5fad``  ``81cfbd2``  pass                                922.7  34.4
+   ``hnv_host_port``     ``c9854c9``  ``81cfbd2``  pass                                529.0  38.1
+   ``hnv_regs``          ``18ce4ec``  ``83d4840``  pass                                399.5  36.9
+   ``hnv_dispatch``      ``3acf012``  ``81cfbd2``  pass                                225.3  38.4
+   ``hnv_irq_coalesce``  ``11daf78``  ``81cfbd2``  pass                                368.7  20.8
+   ``hnv_cmd_parser``    ``6bea80e``  ``83d4840``  pass                                668.9  37.7
+   ``hnv_fw_queue``      ``11daf78``  ``81cfbd2``  pass                                315.2  12.2
+   ``hnv_seg_walk``      ``0d49bd9``  ``81cfbd2``  pass                                577.0  15.0
+   ``hnv_sq_fetch``      ``f6e5b87``  ``81cfbd2``  pass                                397.0  23.4
+   ``hnv_ctx_table``     ``bfd89d2``  ``859451e``  passed CTS and global route with a
+                                                   4 um macro halo, detail routing
+                                                   running
+   ``hnv_desc_fetch``    ``bfd89d2``  ``e695b70``  detail routing stopped by the
+                                                   kernel's out-of-memory killer
+   ``hnv_sq_arbiter``    ``90d9cb8``  ``f7f162a``  detail routing stopped by the
+                                                   kernel's out-of-memory killer
+   ``hnv_dma_c2h``       ``11daf78``               not run with this SDC
    ``hnv_dma_h2c``       ``11daf78``               not run
+   ``hnv_cpl_engine``    ``f340da6``               not run with this SDC
+   ``hnv_queue_state``   ``7ce6fcc``               stopped by us in CTS at 33 queues
+                                                   to free memory
    ====================  ===========  ===========  ==================================  =====  =====
 
 Whole-block synthesis
@@ -489,115 +492,89 @@ instance names. Each wrapper holds one instance and no logic of its own.
 Unit layouts
 ~~~~~~~~~~~~
 
-``make pnr SYN_TOP=<unit> SYN_F=rtl/hnv.f NUM_CORES=2``. Instances are the
-placed cells and macros after routing, fill cells excluded. The router's DRC
-count is after its last iteration. Every row has no global route overflow
-and no antenna violation, and ``scripts/check_pnr.py`` passed. Run time is
-wall time from the start of synthesis on a machine with a load of 11 to 15
-on its 8 cores, so it is several times the tools' own time.
+``make pnr SYN_TOP=<unit> SYN_F=rtl/hnv.f NUM_CORES=2``, each in a clean
+clone of the commit given. Instances are the placed cells and macros after
+routing, fill cells excluded. The router's DRC count is after its last
+iteration. Every row has no global route overflow and no antenna violation,
+and ``scripts/check_pnr.py`` passed. Run time is wall time from the start of
+synthesis on a machine with a load of 9 to 15 on its 8 cores, so it is
+several times the tools' own time. The RTL of every unit in the table is the
+RTL that ships. The later commits changed the package only by the FwEvtTake
+offset, which no unit but the register file uses.
 
 .. table::
 
-   ====================  ===========  =========  ===========  ======  ===========  =====  ====  =======  ====  =======  ======  ===========
-   Unit                  RTL of       Instances  Utilization  Nets    Router DRC   Setup  Hold  Setup    Hold  Run      Peak    RTL changed
-                                                 of core      routed  (iter.)      WC     WC    BC       BC    time     memory  since
-   ====================  ===========  =========  ===========  ======  ===========  =====  ====  =======  ====  =======  ======  ===========
-   ``hnv_recovery``      ``703f70f``  994        53 % of 192  1,095   0 (4)        906.7  81.3  1,212.0  36.0  72 min   1.2 GB  no
-   ``hnv_host_port``     ``703f70f``  10,254     46 % of      10,907  0 (5)        575.0  56.6  716.9    38.8  157 min  3.5 GB  no
-                                                 2,893
-   ``hnv_regs``          ``2605c8a``  14,171     44 % of      14,242  0 (5)        355.8  37.5  623.7    37.4  166 min  4.4 GB  no
-                                                 3,961
-   ``hnv_dispatch``      ``2c8793c``  17,525     42 % of      16,939  0 (5)        274.9  46.0  576.2    38.8  113 min  5.3 GB  no
-                                                 5,654
-   ``hnv_irq_coalesce``  ``ae3ce7b``  9,878      43 % of      9,322   0 (5)        368.5  44.8  1,074.5  22.2  61 min   4.4 GB  no
-                                                 3,567
-   ``hnv_cmd_parser``    ``2a31867``  24,421     44 % of      23,821  0 (7)        642.0  54.4  746.6    36.5  117 min  7.5 GB  no
-                                                 7,615
-   ``hnv_fw_queue``      ``2a31867``  18,235     43 % of      18,140  0 (4)        302.4  38.1  784.7    5.5   103 min  6.3 GB  no
-                                                 8,108
-   ``hnv_seg_walk``      ``a85605a``  14,714     42 % of      14,219  0 (4)        561.1  60.1  709.8    12.6  36 min   6.3 GB  no
-                                                 11,231
-   ``hnv_sq_fetch``      ``e879bcc``  26,017     42 % of      24,817  0 (5)        436.6  39.9  708.0    29.0  70 min   9.1 GB  no
-                                                 14,914
-   ====================  ===========  =========  ===========  ======  ===========  =====  ====  =======  ====  =======  ======  ===========
+   ====================  ===========  ===========  =========  ===========  ======  ===========  =====  ====  =======  ====  =======  ======
+   Unit                  Layout on    RTL of       Instances  Utilization  Nets    Router DRC   Setup  Hold  Setup    Hold  Run      Peak
+                                                              of core      routed  (iter.)      WC     WC    BC       BC    time     memory
+   ====================  ===========  ===========  =========  ===========  ======  ===========  =====  ====  =======  ====  =======  ======
+   ``hnv_recovery``      ``81cfbd2``  ``42a5fad``  992        53 % of      1,095   0 (4)        922.7  77.2  1,236.4  34.4  3 min    1.2 GB
+                                                              192
+   ``hnv_host_port``     ``81cfbd2``  ``c9854c9``  10,245     46 % of      10,900  0 (6)        529.0  65.4  698.1    38.1  22 min   3.8 GB
+                                                              2,893
+   ``hnv_regs``          ``83d4840``  ``18ce4ec``  14,238     44 % of      14,299  0 (4)        399.5  39.1  634.9    36.9  34 min   4.5 GB
+                                                              4,009
+   ``hnv_dispatch``      ``81cfbd2``  ``3acf012``  17,547     42 % of      16,954  0 (4)        225.3  66.0  563.4    38.4  42 min   5.5 GB
+                                                              5,654
+   ``hnv_irq_coalesce``  ``81cfbd2``  ``11daf78``  9,888      43 % of      9,327   0 (5)        368.7  49.3  1,068.3  20.8  35 min   3.7 GB
+                                                              3,567
+   ``hnv_cmd_parser``    ``83d4840``  ``6bea80e``  24,398     44 % of      23,798  0 (5)        668.9  57.8  759.7    37.7  48 min   7.7 GB
+                                                              7,615
+   ``hnv_fw_queue``      ``81cfbd2``  ``11daf78``  18,003     43 % of      17,909  0 (5)        315.2  40.7  772.4    12.2  42 min   5.8 GB
+                                                              8,108
+   ``hnv_seg_walk``      ``81cfbd2``  ``0d49bd9``  14,511     41 % of      14,020  0 (6)        577.0  51.8  716.3    15.0  32 min   5.9 GB
+                                                              11,231
+   ``hnv_sq_fetch``      ``81cfbd2``  ``f6e5b87``  25,751     42 % of      24,555  0 (5)        397.0  53.0  693.7    23.4  59 min   8.8 GB
+                                                              14,914
+   ====================  ===========  ===========  =========  ===========  ======  ===========  =====  ====  =======  ====  =======  ======
 
 The slacks are from ``syn/final_timing.tcl`` on ``6_final.odb`` with the
-extracted ``6_final.spef``. The ``hnv_seg_walk`` and ``hnv_sq_fetch`` rows
-ran with ``NUM_CORES=3`` at a load of 10 to 19, and their RTL is that of
-``0d49bd9`` and ``f6e5b87``. The later commits changed only the package, by
-two values of the context phase and event types, which neither unit uses.
-An earlier ``hnv_seg_walk`` layout on ``2c8793c``, before its context field
-stage moved into ``hnv_fld_stage``, also passed. The ``hnv_regs`` layout ran on ``3073f2e``. The
-``hnv_fw_queue`` run time is the tools' own time, because its layout was
-resumed from the routed database for the finish step. The ``hnv_cmd_parser``
-and ``hnv_fw_queue`` rows of ``2a31867`` ran at a load of 20 to 25 on the 8
-cores. The worst WC setup paths of ``hnv_recovery`` (``cc_i[0]`` into the
-``qcmd_o`` register), ``hnv_host_port`` (``ar_valid_i`` to ``ar_ready_o``)
-and ``hnv_cmd_parser`` (``ctrl_i`` to ``tag_ready_o``) take both port
-budgets, which they would not inside ``hnv_top``.
+extracted ``6_final.spef``. The routed netlist of every unit in the table
+but ``hnv_cmd_parser``, which has no gate-level testbench, passed its
+gate-level testbench at the cycle of the RTL (Gate-level runs).
 
 Layouts that did not pass
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
+These ran with the SDC's port drive and load, each in a clean clone of the
+commit given, at the defaults of ``syn/config.mk`` (utilization 40 %,
+placement density 0.60, macro halo 2 by 2 um) unless stated.
+
 .. table::
 
-   ====================  ===========  ===============================  ===========  ===================================================
-   Unit                  Commit       Settings                         Stopped in   Result
-   ====================  ===========  ===============================  ===========  ===================================================
-   ``hnv_ctx_table``     ``2a31867``  utilization 40 %, density 0.60   CTS          hold buffers left unplaced (DPL-0036)
-   ``hnv_ctx_table``     ``a85605a``  utilization 30 %, density 0.60   floorplan    a VDD channel on M2 between a macro and the core
-                                                                                    edge not repaired (PDN-0179)
-   ``hnv_ctx_table``     ``a85605a``  utilization 40 %, density 0.50   CTS          7,859 hold buffers, 15 of them unplaced (DPL-0036)
-   ``hnv_ctx_table``     ``bfca443``  utilization 35 %, density 0.50,  CTS          hold repair ended at -63.3 ps (RSZ-0066), 66 hold
-                                      no cell padding                               buffers unplaced (DPL-0036)
-   ``hnv_desc_fetch``    ``e4cb413``  utilization 40 %, density 0.60   CTS          7,935 hold buffers, 188 of them unplaced (DPL-0036)
-   ``hnv_cpl_engine``    ``e4cb413``  full size, defaults              global       stopped by us before detail routing, which would
-                                                                       route        not fit in memory
-   ``hnv_dma_c2h``       ``e4cb413``  defaults                         finished     BC hold -33.6 ps at the stage RAM write data,
-                                                                                    every other check passed
-   ====================  ===========  ===============================  ===========  ===================================================
+   ======================  ===========  ======================  ===========  ===============================================
+   Unit                    Commit       Settings                Stopped in   Result
+   ======================  ===========  ======================  ===========  ===============================================
+   ``hnv_ctx_table``       ``e695b70``  defaults                CTS          one leaf clock buffer left unplaced
+                                                                             (DPL-0036), before hold repair
+   ``hnv_ctx_table``       ``859451e``  macro halo 4 by 4 um    detail       CTS passed with 2,613 hold buffers, global
+                                                                route        route passed, detail routing took 19 GB
+   ``hnv_desc_fetch``      ``e695b70``  defaults                detail       CTS passed with 4,464 hold buffers, global
+                                                                route        route passed (49,390 instances, 47,573
+                                                                             nets), then the kernel's out-of-memory
+                                                                             killer stopped detail routing at 13.6 GB
+   ``hnv_sq_arbiter``      ``f7f162a``  defaults                detail       CTS passed with 42 hold buffers, global
+                                                                route        route passed (52,217 instances, 52,295
+                                                                             nets), then the out-of-memory killer
+                                                                             stopped detail routing at 12.6 GB
+   ``hnv_queue_state``     ``83d4840``  33 queues               CTS          stopped by us to free memory for the others
+   ======================  ===========  ======================  ===========  ===============================================
 
-The context table and the descriptor prefetch hold 36 and 26 macros. In both,
-the hold repair after clock tree synthesis had thousands of endpoints to fix
-(3,350 in the last context table run), nearly all of them flops loaded from
-an input port through one or two gates. The SDC gives every input a minimum
-delay of 10 % of the period (208 ps), which is meant to cover the clock
-insertion delay and clock-to-output time of the launching flop. In these
-layouts the clock reaches the flops through six buffer levels, 310 to 320 ps
-after the clock port at BC, so such a path misses hold by up to 160 ps and
-takes a chain of hold buffers. The chains crowd the rows between the macros
-until the detailed placement cannot legalize them. Inside ``hnv_top`` the
-launching flop hangs on the same clock tree, so these paths would not need
-the buffers. The next step is a minimum input delay that follows the
-insertion delay of the layout's own clock tree, for example an input delay
-taken from a virtual clock with a source latency, and then both units again
-at 40 %. The ``hnv_ctx_table`` and ``hnv_desc_fetch`` RTL changed after these
-runs (``bfd89d2``), so neither result is of the RTL that ships.
+The out-of-memory stops came while two or three detail routes shared the
+24 GB of the machine. Detail routing memory follows the instance count (5.9
+GB at 14,500 instances, 8.8 GB at 25,800), and the context table took 19 GB
+at about 31,000 cells with its 36 macros, so it needs the machine to itself.
+With the drive and load of the SDC, the hold repair of the descriptor
+prefetch and the context table placed all its buffers, which it did not in
+the earlier runs with an ideal input drive. The next step for the three
+units is a detail route alone on the machine, resumed from the global route
+of these runs.
 
-The ``hnv_dma_c2h`` layout routed every net with no DRC or antenna
-violation in 8 router iterations (46,629 instances, 42 % of 17,035, 44,967
-nets). Its first detail routing was stopped by the kernel's out-of-memory
-killer at 12.6 GB when it shared the machine, and the run was resumed from
-its global route with ``NUM_CORES=4``. That routing took 40 minutes and
-14.7 GB. With the extracted parasitics the setup slack is 83.2 ps at WC (a
-flop of ``u_front.u_split`` to ``seg_ready_o``, which takes the output
-budget) and 608.4 ps at BC, and the hold slack is 60.8 ps at WC and
--33.6 ps at BC. The failing hold paths run from the ``fill_data_q`` flops to
-the write data of the ``u_stage_ram`` macros, whose clock arrives 42 ps after
-the flops' clock at BC and which ask 50 ps of hold. The routed netlist passes the ``hnv_dma_c2h`` gate-level testbench at cycle
-111, as the RTL does. The next step is a hold margin for the repairs after
-clock tree synthesis and global routing (``HOLD_SLACK_MARGIN``), or a repair
-of the routed design.
-
-The completion engine was placed at full size (85,057 cells, 24 macros) to
-see the timing of its worst synthesis path with real wires. After placement
-and the flow's repair, the worst WC setup slack is 253.2 ps (at
-``cq_tail_q``) and BC 741.3 ps, with placement parasitics. The ``s1_tag_q``
-endpoint, 68 to 188 ps in the whole-block synthesis, has 636.8 ps, because
-the resizer buffers the gate that drives it and the 24 read addresses of the
-entry RAM. Clock tree synthesis and global routing then ran, and we stopped
-the run before detail routing, whose memory follows the instance count
-(see Layout plan). Placement took 30 minutes and 1.6 GB.
+Earlier layouts on older RTL and without the drive and load of the SDC are
+not repeated here. Among them, ``hnv_dma_c2h`` on ``e4cb413`` routed with
+no DRC or antenna violation and failed BC hold by 33.6 ps at the write data
+of its stage RAM macros, and the full-size ``hnv_cpl_engine`` on
+``e4cb413`` was placed with 253.2 ps of WC setup slack and not routed.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
@@ -636,7 +613,15 @@ Their sources in ``e879bcc`` are those of ``f6e5b87`` (fetcher) and
    ``hnv_dma_c2h``       routed (BC hold fails)                  ``e4cb413``  111    no
    ====================  ======================================  ===========  =====  ===========
 
-Every run passed and ended on the same cycle as the RTL, except the
+The routed netlists of the layouts in Unit layouts passed the testbenches
+of ``hnv_recovery`` (cycle 99), ``hnv_seg_walk`` (137), ``hnv_irq_coalesce``
+(318), ``hnv_sq_fetch`` (119), ``hnv_host_port`` (85), ``hnv_dispatch``
+(107), ``hnv_fw_queue`` (130) and ``hnv_regs`` (176), each at the cycle of
+the RTL. The ``hnv_regs`` testbench does not exercise reads during a
+handoff or FwEvtTake, which the unit tests of ``dv/unit/regs`` cover on the
+RTL only.
+
+Every run in the table passed and ended on the same cycle as the RTL, except the
 context table on the RTL that ships. From cycle 48 of that run, the
 completion and data-done valids and the idle output of the netlist are X,
 and the bench stops on its first check of the read command's completion.
@@ -749,13 +734,12 @@ against 90 s for the RTL alone. The test passed both ways at cycle 2,910.
 Not run
 -------
 
-- Layouts of ``hnv_sq_arbiter`` and ``hnv_dma_h2c``, and of
-  ``hnv_queue_state_reduced`` and ``hnv_cpl_engine_reduced`` (see Layout
-  plan). The full-size ``hnv_cpl_engine`` stopped before detail routing, and
-  ``hnv_queue_state`` was not started at full size.
-- Layouts of ``hnv_ctx_table`` and ``hnv_desc_fetch`` on the RTL that ships,
-  and a run of either with a minimum input delay that follows the clock
-  insertion delay (see Layouts that did not pass).
+- Layouts of ``hnv_dma_c2h``, ``hnv_dma_h2c``, ``hnv_cpl_engine_reduced``
+  and ``hnv_queue_state_reduced`` with the drive and load of the SDC, and a
+  detail route of ``hnv_ctx_table``, ``hnv_desc_fetch`` and
+  ``hnv_sq_arbiter`` alone on the machine (see Layouts that did not pass).
+  The full-size ``hnv_cpl_engine`` and ``hnv_queue_state`` were not laid
+  out (see Layout plan).
 - Top-level tests on a netlist other than ``top_qd1_prp_list``.
 - A gate-level testbench of ``hnv_cmd_parser``, ``hnv_cpl_engine``,
   ``hnv_desc_fetch``, ``hnv_dma_h2c``, ``hnv_queue_state`` and

@@ -122,7 +122,7 @@ release, and are printed by the coverage build that CI runs. Rows measured by
 | Mutants killed | 30, at most two waived | 30 of 31 killed, m28 waived as proved equivalent | `make mutants` | `859451e` |
 | Acceptance, random commands with every check passing | 200,000 | 200,000 in 16 of 16 jobs, on RTL before the queue status flags | `make acceptance JOBS=8` | `52efc84` |
 | Whole-block setup slack | 0 or more | +204.3 ps WC, +570.7 ps BC | `make synth` | `83d4840` |
-| Unit layouts with every net routed, no DRC, no negative slack at WC and BC | every unit | 9 of 16 on the RTL that ships (see Layout by unit) | `make pnr SYN_TOP=<unit>` | per unit |
+| Unit layouts with every net routed, no DRC, no negative slack at WC and BC | every unit | 9 of 16 on the RTL that ships, with the port drive and load of the SDC (see Layout by unit) | `make pnr SYN_TOP=<unit>` | per unit |
 | Whole-block netlist from X, control outputs known after reset | pass | pass, at cycle 46 as on the RTL | `make gate`, `tb_gate_top` | `83d4840` |
 | One top-level test on the whole-block netlist | pass | pass, `top_qd1_prp_list` at cycle 2,910 as on the RTL, in Verilator | `make gate` | `83d4840` |
 
@@ -139,29 +139,30 @@ slack at WC and BC with the extracted parasitics. Details are in
 
 | Unit | RTL of | Layout on | Result |
 | --- | --- | --- | --- |
-| `hnv_recovery` | `42a5fad` | `703f70f` | pass |
-| `hnv_host_port` | `c9854c9` | `703f70f` | pass |
-| `hnv_regs` | `2605c8a` | `3073f2e` | pass |
-| `hnv_dispatch` | `3acf012` | `2c8793c` | pass |
-| `hnv_irq_coalesce` | `11daf78` | `ae3ce7b` | pass (RAM wrapper parameter added since, same shapes) |
-| `hnv_cmd_parser` | `f104c84` | `2a31867` | pass |
-| `hnv_fw_queue` | `11daf78` | `2a31867` | pass (RAM wrapper parameter added since, same shapes) |
-| `hnv_seg_walk` | `0d49bd9` | `a85605a` | pass |
-| `hnv_sq_fetch` | `f6e5b87` | `e879bcc` | pass |
-| `hnv_dma_c2h` | `11daf78` | `e4cb413` | routed with no DRC, BC hold -33.6 ps at the stage RAM write data |
-| `hnv_ctx_table` | `bfd89d2` | `bfca443` | stopped in clock tree synthesis (hold buffers unplaced) in four runs, RTL changed since |
-| `hnv_desc_fetch` | `bfd89d2` | `e4cb413` | stopped in clock tree synthesis, RTL changed since |
-| `hnv_cpl_engine` | `f340da6` | `e4cb413` | placed at full size, not routed (memory) |
-| `hnv_queue_state` | `7ce6fcc` | | not run |
-| `hnv_sq_arbiter` | `90d9cb8` | | not run |
-| `hnv_dma_h2c` | `11daf78` | | not run |
+| `hnv_recovery` | `42a5fad` | `81cfbd2` | pass |
+| `hnv_host_port` | `c9854c9` | `81cfbd2` | pass |
+| `hnv_regs` | `18ce4ec` | `83d4840` | pass |
+| `hnv_dispatch` | `3acf012` | `81cfbd2` | pass |
+| `hnv_irq_coalesce` | `11daf78` | `81cfbd2` | pass |
+| `hnv_cmd_parser` | `6bea80e` | `83d4840` | pass |
+| `hnv_fw_queue` | `11daf78` | `81cfbd2` | pass |
+| `hnv_seg_walk` | `0d49bd9` | `81cfbd2` | pass |
+| `hnv_sq_fetch` | `f6e5b87` | `81cfbd2` | pass |
+| `hnv_ctx_table` | `bfd89d2` | `859451e` | passed CTS and global route with a 4 um macro halo, detail routing running |
+| `hnv_desc_fetch` | `bfd89d2` | `e695b70` | detail routing stopped by the kernel's out-of-memory killer |
+| `hnv_sq_arbiter` | `90d9cb8` | `f7f162a` | detail routing stopped by the kernel's out-of-memory killer |
+| `hnv_dma_c2h` | `11daf78` |  | not run with this SDC |
+| `hnv_dma_h2c` | `11daf78` |  | not run |
+| `hnv_cpl_engine` | `f340da6` |  | not run with this SDC |
+| `hnv_queue_state` | `7ce6fcc` |  | stopped by us in CTS at 33 queues to free memory |
 
 ## Not run
 
-- Layouts of `hnv_sq_arbiter`, `hnv_dma_h2c` and `hnv_queue_state`, of
-  `hnv_cpl_engine` past placement, and of `hnv_ctx_table` and
-  `hnv_desc_fetch` on the RTL that ships, and a second `hnv_dma_c2h` layout
-  with a hold margin (see the table above).
+- Complete layouts of seven units with the port drive and load of the SDC:
+  `hnv_ctx_table`, `hnv_desc_fetch` and `hnv_sq_arbiter` passed clock tree
+  synthesis and global routing and need a detail route alone on the machine,
+  and `hnv_dma_c2h`, `hnv_dma_h2c`, `hnv_cpl_engine` and `hnv_queue_state`
+  (at 33 queues) were not laid out (see the table above).
 - The acceptance run of 200,000 commands on the RTL that ships.
 - Gate-level tests of `hnv_cmd_parser`, `hnv_cpl_engine`, `hnv_desc_fetch`,
   `hnv_dma_h2c`, `hnv_queue_state` and `hnv_sq_arbiter`, top-level tests on
