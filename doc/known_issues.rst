@@ -23,8 +23,8 @@ Targets not yet met
 - Seven of the 16 units have no passing layout with the port drive and load
   of the SDC (Sign-off by unit in ``doc/synthesis.rst``). ``hnv_ctx_table``,
   ``hnv_desc_fetch`` and ``hnv_sq_arbiter`` passed clock tree synthesis and
-  global routing, and their detail routes were stopped by the memory of a
-  shared machine (the context table took 19 GB). ``hnv_dma_c2h``,
+  global routing. Their detail routes were stopped by the memory of a shared
+  machine, the context table's by us at 18.8 GB. ``hnv_dma_c2h``,
   ``hnv_dma_h2c``, ``hnv_cpl_engine`` and ``hnv_queue_state`` were not laid
   out with this SDC. The last ``hnv_dma_c2h`` layout, on older RTL without
   the drive and load, routed with no DRC or antenna violation and failed BC

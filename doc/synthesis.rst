@@ -331,7 +331,7 @@ SDC's BUFx2 drive on the inputs and 4 fF on the outputs.
    ``hnv_sq_fetch``      ``f6e5b87``  ``81cfbd2``  pass                                397.0  23.4
    ``hnv_ctx_table``     ``bfd89d2``  ``859451e``  passed CTS and global route with a
                                                    4 um macro halo, detail routing
-                                                   running
+                                                   stopped by us at 18.8 GB
    ``hnv_desc_fetch``    ``bfd89d2``  ``e695b70``  detail routing stopped by the
                                                    kernel's out-of-memory killer
    ``hnv_sq_arbiter``    ``90d9cb8``  ``f7f162a``  detail routing stopped by the
@@ -548,7 +548,9 @@ placement density 0.60, macro halo 2 by 2 um) unless stated.
    ``hnv_ctx_table``       ``e695b70``  defaults                CTS          one leaf clock buffer left unplaced
                                                                              (DPL-0036), before hold repair
    ``hnv_ctx_table``       ``859451e``  macro halo 4 by 4 um    detail       CTS passed with 2,613 hold buffers, global
-                                                                route        route passed, detail routing took 19 GB
+                                                                route        route passed, then we stopped detail routing
+                                                                             at 18.8 GB, 40 % into its first iteration,
+                                                                             to leave memory for a CI run
    ``hnv_desc_fetch``      ``e695b70``  defaults                detail       CTS passed with 4,464 hold buffers, global
                                                                 route        route passed (49,390 instances, 47,573
                                                                              nets), then the kernel's out-of-memory
@@ -562,8 +564,9 @@ placement density 0.60, macro halo 2 by 2 um) unless stated.
 
 The out-of-memory stops came while two or three detail routes shared the
 24 GB of the machine. Detail routing memory follows the instance count (5.9
-GB at 14,500 instances, 8.8 GB at 25,800), and the context table took 19 GB
-at about 31,000 cells with its 36 macros, so it needs the machine to itself.
+GB at 14,500 instances, 8.8 GB at 25,800), and the context table took 18.8 GB
+with its 36 macros before its first iteration was half done, so it needs the
+machine to itself.
 With the drive and load of the SDC, the hold repair of the descriptor
 prefetch and the context table placed all its buffers, which it did not in
 the earlier runs with an ideal input drive. The next step for the three

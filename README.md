@@ -148,7 +148,7 @@ slack at WC and BC with the extracted parasitics. Details are in
 | `hnv_fw_queue` | `11daf78` | `81cfbd2` | pass |
 | `hnv_seg_walk` | `0d49bd9` | `81cfbd2` | pass |
 | `hnv_sq_fetch` | `f6e5b87` | `81cfbd2` | pass |
-| `hnv_ctx_table` | `bfd89d2` | `859451e` | passed CTS and global route with a 4 um macro halo, detail routing running |
+| `hnv_ctx_table` | `bfd89d2` | `859451e` | passed CTS and global route with a 4 um macro halo, detail routing stopped by us at 18.8 GB |
 | `hnv_desc_fetch` | `bfd89d2` | `e695b70` | detail routing stopped by the kernel's out-of-memory killer |
 | `hnv_sq_arbiter` | `90d9cb8` | `f7f162a` | detail routing stopped by the kernel's out-of-memory killer |
 | `hnv_dma_c2h` | `11daf78` |  | not run with this SDC |
