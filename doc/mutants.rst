@@ -179,10 +179,10 @@ Results
 The table holds 31 rows, 15 of control and 16 of data.
 
 Every row was last run by ``make mutants`` in a ``.ci/run`` on a clean clone
-of ``859451e``, whose RTL is the RTL that ships. The run killed 30 rows, and
+of ``2f05eff``, whose RTL is the RTL that ships. The run killed 30 rows, and
 m28 survived under its waiver. No row ended as no build, timeout, line gone
 or failed. The proof of m28 passed on ``f374850``, whose arbiter and fetcher
-are those of ``859451e`` (see Survivors).
+are those of ``2f05eff`` (see Survivors).
 
 .. table::
 

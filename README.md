@@ -94,40 +94,39 @@ full-size timing comes from `make synth` alone.
 
 The methods are in `doc/verification.rst` and `doc/synthesis.rst`, and open
 items in `doc/known_issues.rst`. The simulation figures come from one
-`.ci/run` on a clean clone of `c564798`, whose RTL is the RTL of this
-release, and are printed by the coverage build that CI runs. Rows measured by
-`make test-one` come from the plain build on the commit given.
+`.ci/run` on a clean clone of `2f05eff`, whose RTL is the RTL of this
+release, and are printed by the coverage build that CI runs.
 
 | Figure | Target | Result | Measured by | Commit |
 | --- | --- | --- | --- | --- |
-| QD1 4 KiB read, cycles added, worst of five seeds | at most 120 | 118 | `make coverage`, `top_latency_s1` to `_s5` | `c564798` |
-| Urgent SQE doorbell to fetch under full WRR load, urgent SQ's CQ with an unreserved slot, worst of five seeds | at most 256 cycles | 23 cycles | `make coverage`, `top_urgent_latency_s1` to `_s5` | `c564798` |
-| Same with the urgent SQ's CQ shared with loaded normal SQs, worst of three seeds | at most 256 cycles | 3,477 cycles, not met (see known issues) | `make coverage`, `top_urgent_shared_cq_s1` to `_s3` | `c564798` |
-| 4 KiB random reads, 64 queues at QD 32, back end 60 us, worst of three seeds | 3.0 M/s | 3.72 M/s | `make coverage`, `top_perf_reads_s1` to `_s3` | `c564798` |
-| 128 KiB sequential reads, host latency 1 us, worst of three seeds | 13.5 GB/s | 15.36 GB/s | `make coverage`, `top_perf_seq_read_s1` to `_s3` | `c564798` |
-| 128 KiB sequential writes, host latency 1 us, worst of three seeds | 13.5 GB/s | 15.32 GB/s | `make coverage`, `top_perf_seq_write_s1` to `_s3` | `c564798` |
-| Disable, last request start after the CC.EN = 0 B (`N_stop`) | at most 2 cycles | 1 cycle, worst of ten disable tests | `make coverage` | `c564798` |
-| Disable, last response owed to last CSTS poll with RDY = 1 (`T_drain`) | at most 82 cycles | 62 cycles, `top_drain_worst` | `make coverage` | `c564798` |
-| Added wait of a 4 KiB Read behind a 1 MiB Read of 512-byte transfers | at most 420 cycles | 368 cycles | `make coverage`, `top_hol_blocking` | `c564798` |
-| CQ head doorbell to SQE fetch of the last SQ waiting for credit | at most 387 cycles | 21 cycles | `make coverage`, `top_credit_flag_last` | `c564798` |
-| Same with 128 CQs regaining credit together, worst SQ | at most 1,038 cycles | 529 cycles | `make coverage`, `top_credit_flag_late` | `c564798` |
-| SQE read start after a Delete SQ B (`N_delete`), and reads started (`K_delete`) | at most 7 cycles, 2 reads | 4 cycles, 2 reads | `make coverage`, `top_sq_stop_late_reads` | `c564798` |
-| SQE read start after a failed SQE read (`N_halt`), and reads started (`K_halt`) | at most 5 cycles, 2 reads | 5 cycles, 2 reads | `make coverage`, `top_sq_stop_late_reads` | `c564798` |
-| SQE reads of other SQs started from an admin or urgent SQ's tail doorbell to its own SQE read, where every condition of the rule holds | at most 4 | 4 in `top_strict_reads_ahead` (110 windows), 2 in the urgent windows of `top_urgent_latency_s1` to `_s5`, worst of five seeds | `make test-one`, `top_strict_reads_ahead`, `top_urgent_latency_s1` to `_s5` | `1b5a7bf` |
-| Last CQE AW of a halted CQ after its failed B, where every condition of the rule holds | at most 4 cycles | 3 cycles over 24 halts | `make test-one`, `top_cqe_error_last_aw` | `1b5a7bf` |
-| Back-end transfers of 4 to 100 bytes with data in PRP1, cycles per transfer | at most 4 | 4.00 | `make coverage`, `top_small_xfers_read` and `_write` | `c564798` |
-| RTL lines hit | 90 % | 99.6 % (4,113 of 4,128) | `make coverage` | `c564798` |
-| RTL branch arms hit | 90 % | 99.5 % (4,746 of 4,768) | `make coverage` | `c564798` |
-| Cover points of the test plan hit | all | 41 of 41 | `make coverage` | `c564798` |
-| Mutants killed | 30, at most two waived | 30 of 31 killed, m28 waived as proved equivalent | `make mutants` | `859451e` |
+| QD1 4 KiB read, cycles added, worst of five seeds | at most 120 | 118 | `make coverage`, `top_latency_s1` to `_s5` | `2f05eff` |
+| Urgent SQE doorbell to fetch under full WRR load, urgent SQ's CQ with an unreserved slot, worst of five seeds | at most 256 cycles | 23 cycles | `make coverage`, `top_urgent_latency_s1` to `_s5` | `2f05eff` |
+| Same with the urgent SQ's CQ shared with loaded normal SQs, worst of three seeds | at most 256 cycles | 3,477 cycles, not met (see known issues) | `make coverage`, `top_urgent_shared_cq_s1` to `_s3` | `2f05eff` |
+| 4 KiB random reads, 64 queues at QD 32, back end 60 us, worst of three seeds | 3.0 M/s | 3.72 M/s | `make coverage`, `top_perf_reads_s1` to `_s3` | `2f05eff` |
+| 128 KiB sequential reads, host latency 1 us, worst of three seeds | 13.5 GB/s | 15.36 GB/s | `make coverage`, `top_perf_seq_read_s1` to `_s3` | `2f05eff` |
+| 128 KiB sequential writes, host latency 1 us, worst of three seeds | 13.5 GB/s | 15.32 GB/s | `make coverage`, `top_perf_seq_write_s1` to `_s3` | `2f05eff` |
+| Disable, last request start after the CC.EN = 0 B (`N_stop`) | at most 2 cycles | 1 cycle, worst of twelve disable tests | `make coverage` | `2f05eff` |
+| Disable, last response owed to last CSTS poll with RDY = 1 (`T_drain`) | at most 82 cycles | 62 cycles, `top_drain_worst` | `make coverage` | `2f05eff` |
+| Added wait of a 4 KiB Read behind a 1 MiB Read of 512-byte transfers | at most 420 cycles | 368 cycles | `make coverage`, `top_hol_blocking` | `2f05eff` |
+| CQ head doorbell to SQE fetch of the last SQ waiting for credit | at most 387 cycles | 21 cycles | `make coverage`, `top_credit_flag_last` | `2f05eff` |
+| Same with 128 CQs regaining credit together, worst SQ | at most 1,038 cycles | 529 cycles | `make coverage`, `top_credit_flag_late` | `2f05eff` |
+| SQE read start after a Delete SQ B (`N_delete`), and reads started (`K_delete`) | at most 7 cycles, 2 reads | 4 cycles, 2 reads | `make coverage`, `top_sq_stop_late_reads` | `2f05eff` |
+| SQE read start after a failed SQE read (`N_halt`), and reads started (`K_halt`) | at most 5 cycles, 2 reads | 5 cycles, 2 reads | `make coverage`, `top_sq_stop_late_reads` | `2f05eff` |
+| SQE reads of other SQs started from an admin or urgent SQ's tail doorbell to its own SQE read, where every condition of the rule holds | at most 4 | 4 in `top_strict_reads_ahead` (110 windows), 2 in the urgent windows of `top_urgent_latency_s1` to `_s5`, worst of five seeds | `make coverage`, `top_strict_reads_ahead`, `top_urgent_latency_s1` to `_s5` | `2f05eff` |
+| Last CQE AW of a halted CQ after its failed B, where every condition of the rule holds | at most 4 cycles | 3 cycles over 24 halts | `make coverage`, `top_cqe_error_last_aw` | `2f05eff` |
+| Back-end transfers of 4 to 100 bytes with data in PRP1, cycles per transfer | at most 4 | 4.00 | `make coverage`, `top_small_xfers_read` and `_write` | `2f05eff` |
+| RTL lines hit | 90 % | 99.6 % (4,114 of 4,129) | `make coverage` | `2f05eff` |
+| RTL branch arms hit | 90 % | 99.5 % (4,748 of 4,770) | `make coverage` | `2f05eff` |
+| Cover points of the test plan hit | all | 41 of 41 | `make coverage` | `2f05eff` |
+| Mutants killed | 30, at most two waived | 30 of 31 killed, m28 waived as proved equivalent | `make mutants` | `2f05eff` |
 | Acceptance, random commands with every check passing | 200,000 | 200,000 in 16 of 16 jobs, on RTL before the queue status flags | `make acceptance JOBS=8` | `52efc84` |
 | Whole-block setup slack | 0 or more | +204.3 ps WC, +570.7 ps BC | `make synth` | `83d4840` |
 | Unit layouts with every net routed, no DRC, no negative slack at WC and BC | every unit | 9 of 16 on the RTL that ships, with the port drive and load of the SDC (see Layout by unit) | `make pnr SYN_TOP=<unit>` | per unit |
 | Whole-block netlist from X, control outputs known after reset | pass | pass, at cycle 46 as on the RTL | `make gate`, `tb_gate_top` | `83d4840` |
 | One top-level test on the whole-block netlist | pass | pass, `top_qd1_prp_list` at cycle 2,910 as on the RTL, in Verilator | `make gate` | `83d4840` |
 
-CI took 18 minutes for the whole `.ci/run` on the 8-core machine when nothing
-else ran (on `d845bae`).
+CI took 16 minutes for the whole `.ci/run` on the 8-core machine beside one
+layout (on `2f05eff`).
 
 ## Layout by unit
 
