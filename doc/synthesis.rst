@@ -554,7 +554,11 @@ placement density 0.60, macro halo 2 by 2 um) unless stated.
    ``hnv_desc_fetch``      ``e695b70``  defaults                detail       CTS passed with 4,464 hold buffers, global
                                                                 route        route passed (49,390 instances, 47,573
                                                                              nets), then the kernel's out-of-memory
-                                                                             killer stopped detail routing at 13.6 GB
+                                                                             killer stopped detail routing at 13.6 GB.
+                                                                             Resumed alone from the global route, its
+                                                                             first router iteration left 9,116
+                                                                             violations at 14 GB, and the run was
+                                                                             ended unfinished after 40 minutes
    ``hnv_sq_arbiter``      ``f7f162a``  defaults                detail       CTS passed with 42 hold buffers, global
                                                                 route        route passed (52,217 instances, 52,295
                                                                              nets), then the out-of-memory killer
