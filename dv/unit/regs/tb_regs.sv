@@ -209,15 +209,7 @@ module tb_regs;
       end
     join
     repeat (fast_master ? 0 : $urandom_range(0, 3)) @(negedge clk);
-    req.b_ready = 1'b1;
-    do begin
-      #4;
-      done    = rsp.b_valid;
-      resp    = rsp.b_resp;
-      b_cycle = cycle;
-      @(negedge clk);
-    end while (!done);
-    req.b_ready = 1'b0;
+    take_b(resp, b_cycle);
   endtask
 
   task automatic lite_read(input logic [31:0] addr, output logic [31:0] data,
