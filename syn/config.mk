@@ -59,3 +59,9 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# The context table's 36 macros leave channels too narrow for the clock
+# tree, and detailed placement could not place one clock buffer at 2 um.
+ifeq ($(SYN_TOP),hnv_ctx_table)
+export MACRO_PLACE_HALO = 4 4
+endif
