@@ -190,11 +190,17 @@ PRP2 is the page asked for) from the unit's source.
                          17 and 0 routed and held two cycles, AW and W from DMA and the
                          completion engine at once with W in AW order, B of ID 64 and of
                          ID 3 (SLVERR)
-   ``hnv_regs``          A CAP read across the release, CAP, VS, a reserved offset, AQA, ASQ,
-                         ACQ, CC with AMS kept while enabled, FwCtrl, CSTS, doorbells of CQ 5
-                         and SQ 128 and none past 128, a queue command held on
-                         ``qcmd_ready_i``, a firmware completion, events, the routed-command
-                         header and SQE, FwStatus lost-event bit, SLVERR outside the windows
+   ``hnv_regs``          A CAP read across the release, then the routed-command header and
+                         SQE and FwEvtTake reading 0 with ``rcmd_i`` at X, CAP, VS, a
+                         reserved offset, AQA, ASQ, ACQ, CC with AMS kept while enabled,
+                         FwCtrl, CSTS, doorbells of CQ 5 and SQ 128 and none past 128, a
+                         queue command held on ``qcmd_ready_i``, a firmware completion,
+                         events, three events taken in order by FwEvtTake and a take of the
+                         empty queue that removes nothing, the routed-command header and SQE
+                         and both reading 0 once popped, FwStatus lost-event bit, SLVERR
+                         outside the windows, and each of the four handoff writes held by
+                         its unit while FwEvtTake, CAP and its own register are read and a
+                         doorbell waits until after its B
    ``hnv_fw_queue``      32 routed commands in, full flag, 32 out in order with the same 530
                          bits, and one firmware completion event held until ``ev_ready_i``
    ``hnv_irq_coalesce``  Threshold, admin vector, coalescing disabled and zero time on
@@ -243,13 +249,18 @@ of ``hnv_dispatch``, the address of the first SQE read of ``hnv_sq_fetch``,
 the CID of the first completion of ``hnv_ctx_table``, the buffer address of
 the second write of ``hnv_dma_c2h``), and the first-cycle check fails when
 given the walker's ``xfer_valid_i``, which the testbench holds high across
-the release. Each check of the fetcher, context table and device-to-host DMA
-testbenches that follows Reset, Pipelines, SQ arbiter and Flow control and
-reservations in the architecture was also shown to fail on the netlist, on
-its own scratch copy with one expected value changed (16 for the context
-table, 12 for the fetcher and 5 for the DMA, among them each of the four
-fields that read as 0, the strict order of the unused returns before the AR,
-and a three-cycle AW lead raised to four).
+the release. Each check of the ``hnv_regs`` testbench on the empty
+routed-command FIFO, FwEvtTake and the handoff waits was shown to fail on the
+netlist of ``1b671a5``, on its own scratch copy with one expected value
+changed (50 copies, among them the read-back of each handoff register on its
+own and the doorbell held until after the FwFetchCtrl B). Each check of the
+fetcher, context table and device-to-host DMA testbenches that follows Reset,
+Pipelines, SQ arbiter and Flow control and reservations in the architecture
+was also shown to fail on the netlist, on its own scratch copy with one
+expected value changed (16 for the context table, 12 for the fetcher and 5
+for the DMA, among them each of the four fields that read as 0, the strict
+order of the unused returns before the AR, and a three-cycle AW lead raised
+to four).
 
 Where the architecture gives an order but no cycle, these three testbenches
 check the order alone.
@@ -588,10 +599,12 @@ Gate-level runs
 
 ``make gate`` on the synthesized netlists of ``make synth SYN_TOP=<unit>
 SYN_F=rtl/hnv.f`` and on the routed ``6_final.v`` of the unit layouts above.
-The synthesized netlists are of ``2c8793c``, of ``859b586`` for the
-coalescer, and of ``e879bcc`` for the fetcher, the context table and the
-device-to-host DMA. The RTL runs are on ``2c8793c`` or ``8e6a69b``, whose
-sources of these units are the same, and on ``e879bcc`` for the last three.
+The synthesized netlists are of ``2c8793c``, of ``1b671a5`` for the second
+``hnv_regs`` row, of ``859b586`` for the coalescer, and of ``e879bcc`` for
+the fetcher, the context table and the device-to-host DMA. The RTL runs are
+on ``2c8793c`` or ``8e6a69b``, whose sources of these units are the same, on
+``1b671a5`` for that ``hnv_regs`` row, and on ``e879bcc`` for the last
+three.
 Their sources in ``e879bcc`` are those of ``f6e5b87`` (fetcher) and
 ``a85605a``.
 
@@ -603,8 +616,9 @@ Their sources in ``e879bcc`` are those of ``f6e5b87`` (fetcher) and
    ====================  ======================================  ===========  =====  ===========
    ``hnv_host_port``     synthesized (8,042 cells)               ``2c8793c``  85     no
    ``hnv_host_port``     routed                                  ``703f70f``  85     no
-   ``hnv_regs``          synthesized (11,833 cells)              ``2c8793c``  176    no
-   ``hnv_regs``          routed                                  ``2605c8a``  176    no
+   ``hnv_regs``          synthesized (11,833 cells)              ``2c8793c``  176    yes
+   ``hnv_regs``          synthesized (11,869 cells)              ``1b671a5``  355    no
+   ``hnv_regs``          routed                                  ``2605c8a``  176    yes
    ``hnv_fw_queue``      synthesized (14,324 cells)              ``2c8793c``  130    no
    ``hnv_fw_queue``      routed                                  ``2a31867``  130    no
    ``hnv_irq_coalesce``  synthesized (8,263 cells)               ``859b586``  318    no
@@ -624,9 +638,10 @@ The routed netlists of the layouts in Unit layouts passed the testbenches
 of ``hnv_recovery`` (cycle 99), ``hnv_seg_walk`` (137), ``hnv_irq_coalesce``
 (318), ``hnv_sq_fetch`` (119), ``hnv_host_port`` (85), ``hnv_dispatch``
 (107), ``hnv_fw_queue`` (130) and ``hnv_regs`` (176), each at the cycle of
-the RTL. The ``hnv_regs`` testbench does not exercise reads during a
-handoff or FwEvtTake, which the unit tests of ``dv/unit/regs`` cover on the
-RTL only.
+the RTL. The ``hnv_regs`` runs at cycle 176 used the testbench from before
+its checks of reads during a handoff, FwEvtTake and the empty routed-command
+FIFO. The testbench with those checks has run on the synthesized netlist of
+``1b671a5`` only, not on a routed one.
 
 Every run in the table passed and ended on the same cycle as the RTL, except the
 context table on the RTL that ships. From cycle 48 of that run, the

@@ -10,6 +10,10 @@ module tb_gate_regs;
   localparam [31:0] FwBase = 32'h0001_0000;
   localparam integer SourceQueue = 0;
   localparam integer SourceCpl = 4;
+  localparam integer HandoffQueue = 0;
+  localparam integer HandoffCpl = 1;
+  localparam integer HandoffXfer = 2;
+  localparam integer HandoffFetch = 3;
 
   // Register target, AXI4-Lite
   reg                           aw_valid;
@@ -75,6 +79,8 @@ module tb_gate_regs;
   reg     [               24:0] last_doorbell;
   reg     [               31:0] first_event;
   integer                       waited;
+  reg                           write_behind;  // AW and W dropped by the monitor
+  integer                       doorbells_before;
   `include "gate_common.svh"
 
   // UNIT UNDER TEST
@@ -172,6 +178,10 @@ module tb_gate_regs;
       events_taken = events_taken + 1;
       evt_valid <= evt_valid & ~evt_ready;
     end
+    if (write_behind) begin
+      if (aw_valid && aw_ready === 1'b1) aw_valid <= 1'b0;
+      if (w_valid && w_ready === 1'b1) w_valid <= 1'b0;
+    end
   end
 
   // STIMULUS TASKS
@@ -228,6 +238,80 @@ module tb_gate_regs;
     sqe_dword = 32'h5a00_0000 + number * 32'h0001_0203;
   endfunction
 
+  task automatic raise_event(input integer source, input [31:0] value);
+    begin
+      evt[32*source+:32] = value;
+      evt_valid[source]  = 1'b1;
+      repeat (Wait) if (evt_valid[source]) step;
+      check(!evt_valid[source], "event not taken");
+    end
+  endtask
+
+  // HANDOFF UNITS
+  function automatic handoff_valid(input integer unit);
+    case (unit)
+      HandoffQueue: handoff_valid = qcmd_valid;
+      HandoffCpl: handoff_valid = fw_cpl_valid;
+      HandoffXfer: handoff_valid = fw_xfer_valid;
+      default: handoff_valid = fw_fetch_valid;
+    endcase
+  endfunction
+
+  task automatic handoff_ready(input integer unit, input ready);
+    case (unit)
+      HandoffQueue: qcmd_ready = ready;
+      HandoffCpl: fw_cpl_ready = ready;
+      HandoffXfer: fw_xfer_ready = ready;
+      default: fw_fetch_ready = ready;
+    endcase
+  endtask
+
+  // A handoff write is held by its unit while a doorbell write of SQ qid
+  // waits behind it, firmware takes an event and the host reads CAP.
+  task automatic hold_handoff(input integer unit, input [31:0] address, input [31:0] data,
+                              input [7:0] qid);
+    begin
+      raise_event(SourceQueue, {8'h0d, 16'd0, qid});
+      write_request(address, data);
+      repeat (Wait) if (handoff_valid(unit) !== 1'b1) step;
+      check(handoff_valid(unit) === 1'b1, "handoff request not offered");
+
+      doorbells_before = doorbells;
+      aw_addr          = 32'h0000_1000 + 8 * qid;
+      w_data           = {16'hffff, 8'h40, qid};
+      aw_valid         = 1'b1;
+      w_valid          = 1'b1;
+      write_behind     = 1'b1;
+      `GATE_QUIET(b_valid === 1'b0 && doorbells == doorbells_before, 4, "write taken in a handoff")
+
+      read(FwBase + 32'h01c, {8'h0d, 16'd0, qid}, RespOkay);
+      read(FwBase + 32'h000, 32'd0, RespOkay);
+      read(32'h0000_0000, 32'h1403_0fff, RespOkay);
+      read(address, data, RespOkay);
+      check(handoff_valid(unit) === 1'b1 && b_valid === 1'b0, "handoff not held or B early");
+      check(doorbells == doorbells_before, "doorbell taken during a handoff");
+    end
+  endtask
+
+  // The doorbell is taken only after the handoff's B handshake.
+  task automatic release_handoff(input integer unit, input [7:0] qid);
+    begin
+      handoff_ready(unit, 1'b1);
+      write_response(RespOkay);
+      handoff_ready(unit, 1'b0);
+      check(handoff_valid(unit) === 1'b0, "handoff still offered");
+      check(b_valid === 1'b0 && db_valid === 1'b0 && doorbells == doorbells_before,
+            "write taken before the handoff B");
+      write_response(RespOkay);
+      check(!aw_valid && !w_valid, "doorbell behind a handoff not taken");
+      check(doorbells == doorbells_before + 1 && last_doorbell === {qid, 1'b0, 8'h40, qid},
+            "doorbell behind a handoff differs");
+      write_behind = 1'b0;
+      aw_valid     = 1'b0;
+      w_valid      = 1'b0;
+    end
+  endtask
+
   // SEQUENCE
   initial begin
     {aw_valid, w_valid, b_ready, ar_valid, r_ready} = 5'b00000;
@@ -238,7 +322,7 @@ module tb_gate_regs;
     evt_lost                                        = 1'b0;
     qcmd_ready                                      = 1'b0;
     rcmd_valid                                      = 1'b0;
-    rcmd                                            = 530'd0;
+    rcmd                                            = {530{1'bx}};
     rcmd_count                                      = 6'd0;
     {fw_cpl_ready, fw_xfer_ready, fw_fetch_ready}   = 3'b000;
     evt_valid                                       = 0;
@@ -246,6 +330,7 @@ module tb_gate_regs;
     doorbells                                       = 0;
     pops                                            = 0;
     events_taken                                    = 0;
+    write_behind                                    = 1'b0;
 
     // READ OFFERED ACROSS THE RESET RELEASE
     ar_addr                                         = 32'h0000_0000;
@@ -254,6 +339,16 @@ module tb_gate_regs;
     check(cc === 32'd0 && aqa === 32'd0 && tags_clear === 1'b0, "registers not reset");
     check(qcmd_valid === 1'b0 && fw_irq === 1'b0 && db_valid === 1'b0, "request after reset");
     read_response(32'h1403_0fff, RespOkay);
+
+    // EMPTY QUEUES AFTER RESET
+    // The routed-command FIFO RAM is not reset, so its head on rcmd_i is X
+    // until the first command is written.
+    read(FwBase + 32'h010, 32'd0, RespOkay);
+    read(FwBase + 32'h014, 32'd0, RespOkay);
+    read(FwBase + 32'h040, 32'd0, RespOkay);
+    read(FwBase + 32'h07c, 32'd0, RespOkay);
+    read(FwBase + 32'h01c, 32'd0, RespOkay);
+    read(FwBase + 32'h000, 32'd0, RespOkay);
 
     // IDENTIFICATION
     read(32'h0000_0004, 32'h0000_0020, RespOkay);
@@ -345,6 +440,27 @@ module tb_gate_regs;
     read(FwBase + 32'h004, 32'd0, RespOkay);
     check(fw_irq === 1'b0, "firmware interrupt with nothing queued");
 
+    // EVENT TAKE
+    // A take of the empty queue must not move its pointers, so the next event
+    // raised is the head.
+    read(FwBase + 32'h01c, 32'd0, RespOkay);
+    read(FwBase + 32'h000, 32'd0, RespOkay);
+    raise_event(SourceQueue, {8'h0e, 24'd7});
+    raise_event(SourceCpl, {8'h04, 24'd12});
+    raise_event(SourceQueue, {8'h09, 24'd7});
+    read(FwBase + 32'h000, 32'd3, RespOkay);
+    read(FwBase + 32'h004, {8'h0e, 24'd7}, RespOkay);
+    read(FwBase + 32'h01c, {8'h0e, 24'd7}, RespOkay);
+    read(FwBase + 32'h000, 32'd2, RespOkay);
+    read(FwBase + 32'h004, {8'h04, 24'd12}, RespOkay);
+    read(FwBase + 32'h01c, {8'h04, 24'd12}, RespOkay);
+    read(FwBase + 32'h01c, {8'h09, 24'd7}, RespOkay);
+    check(fw_irq === 1'b0, "firmware interrupt after the last take");
+    read(FwBase + 32'h00c, 32'd0, RespOkay);
+    read(FwBase + 32'h000, 32'd0, RespOkay);
+    read(FwBase + 32'h01c, 32'd0, RespOkay);
+    read(FwBase + 32'h004, 32'd0, RespOkay);
+
     // ROUTED COMMAND HEAD
     rcmd = {
       10'd33,
@@ -380,9 +496,15 @@ module tb_gate_regs;
     rcmd_valid = 1'b0;
     rcmd_count = 6'd0;
 
+    // The popped command stays on rcmd_i, as the FIFO RAM leaves it.
+    read(FwBase + 32'h010, 32'd0, RespOkay);
+    read(FwBase + 32'h014, 32'd0, RespOkay);
+    read(FwBase + 32'h04c, 32'd0, RespOkay);
+    read(FwBase + 32'h07c, 32'd0, RespOkay);
+
     // LOST DOORBELL EVENTS
-    fw_status  = 8'h1b;
-    evt_lost   = 1'b1;
+    fw_status = 8'h1b;
+    evt_lost  = 1'b1;
     step;
     evt_lost = 1'b0;
     read(FwBase + 32'h0f4, 32'h0000_003b, RespOkay);
@@ -395,6 +517,27 @@ module tb_gate_regs;
     write(32'h0002_0000, 32'h1234_5678, RespSlverr);
     read(32'h0000_4000, 32'd0, RespSlverr);
     check(doorbells == 2 && pops == 1, "pulse on a refused access");
+
+    // READS DURING HANDOFFS
+    hold_handoff(HandoffQueue, FwBase + 32'h0bc, 32'h0000_0904, 8'd20);
+    check(qcmd[109:106] === 4'd4 && qcmd[105:98] === 8'd9, "delete CQ 9 differs");
+    release_handoff(HandoffQueue, 8'd20);
+
+    write(FwBase + 32'h080, 32'h0bad_beef, RespOkay);
+    hold_handoff(HandoffCpl, FwBase + 32'h084, 32'h0004_002a, 8'd21);
+    check(fw_cpl === {10'd42, 15'd2, 32'h0bad_beef}, "completion of tag 42 differs");
+    release_handoff(HandoffCpl, 8'd21);
+
+    write(FwBase + 32'h090, 32'h0000_0200, RespOkay);
+    write(FwBase + 32'h094, 32'h0000_1000, RespOkay);
+    write(FwBase + 32'h098, 32'h0004_0000, RespOkay);
+    hold_handoff(HandoffXfer, FwBase + 32'h09c, 32'h0001_0015, 8'd22);
+    release_handoff(HandoffXfer, 8'd22);
+
+    write(FwBase + 32'h0a0, 32'h0000_2000, RespOkay);
+    hold_handoff(HandoffFetch, FwBase + 32'h0a4, 32'h0000_0016, 8'd23);
+    release_handoff(HandoffFetch, 8'd23);
+    check(fw_irq === 1'b0, "firmware interrupt after the handoff takes");
 
     repeat (4) step;
     check(!qcmd_valid && !fw_cpl_valid && !fw_xfer_valid && !fw_fetch_valid, "request at the end");
