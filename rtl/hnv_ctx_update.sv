@@ -191,7 +191,9 @@ module hnv_ctx_update
   logic s1_match4;
   logic s1_match5;
 
-  assign s1_known  = CountW'(s1_ev.tag) < fresh_count_i;
+  // An Init takes no RAM word. The read register may not have been loaded
+  // since reset, and in the netlist its X reached the new entry.
+  assign s1_known  = s1_ev.op != CtxEvInit && CountW'(s1_ev.tag) < fresh_count_i;
   assign s1_match3 = s2_valid && s2_ev.tag == s1_ev.tag;
   assign s1_match4 = s3_valid && s3_tag == s1_ev.tag;
   assign s1_match5 = s4_valid && s4_tag == s1_ev.tag;
