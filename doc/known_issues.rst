@@ -5,18 +5,6 @@ A test named here is still run by ``make test`` and ``make coverage``. A
 failing test is also listed in ``dv/known_issues.txt``, so that it does not
 fail CI while it stays open. A release has no data corruption or hang entry.
 
-Failing tests
--------------
-
-- ``make gate GATE_UNITS=hnv_ctx_table`` fails on the netlist of the RTL that
-  ships (``bfd89d2``). From cycle 48 the completion and data-done valids and
-  the idle output are X, while the RTL passes the same bench at cycle 122.
-  The netlist of ``e879bcc`` passed, so the X came with the firmware fetch
-  hold in ``hnv_ctx_update``. It has not been traced, and it is not known
-  whether it is simulation pessimism or a read of an unwritten row. ``make
-  gate`` is not part of CI, and the whole-block cases, which run no context
-  table traffic from X, pass.
-
 Targets not yet met
 -------------------
 

@@ -628,7 +628,8 @@ Their sources in ``e879bcc`` are those of ``f6e5b87`` (fetcher) and
    ``hnv_dispatch``      routed                                  ``2c8793c``  107    no
    ``hnv_sq_fetch``      synthesized (22,589 cells, one macro)   ``e879bcc``  119    no
    ``hnv_ctx_table``     synthesized (31,654 cells, 36 macros)   ``e879bcc``  122    yes
-   ``hnv_ctx_table``     synthesized (31,783 cells, 36 macros)   ``bfd89d2``  fails  no
+   ``hnv_ctx_table``     synthesized (31,783 cells, 36 macros)   ``bfd89d2``  fails  yes
+   ``hnv_ctx_table``     synthesized (31,630 cells, 36 macros)   ``8c468db``  122    no
    ``hnv_dma_c2h``       synthesized (42,169 cells, 4 macros)    ``e879bcc``  111    no
    ``hnv_sq_fetch``      routed                                  ``e879bcc``  119    no
    ``hnv_dma_c2h``       routed (BC hold fails)                  ``e4cb413``  111    no
@@ -644,12 +645,18 @@ FIFO. The testbench with those checks has run on the synthesized netlist of
 ``1b671a5`` only, not on a routed one.
 
 Every run in the table passed and ended on the same cycle as the RTL, except the
-context table on the RTL that ships. From cycle 48 of that run, the
-completion and data-done valids and the idle output of the netlist are X,
-and the bench stops on its first check of the read command's completion.
-The same bench passes on the RTL in Verilator at cycle 122, as it did on the
-netlist of ``e879bcc``, before the firmware fetch hold of ``bfd89d2``. The
-X has not been traced. The routed ``hnv_seg_walk``, ``hnv_sq_fetch`` and
+context table on ``bfd89d2``. From cycle 48 of that run, the completion and
+data-done valids and the idle output of the netlist were X. We traced the X
+to cycle 12, where the modify stage of ``hnv_ctx_update`` took the state
+RAM's read register as the current word of the Init of tag 0. No read had
+loaded that register since reset. The Init overwrites the whole entry, but
+in the netlist the X passed through the transfer checks into bit 0 of the
+new entry's open-transfer count. A SAT proof in Yosys of the 622-gate cone
+of that bit, with its known inputs at their cycle-12 values, showed it 0 for
+every value of its 220 unknown inputs, so the X was simulation pessimism.
+The bench also passed on that netlist with the read register forced to any
+of five values over cycle 12 alone. In ``8c468db`` an Init takes no RAM
+word, and the netlist passes at cycle 122. The routed ``hnv_seg_walk``, ``hnv_sq_fetch`` and
 ``hnv_dma_c2h`` netlists ran with the testbenches of ``99e1bcd`` (the
 fetcher's and the DMA's as tightened with the unit rules), 2 s, 3 s and 8 s
 in Icarus. On the fetcher's
