@@ -176,9 +176,11 @@ module hnv_queue_ptrs
   // LOOKUP
 
   logic [QidW-1:0] look1_qid_q;
+  logic look1_exists;
   logic look1_empty;
   logic [QPtrW-1:0] look1_tail;
   logic [QPtrW-1:0] look1_fetch;
+  logic [QPtrW-1:0] look1_fetch_known;
 
   // DOORBELL CHECKS
   // Stage 1 selects the queue, stage 2 takes the ring distances, stage 3
@@ -470,11 +472,12 @@ module hnv_queue_ptrs
   // SQ LOOKUP
   // Tail and fetch pointer are the values the tables hold when the answer
   // appears. An SQ that cannot be fetched from answers with tail equal to its
-  // fetch pointer, so a stale grant sizes its read to zero.
+  // fetch pointer, so a stale grant sizes its read to zero. An SQ that does
+  // not exist answers with both at 0, because its rows may never have been
+  // written since reset.
 
-  assign look1_empty = !hnv_queue_exists(
-      sq_valid_i, look1_qid_q, NumQueues
-  ) || sq_halted_i[index(
+  assign look1_exists = hnv_queue_exists(sq_valid_i, look1_qid_q, NumQueues);
+  assign look1_empty = !look1_exists || sq_halted_i[index(
       look1_qid_q
   )] || sq_deleting_i[index(
       look1_qid_q
@@ -486,6 +489,8 @@ module hnv_queue_ptrs
       look1_qid_q
   )];
 
+  assign look1_fetch_known = look1_exists ? look1_fetch : '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       look1_qid_q     <= '0;
@@ -493,8 +498,8 @@ module hnv_queue_ptrs
       sq_info_fetch_o <= '0;
     end else begin
       look1_qid_q     <= sq_lookup_qid_i;
-      sq_info_fetch_o <= look1_fetch;
-      sq_info_tail_o  <= look1_empty ? look1_fetch : look1_tail;
+      sq_info_fetch_o <= look1_fetch_known;
+      sq_info_tail_o  <= look1_empty ? look1_fetch_known : look1_tail;
     end
   end
 

@@ -125,6 +125,8 @@ module hnv_queue_state
 
   logic sq_look1_valid_q;
   logic sq_look2_valid_q;
+  logic sq_look1_live_q;
+  logic sq_look2_live_q;
   logic [QidW-1:0] sq_look1_qid_q;
   logic [QidW-1:0] sq_look2_qid_q;
   sq_ram_t sq_ram_rdata;
@@ -418,14 +420,18 @@ module hnv_queue_state
     if (!rst_ni) begin
       sq_look1_valid_q <= 1'b0;
       sq_look1_qid_q   <= '0;
+      sq_look1_live_q  <= 1'b0;
       sq_look2_valid_q <= 1'b0;
+      sq_look2_live_q  <= 1'b0;
       sq_look2_qid_q   <= '0;
       cq_look1_valid_q <= 1'b0;
       cq_look2_valid_q <= 1'b0;
     end else begin
       sq_look1_valid_q <= sq_lookup_valid_i && !ctrl_i.reinit;
       sq_look1_qid_q   <= sq_lookup_qid_i;
+      sq_look1_live_q  <= sq_lookup_live;
       sq_look2_valid_q <= sq_look1_valid_q && !ctrl_i.reinit;
+      sq_look2_live_q  <= sq_look1_live_q;
       sq_look2_qid_q   <= sq_look1_qid_q;
       cq_look1_valid_q <= cq_lookup_valid_i && !ctrl_i.reinit;
       cq_look2_valid_q <= cq_look1_valid_q && !ctrl_i.reinit;
@@ -434,8 +440,10 @@ module hnv_queue_state
 
   assign sq_info_valid_o     = sq_look2_valid_q;
   assign sq_info_o.qid       = sq_look2_qid_q;
-  assign sq_info_o.base      = {sq_ram_rdata.base, PageOffW'(0)};
-  assign sq_info_o.size      = sq_ram_rdata.size;
+  // A lookup of an SQ that does not exist reads no RAM word, and the read
+  // register can hold one that was never loaded since reset.
+  assign sq_info_o.base      = sq_look2_live_q ? {sq_ram_rdata.base, PageOffW'(0)} : '0;
+  assign sq_info_o.size      = sq_look2_live_q ? sq_ram_rdata.size : '0;
   assign sq_info_o.tail      = sq_info_tail;
   assign sq_info_o.fetch_ptr = sq_info_fetch;
 
