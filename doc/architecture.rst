@@ -522,8 +522,8 @@ hold it in flops and add its read latency.
 
 The pointers and SQ sizes are flops without a reset. The create of a queue
 writes them, and until then they decide nothing, because the queue's valid bit
-refuses its doorbells, gates its ready bit and its CQE writes, and sizes its
-lookups to zero.
+refuses its doorbells, gates its ready bit and its CQE writes, and answers
+its lookups with zeros.
 
 Filling and draining a staging RAM do not share a port. The host write staging
 is a 1R1W RAM. The reassembly RAM is banked by row (row modulo 4) with a
