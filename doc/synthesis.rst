@@ -234,6 +234,15 @@ PRP2 is the page asked for) from the unit's source.
                          order, a buffer SLVERR on a firmware transfer, and a host SLVERR.
                          Every write's AW is offered at least three cycles ahead of its
                          first W beat, and W follows AW order
+   ``hnv_cpl_engine``    At 33 queues, a completion across the release for a CQ never
+                         created, taken once and never written, CQE address and fields on CQs
+                         0, 5 and 32 with DNR, M and CRD in place and the strobes of odd and
+                         even slots, two CQs at once with both AWs before either B, CQ 5 full
+                         until a head event while CQ 32 goes on, two wraps with the phase
+                         flipped each time, each issue only with a free slot, the SQ head
+                         read, lookup answer and issued tail in their stated cycles, CQE done
+                         and credit exactly one cycle after each OKAY B, no credit with
+                         interrupts off, and not idle while a B is owed
    ====================  ====================================================================
 
 Each testbench was shown to fail on scratch copies with one expected value
@@ -249,9 +258,16 @@ reservations in the architecture was also shown to fail on the netlist, on
 its own scratch copy with one expected value changed (16 for the context
 table, 12 for the fetcher and 5 for the DMA, among them each of the four
 fields that read as 0, the strict order of the unused returns before the AR,
-and a three-cycle AW lead raised to four).
+and a three-cycle AW lead raised to four). The completion engine testbench
+failed on the netlist on 21 such copies: the CQE address, the strobes, the
+first phase, the phase after a wrap, the places of SQHD, SQID, DW0 and DNR,
+the SQ head answer one cycle late, the issued tail one cycle late, a free
+slot rule that needs two slots, six cycles between two issues of one CQ,
+the AW order and both bounds below cut to 5, 3 and 4 cycles, CQE done one
+cycle late, its pool, the credit vector, a credit for CQ 32, idle while a
+B is owed, and a CQE for the second completion of the CQ never created.
 
-Where the architecture gives an order but no cycle, these three testbenches
+Where the architecture gives an order but no cycle, these four testbenches
 check the order alone.
 
 - The architecture places the fetcher's sizing after the lookup answer and
@@ -269,6 +285,20 @@ check the order alone.
 - One buffer burst per host write and the lowest free write ID in the
   ``hnv_dma_c2h`` testbench follow from Data buffer port in the interface
   specification and from ``hnv_slot_pool``.
+- The completion engine testbench checks that a CQE is issued after its
+  completion handshake and within 16 cycles of the latest of that
+  handshake, the previous issue, and the create or head event that left its
+  CQ a slot. The add, the two-cycle-old picker request, two picker stages,
+  R0 and S1 take about seven. The CQE's AW must come after its SQ head
+  answer and within 12 cycles of the later of its issue and the previous W
+  handshake, twice the five stages from S2 to the AW and W register. On the
+  netlist a CQE is issued 5 cycles after its handshake or the previous issue
+  on its CQ, or 4 after the head event that frees its slot, and its AW is
+  valid 5 cycles after the issue when the AW and W register is free.
+- A completion whose CQ was never created drains without a slot, and the
+  documents do not say whether it raises a CQE done. The testbench allows
+  one and no more. The netlist and the RTL raise it 11 cycles after the
+  completion handshake.
 
 Macro models
 ~~~~~~~~~~~~
@@ -593,32 +623,35 @@ coalescer, and of ``e879bcc`` for the fetcher, the context table and the
 device-to-host DMA. The RTL runs are on ``2c8793c`` or ``8e6a69b``, whose
 sources of these units are the same, and on ``e879bcc`` for the last three.
 Their sources in ``e879bcc`` are those of ``f6e5b87`` (fetcher) and
-``a85605a``.
+``a85605a``. The completion engine at 33 queues ran on the netlist of
+``make synth SYN_TOP=hnv_cpl_engine_reduced SYN_F=syn/hnv_reduced.f`` at
+``1b671a5`` and on the RTL of the same commit.
 
 .. table::
 
-   ====================  ======================================  ===========  =====  ===========
-   Unit                  Netlist                                 RTL of       Cycle  RTL changed
-                                                                                     since
-   ====================  ======================================  ===========  =====  ===========
-   ``hnv_host_port``     synthesized (8,042 cells)               ``2c8793c``  85     no
-   ``hnv_host_port``     routed                                  ``703f70f``  85     no
-   ``hnv_regs``          synthesized (11,833 cells)              ``2c8793c``  176    no
-   ``hnv_regs``          routed                                  ``2605c8a``  176    no
-   ``hnv_fw_queue``      synthesized (14,324 cells)              ``2c8793c``  130    no
-   ``hnv_fw_queue``      routed                                  ``2a31867``  130    no
-   ``hnv_irq_coalesce``  synthesized (8,263 cells)               ``859b586``  318    no
-   ``hnv_irq_coalesce``  routed                                  ``ae3ce7b``  318    no
-   ``hnv_recovery``      routed                                  ``703f70f``  99     no
-   ``hnv_seg_walk``      routed (eight ``fakeram7_256x32``)      ``a85605a``  137    no
-   ``hnv_dispatch``      routed                                  ``2c8793c``  107    no
-   ``hnv_sq_fetch``      synthesized (22,589 cells, one macro)   ``e879bcc``  119    no
-   ``hnv_ctx_table``     synthesized (31,654 cells, 36 macros)   ``e879bcc``  122    yes
-   ``hnv_ctx_table``     synthesized (31,783 cells, 36 macros)   ``bfd89d2``  fails  no
-   ``hnv_dma_c2h``       synthesized (42,169 cells, 4 macros)    ``e879bcc``  111    no
-   ``hnv_sq_fetch``      routed                                  ``e879bcc``  119    no
-   ``hnv_dma_c2h``       routed (BC hold fails)                  ``e4cb413``  111    no
-   ====================  ======================================  ===========  =====  ===========
+   ==========================  ======================================  ===========  =====  ===========
+   Unit                        Netlist                                 RTL of       Cycle  RTL changed
+                                                                                           since
+   ==========================  ======================================  ===========  =====  ===========
+   ``hnv_host_port``           synthesized (8,042 cells)               ``2c8793c``  85     no
+   ``hnv_host_port``           routed                                  ``703f70f``  85     no
+   ``hnv_regs``                synthesized (11,833 cells)              ``2c8793c``  176    no
+   ``hnv_regs``                routed                                  ``2605c8a``  176    no
+   ``hnv_fw_queue``            synthesized (14,324 cells)              ``2c8793c``  130    no
+   ``hnv_fw_queue``            routed                                  ``2a31867``  130    no
+   ``hnv_irq_coalesce``        synthesized (8,263 cells)               ``859b586``  318    no
+   ``hnv_irq_coalesce``        routed                                  ``ae3ce7b``  318    no
+   ``hnv_recovery``            routed                                  ``703f70f``  99     no
+   ``hnv_seg_walk``            routed (eight ``fakeram7_256x32``)      ``a85605a``  137    no
+   ``hnv_dispatch``            routed                                  ``2c8793c``  107    no
+   ``hnv_sq_fetch``            synthesized (22,589 cells, one macro)   ``e879bcc``  119    no
+   ``hnv_ctx_table``           synthesized (31,654 cells, 36 macros)   ``e879bcc``  122    yes
+   ``hnv_ctx_table``           synthesized (31,783 cells, 36 macros)   ``bfd89d2``  fails  no
+   ``hnv_dma_c2h``             synthesized (42,169 cells, 4 macros)    ``e879bcc``  111    no
+   ``hnv_sq_fetch``            routed                                  ``e879bcc``  119    no
+   ``hnv_dma_c2h``             routed (BC hold fails)                  ``e4cb413``  111    no
+   ``hnv_cpl_engine_reduced``  synthesized (39,298 cells, 24 macros)   ``1b671a5``  504    no
+   ==========================  ======================================  ===========  =====  ===========
 
 The routed netlists of the layouts in Unit layouts passed the testbenches
 of ``hnv_recovery`` (cycle 99), ``hnv_seg_walk`` (137), ``hnv_irq_coalesce``
@@ -748,9 +781,9 @@ Not run
   The full-size ``hnv_cpl_engine`` and ``hnv_queue_state`` were not laid
   out (see Layout plan).
 - Top-level tests on a netlist other than ``top_qd1_prp_list``.
-- A gate-level testbench of ``hnv_cmd_parser``, ``hnv_cpl_engine``,
-  ``hnv_desc_fetch``, ``hnv_dma_h2c``, ``hnv_queue_state`` and
-  ``hnv_sq_arbiter``.
+- A gate-level testbench of ``hnv_cmd_parser``, ``hnv_desc_fetch``,
+  ``hnv_dma_h2c``, ``hnv_queue_state`` and ``hnv_sq_arbiter``.
+- The completion engine testbench on a routed netlist and at full size.
 - The ``hnv_ctx_table`` testbench on a routed netlist.
 - Simulation with back-annotated delays.
 - A reduced-size ``hnv_top``, which we decided against (see Layout plan).
