@@ -62,14 +62,14 @@ export MACRO_PLACE_HALO = 2 2
 
 # Macros take about two thirds of the area of these units. At 40% most of
 # the die is empty, and the detail router's memory grows with the die.
-ifneq ($(filter hnv_desc_fetch hnv_dma_h2c,$(SYN_TOP)),)
+ifeq ($(SYN_TOP),hnv_dma_h2c)
 export CORE_UTILIZATION = 60
 endif
 
-# The context table's 36 macros leave channels too narrow for the clock
-# tree, and detailed placement could not place one clock buffer at 2 um. The
-# wider halo takes room that 60% utilization does not leave.
-ifeq ($(SYN_TOP),hnv_ctx_table)
+# The 26 and 36 macros of these units leave channels too narrow for the
+# clock tree, and detailed placement could not place some clock buffers at
+# 2 um. The wider halo takes room that 60% utilization does not leave.
+ifneq ($(filter hnv_ctx_table hnv_desc_fetch,$(SYN_TOP)),)
 export CORE_UTILIZATION = 50
 export MACRO_PLACE_HALO = 4 4
 endif
