@@ -131,10 +131,15 @@ Weaknesses found by reasoning or review
 - FwEvtTake removes an event when a read of it is taken. A bus or CPU that
   issues a read of the firmware window speculatively, or repeats one, loses
   events, so firmware must map the window as device memory.
-- The queue state's pointer tables have no reset. The valid bit of each queue
-  keeps them out of every decision until the create writes them, but no
-  gate-level testbench of ``hnv_queue_state`` has run with its flops started
-  from X.
+- The context table reads the state RAM word of any tag that the allocator
+  has handed out, whether or not its Init has been written. An event that
+  names such a tag, which only faulty firmware could send, would read a row
+  not written since reset. No port check refuses it, and no test sends one.
+- A completion request for a CQ that does not exist is taken by the
+  completion engine and ends with a CQE done and no CQE write, 11 cycles
+  after its handshake in the gate-level testbench at 33 queues. The block
+  cannot send one, because an SQ needs its CQ, and the documents state no
+  outcome for it.
 
 Open items
 ----------
@@ -147,7 +152,6 @@ belongs to RTL that was taken back and is not in the block.
    ================================================  ===================================================
    Item                                              Reason
    ================================================  ===================================================
-   Context table netlist X after the fetch hold      gate run fails, not traced
    Layouts of seven units with the SDC drive, load   detail routes need the machine alone, four not run
    Queue state and completion engine size            88,617 and 85,169 cells after two attempts each
    Small-transfer intake of list and SGL transfers   one-transfer walk, overlapped walk taken back
@@ -171,7 +175,8 @@ belongs to RTL that was taken back and is not in the block.
    Fetcher return cycles in the gate testbench       stage order stated, cycles not
    Host writes behind a waiting handoff              wait depends on firmware, no bound
    Event lost to a repeated FwEvtTake read           firmware maps the window as device memory
-   Queue pointers without reset                      no gate-level run of the queue state
+   Event for a tag before its Init                   reads an unwritten row, not refused
+   Completion for a CQ that does not exist           outcome not specified
    Firmware fetch twice or after completion          outcome not specified, not refused
    Lint of the reduced-size wrappers                 index width warnings, not in make lint
    ================================================  ===================================================

@@ -240,6 +240,15 @@ PRP2 is the page asked for) from the unit's source.
                          order, a buffer SLVERR on a firmware transfer, and a host SLVERR.
                          Every write's AW is offered at least three cycles ahead of its
                          first W beat, and W follows AW order
+   ``hnv_queue_state``   At 33 queues: the admin CQ across the release and the admin SQ,
+                         doorbells ignored before CSTS.RDY, an SQ tail in the ready vector
+                         in n + 3 and a fetch advance out of it in n + 2, lookups in t + 2,
+                         SQ head reads in n + 1, refused tails (above the size, past a full
+                         ring), CQ head doorbells across a wrap, EvtDoorbellReg and empty
+                         known lookups of queues never created, a fifth doorbell event
+                         lost, SQ and CQ deletion, creates again from pointers at 0, a halt
+                         with a later fetch advance dropped, a resume held by the drop
+                         flag, and stop and reinit
    ``hnv_cpl_engine``    At 33 queues, a completion across the release for a CQ never
                          created, taken once and never written, CQE address and fields on CQs
                          0, 5 and 32 with DNR, M and CRD in place and the strobes of odd and
@@ -642,31 +651,33 @@ Their sources in ``e879bcc`` are those of ``f6e5b87`` (fetcher) and
 
 .. table::
 
-   ==========================  ======================================  ===========  =====  ===========
-   Unit                        Netlist                                 RTL of       Cycle  RTL changed
-                                                                                           since
-   ==========================  ======================================  ===========  =====  ===========
-   ``hnv_host_port``           synthesized (8,042 cells)               ``2c8793c``  85     no
-   ``hnv_host_port``           routed                                  ``703f70f``  85     no
-   ``hnv_regs``                synthesized (11,833 cells)              ``2c8793c``  176    yes
-   ``hnv_regs``                synthesized (11,869 cells)              ``1b671a5``  355    no
-   ``hnv_regs``                routed                                  ``2605c8a``  176    yes
-   ``hnv_fw_queue``            synthesized (14,324 cells)              ``2c8793c``  130    no
-   ``hnv_fw_queue``            routed                                  ``2a31867``  130    no
-   ``hnv_irq_coalesce``        synthesized (8,263 cells)               ``859b586``  318    no
-   ``hnv_irq_coalesce``        routed                                  ``ae3ce7b``  318    no
-   ``hnv_recovery``            routed                                  ``703f70f``  99     no
-   ``hnv_seg_walk``            routed (eight ``fakeram7_256x32``)      ``a85605a``  137    no
-   ``hnv_dispatch``            routed                                  ``2c8793c``  107    no
-   ``hnv_sq_fetch``            synthesized (22,589 cells, one macro)   ``e879bcc``  119    no
-   ``hnv_ctx_table``           synthesized (31,654 cells, 36 macros)   ``e879bcc``  122    yes
-   ``hnv_ctx_table``           synthesized (31,783 cells, 36 macros)   ``bfd89d2``  fails  yes
-   ``hnv_ctx_table``           synthesized (31,630 cells, 36 macros)   ``8c468db``  122    no
-   ``hnv_dma_c2h``             synthesized (42,169 cells, 4 macros)    ``e879bcc``  111    no
-   ``hnv_sq_fetch``            routed                                  ``e879bcc``  119    no
-   ``hnv_dma_c2h``             routed (BC hold fails)                  ``e4cb413``  111    no
-   ``hnv_cpl_engine_reduced``  synthesized (39,298 cells, 24 macros)   ``1b671a5``  504    no
-   ==========================  ======================================  ===========  =====  ===========
+   ============================  ======================================  ===========  =====  ===========
+   Unit                          Netlist                                 RTL of       Cycle  RTL changed
+                                                                                             since
+   ============================  ======================================  ===========  =====  ===========
+   ``hnv_host_port``             synthesized (8,042 cells)               ``2c8793c``  85     no
+   ``hnv_host_port``             routed                                  ``703f70f``  85     no
+   ``hnv_regs``                  synthesized (11,833 cells)              ``2c8793c``  176    yes
+   ``hnv_regs``                  synthesized (11,869 cells)              ``1b671a5``  355    no
+   ``hnv_regs``                  routed                                  ``2605c8a``  176    yes
+   ``hnv_fw_queue``              synthesized (14,324 cells)              ``2c8793c``  130    no
+   ``hnv_fw_queue``              routed                                  ``2a31867``  130    no
+   ``hnv_irq_coalesce``          synthesized (8,263 cells)               ``859b586``  318    no
+   ``hnv_irq_coalesce``          routed                                  ``ae3ce7b``  318    no
+   ``hnv_recovery``              routed                                  ``703f70f``  99     no
+   ``hnv_seg_walk``              routed (eight ``fakeram7_256x32``)      ``a85605a``  137    no
+   ``hnv_dispatch``              routed                                  ``2c8793c``  107    no
+   ``hnv_sq_fetch``              synthesized (22,589 cells, one macro)   ``e879bcc``  119    no
+   ``hnv_ctx_table``             synthesized (31,654 cells, 36 macros)   ``e879bcc``  122    yes
+   ``hnv_ctx_table``             synthesized (31,783 cells, 36 macros)   ``bfd89d2``  fails  yes
+   ``hnv_ctx_table``             synthesized (31,630 cells, 36 macros)   ``8c468db``  122    no
+   ``hnv_dma_c2h``               synthesized (42,169 cells, 4 macros)    ``e879bcc``  111    no
+   ``hnv_sq_fetch``              routed                                  ``e879bcc``  119    no
+   ``hnv_dma_c2h``               routed (BC hold fails)                  ``e4cb413``  111    no
+   ``hnv_cpl_engine_reduced``    synthesized (39,298 cells, 24 macros)   ``1b671a5``  504    no
+   ``hnv_queue_state_reduced``   synthesized (43,468 cells)              ``1b671a5``  fails  yes
+   ``hnv_queue_state_reduced``   synthesized (44,345 cells)              ``78a082b``  518    no
+   ============================  ======================================  ===========  =====  ===========
 
 The routed netlists of the layouts in Unit layouts passed the testbenches
 of ``hnv_recovery`` (cycle 99), ``hnv_seg_walk`` (137), ``hnv_irq_coalesce``
@@ -678,7 +689,7 @@ FIFO. The testbench with those checks has run on the synthesized netlist of
 ``1b671a5`` only, not on a routed one.
 
 Every run in the table passed and ended on the same cycle as the RTL, except the
-context table on ``bfd89d2``. From cycle 48 of that run, the completion and
+context table on ``bfd89d2`` and the queue state on ``1b671a5``. From cycle 48 of that run, the completion and
 data-done valids and the idle output of the netlist were X. We traced the X
 to cycle 12, where the modify stage of ``hnv_ctx_update`` took the state
 RAM's read register as the current word of the Init of tag 0. No read had
@@ -689,7 +700,12 @@ of that bit, with its known inputs at their cycle-12 values, showed it 0 for
 every value of its 220 unknown inputs, so the X was simulation pessimism.
 The bench also passed on that netlist with the read register forced to any
 of five values over cycle 12 alone. In ``8c468db`` an Init takes no RAM
-word, and the netlist passes at cycle 122. The routed ``hnv_seg_walk``, ``hnv_sq_fetch`` and
+word, and the netlist passes at cycle 122. The queue state netlist answered a
+lookup of an SQ never created with its tail and fetch pointer X, read from
+pointer rows not written since reset, and with the base and size that the
+SQ RAM's read register held from the last SQ read. From ``78a082b`` such a
+lookup reads no row and answers with zeros, and the netlist passes at cycle
+518. The routed ``hnv_seg_walk``, ``hnv_sq_fetch`` and
 ``hnv_dma_c2h`` netlists ran with the testbenches of ``99e1bcd`` (the
 fetcher's and the DMA's as tightened with the unit rules), 2 s, 3 s and 8 s
 in Icarus. On the fetcher's
