@@ -703,9 +703,10 @@ Queue deletion
    with Command Aborted due to SQ Deletion, and commands already past the
    parser complete normally. Each SQ counts its commands from the moment an
    SQE read is sized to the CQE's B. Deletion completes when that count is
-   zero, tested as a level once the fetch stop has settled (32 cycles) and no
-   read of the SQ is being dropped. It therefore also completes when the count
-   was already zero. A CQ is deleted at once, and firmware deletes its SQs
+   zero, tested as a level once the fetch stop has settled (32 cycles), no
+   read of the SQ is being dropped, and no grant of the SQ is offered to the
+   fetcher or in it with its CQ slots not yet returned. It therefore also
+   completes when the count was already zero. A CQ is deleted at once, and firmware deletes its SQs
    first.
 
 Reset

@@ -408,9 +408,16 @@ module hnv_sq_fetch
     end
   end
 
+  // A grant offered to the fetcher or in it also holds its SQ busy, so that a
+  // deletion ends only after the grant's CQ slots have gone back. A grant can
+  // wait behind a held AR for longer than the deletion settle.
   always_comb begin
-    sq_drop_busy_o           = '0;
-    sq_drop_busy_o[NumQ-1:0] = drop_q;
+    sq_drop_busy_o = '0;
+    for (int q = 0; q < NumQ; q++) begin
+      sq_drop_busy_o[q] = drop_q[q] || (state_q != FsIdle && grant_q.qid == QidW'(q)) ||
+          (grant_valid_i && grant_i.qid == QidW'(q)) ||
+          (size_ret_valid_o && size_ret_o.qid == QidW'(q));
+    end
   end
 
   // QUEUE STATE UPDATES AND EVENTS
