@@ -422,6 +422,75 @@ variant.
        has room.
      - ``top_disable_full_rcmd`` and ``cmd_parser_stop_rcmd_full``
 
+Lookups of SQs that do not exist
+--------------------------------
+
+After the gate-level run of the queue state, a lookup of an SQ that does not
+exist was made to answer with zeros, and an Init of the context table was
+given no state RAM word. The change was reviewed after its RTL had landed.
+We worked the cases below through the queue state, the pointer tables, the
+fetcher, the arbiter with its CQ credit and the context update pipeline,
+and ran ``queue_state_random_1`` and ``_2``, ``queue_state_collide``,
+``sq_fetch_random_1``, ``sq_fetch_halt_meets_grant``, ``ctx_table_random_1``
+and ``ctx_table_late_fetch``, which pass. Row 38 is older than the change.
+Its fix in ``87b52b1`` also makes row 39 unreachable.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 28 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 38
+     - AR is held low, so the fetcher waits in its issue state with a read of
+       SQ 2, and a grant of 8 SQEs of SQ 1 is loaded into the grant register
+       and charged to CQ 1. Firmware deletes SQ 1, which finishes after the
+       32-cycle settle because SQ 1 holds no command, then deletes CQ 1 and
+       creates it again with 64 entries (credit 63). AR is released, the
+       fetcher takes the grant, the lookup answers zeros and the 8 SQEs
+       return to CQ 1, whose credit becomes 71. If SQ 1 is created again
+       instead, the old grant fetches from the new SQ while its charge stays
+       on the old CQ. The grant register waits on the fetcher without a bound,
+       so the settle does not cover it, and the old RTL did the same.
+     - CQ credit above the CQ size
+     - The fetcher reports an SQ busy while a grant of it is offered to the
+       fetcher, in it, or has its CQ slots on the way back, and the queue
+       state ends a deletion only when the SQ is not busy. The return then
+       comes before EvtSqDeleted and so before any delete of the CQ.
+     - ``top_stale_grant_delete``, which trips ``a_port_in_range`` of
+       ``hnv_cq_credit`` on ``7c33842``
+   * - 39
+     - A lookup of an SQ whose deletion finishes in the lookup cycle reads the
+       SQ RAM, because the valid bit is still set, while the pointer tables
+       see it cleared one cycle later. The answer carries the SQ's size and
+       base with tail and fetch pointer 0, not the zeros the architecture
+       states. The read is still sized to 0. Only a grant that waited as in
+       row 38 can meet this cycle.
+     - minor
+     - None needed after row 38. A lookup is made only while the grant is
+       in the fetcher, and the deletion cannot end then.
+     - Reasoning only, not run
+   * - 40
+     - Checked and found sound. A Create SQ is held while a lookup is
+       presented, so a create in the next cycle finds both halves of the
+       answer at zero and a write in that cycle leaves the RAM read register
+       alone. A size of 0 means one entry, so the fetcher sizes the read to
+       0 (queue end 1, page 64) and issues no AR, fetch advance, head advance
+       or count. The whole grant returns to the pool and to the CQ that the
+       SQ's CQID names. Reinit in either lookup cycle drops the answer, and in
+       the answer cycle the fetcher ignores it. An Init ignores the word it
+       is given, and a forwarded word from stages 3 to 5 after its tag was
+       freed is known, so the change only stops an unloaded read register
+       from reaching the entry. Events right after an Init take its result by
+       forwarding.
+     - none
+     - None needed
+     - ``queue_state_collide``, ``sq_fetch_random_1``,
+       ``ctx_table_random_1`` and reasoning
+
 Model check
 -----------
 
