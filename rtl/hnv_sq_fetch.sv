@@ -24,6 +24,7 @@ module hnv_sq_fetch
     output logic                                            sq_halt_valid_o,
     output hnv_sq_halt_t                                    sq_halt_o,
     output logic            [NumQueuesMax-1:0]              sq_drop_busy_o,
+    output logic            [NumQueuesMax-1:0]              sq_grant_busy_o,
     // reservations returned to the arbiter
     output logic            [    NumPools-1:0][CreditW-1:0] ctx_ret_o,
     output logic            [    NumPools-1:0][CreditW-1:0] stage_ret_o,
@@ -408,13 +409,20 @@ module hnv_sq_fetch
     end
   end
 
-  // A grant offered to the fetcher or in it also holds its SQ busy, so that a
-  // deletion ends only after the grant's CQ slots have gone back. A grant can
-  // wait behind a held AR for longer than the deletion settle.
   always_comb begin
-    sq_drop_busy_o = '0;
+    sq_drop_busy_o           = '0;
+    sq_drop_busy_o[NumQ-1:0] = drop_q;
+  end
+
+  // GRANT BUSY
+  // An SQ stays busy while a grant of it is offered to the fetcher or in it,
+  // or its CQ slots are on the way back, so that its deletion ends after the
+  // return. A grant can wait behind a held AR for longer than the settle.
+
+  always_comb begin
+    sq_grant_busy_o = '0;
     for (int q = 0; q < NumQ; q++) begin
-      sq_drop_busy_o[q] = drop_q[q] || (state_q != FsIdle && grant_q.qid == QidW'(q)) ||
+      sq_grant_busy_o[q] = (state_q != FsIdle && grant_q.qid == QidW'(q)) ||
           (grant_valid_i && grant_i.qid == QidW'(q)) ||
           (size_ret_valid_o && size_ret_o.qid == QidW'(q));
     end

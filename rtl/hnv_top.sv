@@ -71,6 +71,7 @@ module hnv_top
   logic            [   NumQueuesMax-1:0]              sq_deleting;
   logic            [   NumQueuesMax-1:0]              sq_idle;
   logic            [   NumQueuesMax-1:0]              sq_drop_busy;
+  logic            [   NumQueuesMax-1:0]              sq_grant_busy;
   logic            [   NumQueuesMax-1:0][   QidW-1:0] sq_cqid;
   logic                                               sq_create_valid;
   logic            [           QidW-1:0]              sq_create_qid;
@@ -323,7 +324,7 @@ module hnv_top
       .head_adv_i        (head_adv),
       .sq_halt_valid_i   (sq_halt_valid),
       .sq_halt_i         (sq_halt),
-      .sq_drop_busy_i    (sq_drop_busy),
+      .sq_drop_busy_i    (sq_drop_busy | sq_grant_busy),
       .sq_deleting_o     (sq_deleting),
       .sq_idle_i         (sq_idle),
       .sq_create_valid_o (sq_create_valid),
@@ -404,6 +405,7 @@ module hnv_top
       .sq_halt_valid_o     (sq_halt_valid),
       .sq_halt_o           (sq_halt),
       .sq_drop_busy_o      (sq_drop_busy),
+      .sq_grant_busy_o     (sq_grant_busy),
       .ctx_ret_o           (ctx_ret),
       .stage_ret_o         (stage_ret),
       .size_ret_valid_o    (size_ret_valid),

@@ -111,6 +111,7 @@ module tb_gate_sq_fetch;
       .sq_halt_valid_o     (halt_valid),
       .sq_halt_o           (halt),
       .sq_drop_busy_o      (drop_busy),
+      .sq_grant_busy_o     (),
       .ctx_ret_o           (ctx_ret),
       .stage_ret_o         (stage_ret),
       .size_ret_valid_o    (size_ret_valid),

@@ -52,6 +52,7 @@ module hnv_formal_sq_fetch_grant
       .sq_halt_valid_o     (),
       .sq_halt_o           (),
       .sq_drop_busy_o      (),
+      .sq_grant_busy_o     (),
       .ctx_ret_o           (),
       .stage_ret_o         (),
       .size_ret_valid_o    (),
