@@ -159,6 +159,16 @@ Every check fails the test at once with a line that names the command.
   within T_due cycles in which no other request is valid.
 * CQ slots. A CQE must go to the slot after the previous one, with the phase
   of that pass, into a slot freed by a head doorbell taken before its AW.
+* CQ slot reservations. ``hnv_tb_port_bounds`` counts for each I/O CQ the
+  SQEs read for its SQs, from the start of each read, less the slots freed by
+  the CQ's head doorbells at their write handshake. The count must never pass
+  the CQ's entries less one. The block reserves at the grant and frees at the
+  head event, so its own count is never lower. The count starts at 0 when the
+  CQ is created. A CQ is not checked after a head doorbell that the ports
+  cannot account for, or after a failed SQE read of one of its SQs, until it
+  is created again, because dropped reads return their slots without a CQE.
+  Every test ends with a line that gives the reads checked and the fewest
+  slots left.
 * SQE reads start at the next unfetched slot, take at most eight SQEs, stay
   inside the queue and the page, and never go past the tail doorbell.
 * SQE reads of halted and deleted SQs. No SQE read starts at the failed slot
@@ -389,6 +399,11 @@ seeds of one test.
                                            full and one waits in the parser, then the disable
    disable_enable_during_drain             New admin queues and CC.EN = 1 written during the drain
    delete_sq_in_flight                     Delete SQ with SQEs at every stage, re-create, admin delete
+   stale_grant_delete                      A grant of SQ 1 waits behind a held host AR while firmware
+                                           deletes SQ 1 and then creates CQ 1, SQ 1 on CQ 3, or both
+                                           again. The new SQ 1 is rung past its CQ's free slots before AR
+                                           opens. Each new queue and the old CQ 1 must then take exactly
+                                           63 SQEs of a 64-entry CQ that the host holds.
    cqe_write_error_delete                  SLVERR on a CQE write, the CQ halt, then deletion
    cqe_error_last_aw                       24 failed CQE writes among Flushes on two CQs, with the B
                                            latency swept from 1 to 8 cycles and the slot from 3 to 7,

@@ -74,6 +74,8 @@ module hnv_tb_port_bounds
   bit              cq_head_lost[NumQueuesMax];   // a head the ports cannot account for
   longint unsigned cq_sqes[NumQueuesMax];        // SQEs read for its SQs
   longint unsigned cq_released[NumQueuesMax];    // head advances the SQ flags have seen
+  longint unsigned cq_freed[NumQueuesMax];       // head advances at their write handshake
+  bit              cq_unchecked[NumQueuesMax];   // an SQE read of one of its SQs failed
   int unsigned     cq_urgent_sqs[NumQueuesMax];
   int unsigned     cq_other_sqs[NumQueuesMax];
   int              cq_of_page[longint unsigned];
@@ -93,6 +95,12 @@ module hnv_tb_port_bounds
   halt_window_t    halt[NumQueuesMax];
   sqe_read_t       sqe_taken[$];  // SQE reads taken at the port, in R order
   int              cqe_taken[$];  // CQ of each CQE AW taken, in B order
+
+  // CQ SLOT FIGURES
+
+  int unsigned     slot_reads_checked;
+  int unsigned     slot_cqs_unchecked;
+  longint          slot_fewest;  // slots left unreserved after a read, below 0 on a failure
 
   // PORT STATE
 
@@ -162,6 +170,8 @@ module hnv_tb_port_bounds
     cq_head_lost[q] = 0;
     cq_sqes[q] = 0;
     cq_released[q] = 0;
+    cq_freed[q] = 0;
+    cq_unchecked[q] = 0;
     cq_urgent_sqs[q] = 0;
     cq_other_sqs[q] = 0;
     halt[q].open = 0;
@@ -313,6 +323,7 @@ module hnv_tb_port_bounds
       return;
     end
     cq_head[q] = value;
+    cq_freed[q] += advance;
     releases.push_back('{due: cycle + CreditLag, cq: q, count: advance});
   endfunction
 
@@ -373,6 +384,28 @@ module hnv_tb_port_bounds
     endcase
   endfunction
 
+  // CQ SLOTS RESERVED
+  // SQEs read for the SQs of a CQ, less the slots freed by its head
+  // doorbells, must stay within entries minus one. The block reserves at the
+  // grant, before the read starts, and frees at the head event, after the
+  // doorbell's handshake, so this count never exceeds its own. Dropped reads
+  // return their slots without a CQE and are not followed here, so a failed
+  // SQE read ends the check of its CQ until the CQ is created again.
+
+  function automatic void check_reserved(int unsigned cq);
+    longint open;
+    if (cq == 0 || cq >= NumQueuesMax || !cq_mapped[cq] || cq_head_lost[cq] || cq_unchecked[cq])
+      return;
+    open = longint'(cq_sqes[cq]) - longint'(cq_freed[cq]);
+    slot_reads_checked++;
+    if (slot_reads_checked == 1 || longint'(cq_entries[cq]) - 1 - open < slot_fewest)
+      slot_fewest = longint'(cq_entries[cq]) - 1 - open;
+    if (open > longint'(cq_entries[cq]) - 1)
+      tb_error($sformatf({"CQ %0d: %0d SQEs read for its SQs and not released by a head ",
+                          "doorbell, more than its %0d entries less one"}, cq, open,
+                         cq_entries[cq]));
+  endfunction
+
   // SQE READS
 
   function automatic void sqe_read_started(longint unsigned addr, logic [7:0] len);
@@ -393,6 +426,7 @@ module hnv_tb_port_bounds
     cq = sq_cq[q];
     cq_sqes[cq] += count;
     if (sq_urgent[q]) urgent_sqes += count;
+    check_reserved(cq);
   endfunction
 
   function automatic void sqe_beat(bit error, bit last);
@@ -400,6 +434,10 @@ module hnv_tb_port_bounds
     if (sqe_taken.size() == 0) return;
     q = sqe_taken[0].q;
     if (q >= 0 && error) sq_stopped[q] = 1;
+    if (q > 0 && error && sq_cq[q] < NumQueuesMax && !cq_unchecked[sq_cq[q]]) begin
+      cq_unchecked[sq_cq[q]] = 1;
+      slot_cqs_unchecked++;
+    end
     if (!last) return;
     if (q >= 0) begin
       sq_head[q] = (sq_head[q] + sqe_taken[0].count) % sq_entries[q];
@@ -589,6 +627,10 @@ module hnv_tb_port_bounds
   final begin
     $display("Strict SQE reads ahead: %s", strict_summary());
     $display("Halted CQ, last CQE AW after the failed B: %s", halt_summary());
+    $display("%s", $sformatf({"CQ slots reserved: %0d SQE reads checked, fewest slots left %s, ",
+                              "%0d CQs unchecked after a failed SQE read"}, slot_reads_checked,
+                             slot_reads_checked == 0 ? "none" : $sformatf("%0d", slot_fewest),
+                             slot_cqs_unchecked));
   end
 
 endmodule

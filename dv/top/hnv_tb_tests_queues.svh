@@ -1323,6 +1323,169 @@
     check_full_credit(2);
   endtask
 
+  // GRANT WAITING THROUGH A DELETION
+  // The host holds AR while reads of SQ 2 fill the AR register slice and the
+  // fetcher, so a grant of SQ 1 waits for the fetcher. Firmware deletes SQ 1
+  // through its window and, after EvtSqDeleted, creates CQ 1 again, SQ 1
+  // again on CQ 3, or both. AR stays held until the event, or opens after
+  // StaleHoldLimit cycles when the event waits for it. The slots of the
+  // waiting grant must go back before the deletion completes, so every CQ
+  // then fills to exactly its size less one, the new SQ 1 included, which is
+  // rung past that before AR opens.
+
+  localparam int unsigned StaleHoldLimit = 3000;  // cycles AR stays held for EvtSqDeleted
+  localparam int unsigned StaleSqEntries = 128;
+  localparam int unsigned StaleCqEntries = 64;
+  localparam int unsigned StaleBeyond = 9;  // SQEs rung past the free slots, a grant and one
+
+  longint unsigned stale_lba = 64'h20_0000;
+
+  task automatic stale_place(input int unsigned q, input int unsigned count);
+    place_reads(q, count, stale_lba, 0);
+    stale_lba += count;
+  endtask
+
+  task automatic stale_create_cq(input int unsigned q);
+    longint unsigned base;
+    base = queue_alloc(StaleCqEntries * CqeBytes);
+    model_add_cq(q, base, StaleCqEntries, q, 1);
+    host_admin(build_create_cq(q, base, StaleCqEntries, q, 1), $sformatf("Create CQ %0d", q));
+  endtask
+
+  task automatic stale_delete(input bit is_cq, input int unsigned q);
+    host_admin(build_delete(is_cq, q), $sformatf("Delete %s %0d", is_cq ? "CQ" : "SQ", q));
+    if (is_cq) model_drop_cq(q);
+    else model_drop_sq(q);
+  endtask
+
+  // With its CQ held by the host, the SQ must read exactly the CQ's free
+  // slots and fill them
+  task automatic stale_fill_check(input int unsigned q, input string what);
+    int unsigned cq, slots, fetched;
+    longint unsigned start;
+    cq = sqs[q].cqid;
+    slots = cqs[cq].entries - 1;
+    start = cycle;
+    while (cqs[cq].arrived < slots && cycle - start < MeetLimit) @(posedge vif.clk);
+    repeat (500) @(posedge vif.clk);
+    fetched = 0;
+    foreach (cmd_live[k])
+      if (cmd_live[k].sqid == q && cmd_live[k].state != CmdSubmitted) fetched++;
+    if (fetched != slots || cqs[cq].arrived != slots)
+      tb_error($sformatf("%s: SQ %0d read %0d SQEs and CQ %0d holds %0d CQEs, expected %0d each",
+                         what, q, fetched, cq, cqs[cq].arrived, slots));
+    release_cq(cq);
+    wait_sq_idle(q);
+  endtask
+
+  task automatic stale_fill(input int unsigned q, input string what);
+    wait_sq_idle(q);
+    host_cq_hold_one[sqs[q].cqid] = 1;
+    stale_place(q, cqs[sqs[q].cqid].entries - 1 + StaleBeyond);
+    stale_fill_check(q, what);
+  endtask
+
+  task automatic stale_grant_round(input bit new_cq, input bit new_sq, input string what);
+    hnv_fw_queue_cfg_reg_t cfg;
+    tb_cmd cmd;
+    int unsigned events_before, target, dropped;
+    int index;
+    longint unsigned base, opened, stamp;
+    bit seen, held;
+
+    // SQ 2 fills the host port, then SQ 1 is granted behind it
+    host_ar_hold = 1;
+    stale_place(2, 40);
+    repeat (300) @(posedge vif.clk);
+    cmd = build_rw(1, OpcRead, Ns512, stale_lba, 0, layout_default());
+    cmd.abort_ok = 1;
+    stale_lba++;
+    host_submit(cmd);
+    repeat (100) @(posedge vif.clk);
+
+    // delete SQ 1
+    events_before = fw_event_count(EvtSqDeleted);
+    fw_queue_cmd(QopDeleteSq, 1, 0, '0);
+    fw_delete_stamp[1] = lite_b_cycle;
+    wait_event(EvtSqDeleted, events_before, StaleHoldLimit, held);
+    opened = 0;
+    if (!held) begin
+      host_ar_hold = 0;
+      opened = cycle;
+      wait_event(EvtSqDeleted, events_before, MeetLimit, seen);
+      if (!seen) tb_error($sformatf("%s: no EvtSqDeleted for SQ 1", what));
+    end
+    index = last_event(EvtSqDeleted);
+    stamp = (index >= 0) ? fw_events[index].stamp : cycle;
+    wait_sq_gone(1);
+    dropped = forget_unfetched(1);
+    model_drop_sq(1);
+    if (held)
+      $display("  %s: EvtSqDeleted %0d cycles after the Delete SQ B with AR held, %0d SQE dropped",
+               what, stamp - fw_delete_stamp[1], dropped);
+    else
+      $display("  %s: EvtSqDeleted %0d cycles after AR opened, %0d SQE dropped", what,
+               stamp - opened, dropped);
+
+    // new queues through the window, as AR may still be held
+    if (new_cq) begin
+      events_before = fw_event_count(EvtCqDeleted);
+      fw_queue_cmd(QopDeleteCq, 1, 0, '0);
+      wait_event(EvtCqDeleted, events_before, MeetLimit, seen);
+      if (!seen) tb_error($sformatf("%s: no EvtCqDeleted for CQ 1", what));
+      model_drop_cq(1);
+      base = queue_alloc(StaleCqEntries * CqeBytes);
+      model_add_cq(1, base, StaleCqEntries, 1, 1);
+      cfg = '0;
+      cfg.size = 12'(StaleCqEntries - 1);
+      cfg.id = 8'd1;
+      cfg.ien = 1'b1;
+      fw_queue_cmd(QopCreateCq, 1, base, cfg);
+    end
+    if (new_sq) begin
+      target = new_cq ? 1 : 3;
+      base = queue_alloc(StaleSqEntries * SqeBytes);
+      model_add_sq(1, base, StaleSqEntries, target, 0);
+      cfg = '0;
+      cfg.size = 12'(StaleSqEntries - 1);
+      cfg.id = 8'(target);
+      cfg.burst = fw_sq_burst[2:0];
+      fw_queue_cmd(QopCreateSq, 1, base, cfg);
+      host_cq_hold_one[target] = 1;
+      stale_place(1, StaleCqEntries - 1 + StaleBeyond);
+    end
+    repeat (50) @(posedge vif.clk);
+    host_ar_hold = 0;
+
+    host_wait_idle_except(1);
+    if (new_sq) stale_fill_check(1, $sformatf("%s, new SQ 1", what));
+  endtask
+
+  task automatic test_stale_grant_delete();
+    knobs_fast();
+    bring_up();
+    host_create_pair(1, StaleSqEntries, 1, 0, StaleCqEntries);
+    host_create_pair(2, 64, 2);
+
+    // CQ 1 again, filled by a new SQ 1
+    stale_grant_round(1, 0, "CQ 1 created again");
+    host_create_pair(1, StaleSqEntries, 1, 0, 0, 1);
+    stale_fill(1, "CQ 1 created again, new SQ 1");
+
+    // SQ 1 again on CQ 3, and the old CQ 1 filled by SQ 4
+    stale_create_cq(3);
+    stale_grant_round(0, 1, "SQ 1 created again on CQ 3");
+    host_create_pair(4, StaleSqEntries, 1, 0, 0, 1);
+    stale_fill(4, "SQ 1 created again on CQ 3, old CQ 1");
+    stale_delete(0, 4);
+    stale_delete(0, 1);
+    stale_delete(1, 3);
+    host_create_pair(1, StaleSqEntries, 1, 0, 0, 1);
+
+    // both again
+    stale_grant_round(1, 1, "CQ 1 and SQ 1 created again");
+  endtask
+
   // Admin CQ head at 1 and an Asynchronous Event Request held at the
   // disable, then enable and Identify
   task automatic test_disable_admin_held();
@@ -1542,6 +1705,7 @@
       "cq_full_1024": test_cq_full_1024();
       "doorbells_all_queues": test_doorbells_all_queues();
       "credit_fetch_error": test_credit_fetch_error();
+      "stale_grant_delete": test_stale_grant_delete();
       "disable_admin_held": test_disable_admin_held();
       "admin_cq_two_entries": test_admin_cq_two_entries();
       "resume_before_reads_return": test_resume_before_reads_return();
