@@ -68,8 +68,13 @@ endif
 
 # The 26 and 36 macros of these units leave channels too narrow for the
 # clock tree, and detailed placement could not place some clock buffers at
-# 2 um. The wider halo takes room that 60% utilization does not leave.
+# 2 um. The wider halo takes room that 60% utilization does not leave. At
+# 50% five of the context table's 4,027 hold buffers found no place near its
+# macro pins.
 ifneq ($(filter hnv_ctx_table hnv_desc_fetch,$(SYN_TOP)),)
 export CORE_UTILIZATION = 50
 export MACRO_PLACE_HALO = 4 4
+endif
+ifeq ($(SYN_TOP),hnv_ctx_table)
+export CORE_UTILIZATION = 45
 endif
