@@ -396,32 +396,33 @@ SDC's BUFx2 drive on the inputs and 4 fF on the outputs.
 Whole-block synthesis
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` on ``83d4840`` (the RTL that ships) with ``NUM_CORES=2`` took
-19 minutes and a largest process of 1.3 GB, at a load of 10 to 13 on the 8
-cores.
+``make synth`` on ``7df652d`` (the RTL that ships) with ``NUM_CORES=2`` took
+59 minutes and a largest process of 1.5 GB, beside five layouts at a load of
+15 to 20 on the 8 cores.
 
 .. table::
 
    ==============  =====  =====
    Slack           WC     BC
    ==============  =====  =====
-   Setup           204.3  570.7
-   Hold            47.9   -1.9
+   Setup           104.1  570.7
+   Hold            47.8   -1.9
    ==============  =====  =====
 
 No setup path fails. The BC hold figure is before clock tree synthesis and
-hold repair, with an ideal clock, and does not fail the target. The ten worst
-WC setup endpoints are bits of ``pending_q`` in the CQ credit of
-``u_sq_arbiter`` (204.3 to 227.6 ps). They start at the state register of
-``u_sq_fetch``, whose sizing result reaches the credit's return adders
-through about 36 gates. The worst BC setup path is ``be_rsp_i`` to
-``be_req_o`` through the dispatcher (570.7 ps), which takes both port
-budgets and now also the BUFx2 drive and the 4 fF load of the SDC.
+hold repair, with an ideal clock, and does not fail the target. The worst WC
+setup path runs from the ``u_pick`` index of ``u_cpl_engine`` to
+``s1_tag_q``, and 804 ps of it is one AO221 cell that drives 25 loads before
+placement buffers it. The layout of the completion engine at 33 queues
+times the same path after placement. The worst BC setup path is
+``be_rsp_i`` to ``be_req_o`` through the dispatcher (570.7 ps), which takes
+both port budgets and the BUFx2 drive and the 4 fF load of the SDC.
 
 Per unit, the cells include flops and macros, and the area includes the
 macros. The RTL commit is the last one that changed a file of the unit. The
 package changed last in ``a22b9a8``, by the FwEvtTake offset that only the
-register file uses.
+register file uses. The cells of ``hnv_top`` are the OR of the fetcher's drop
+and grant flags into the queue state.
 
 .. table::
 
@@ -429,24 +430,28 @@ register file uses.
    Unit                  RTL of       Cells    Flops   Macros  Area
    ====================  ===========  =======  ======  ======  =======
    ``hnv_cmd_parser``    ``6bea80e``  20,701   4,480   0       3,063
-   ``hnv_cpl_engine``    ``f340da6``  84,994   12,795  24      17,724
-   ``hnv_ctx_table``     ``bfd89d2``  30,933   3,584   36      23,818
+   ``hnv_cpl_engine``    ``f340da6``  85,107   12,795  24      17,728
+   ``hnv_ctx_table``     ``8c468db``  31,108   3,584   36      23,826
    ``hnv_desc_fetch``    ``bfd89d2``  36,351   5,214   26      17,474
    ``hnv_dispatch``      ``3acf012``  16,826   2,940   0       2,292
-   ``hnv_dma_c2h``       ``11daf78``  42,577   7,035   4       6,839
-   ``hnv_dma_h2c``       ``11daf78``  42,537   7,132   5       17,075
-   ``hnv_fw_queue``      ``11daf78``  14,320   2,744   12      3,018
+   ``hnv_dma_c2h``       ``11daf78``  42,316   7,035   4       6,813
+   ``hnv_dma_h2c``       ``11daf78``  42,850   7,132   5       17,104
+   ``hnv_fw_queue``      ``11daf78``  14,318   2,744   12      3,018
    ``hnv_host_port``     ``c9854c9``  8,036    1,539   0       1,162
    ``hnv_irq_coalesce``  ``11daf78``  8,318    1,319   1       1,419
-   ``hnv_queue_state``   ``7ce6fcc``  88,062   12,652  4       12,861
+   ``hnv_queue_state``   ``78a082b``  88,358   12,654  4       12,845
    ``hnv_recovery``      ``42a5fad``  537      105     0       78
    ``hnv_regs``          ``18ce4ec``  11,904   1,906   0       1,636
    ``hnv_seg_walk``      ``0d49bd9``  12,438   2,045   8       4,456
-   ``hnv_sq_arbiter``    ``90d9cb8``  43,804   2,795   0       5,326
-   ``hnv_sq_fetch``      ``f6e5b87``  22,671   4,144   1       5,937
-   ``hnv_top``                        3        0       0       0
-   Total                              485,012  72,429  121     124,181
+   ``hnv_sq_arbiter``    ``90d9cb8``  44,183   2,795   0       5,354
+   ``hnv_sq_fetch``      ``7df652d``  22,844   4,144   1       5,961
+   ``hnv_top``           ``7df652d``  132      0       0       11
+   Total                              486,327  72,431  121     124,242
    ====================  ===========  =======  ======  ======  =======
+
+The cell counts of units whose RTL did not change since the run on
+``83d4840`` differ by up to 0.9 % between the two runs (``hnv_sq_arbiter``
+from 43,804 to 44,183). We have not traced why.
 
 The 121 macros are 11 ``fakeram7_256x256``, 20 ``fakeram7_256x32``, 77
 ``fakeregfile_128x64``, 12 ``fakeregfile_32x46`` and one

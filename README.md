@@ -120,7 +120,7 @@ release, and are printed by the coverage build that CI runs.
 | Cover points of the test plan hit | all | 41 of 41 | `make coverage` | `2f05eff` |
 | Mutants killed | 30, at most two waived | 30 of 31 killed, m28 waived as proved equivalent | `make mutants` | `2f05eff` |
 | Acceptance, random commands with every check passing | 200,000 | 200,000 in 16 of 16 jobs, on RTL before the queue status flags | `make acceptance JOBS=8` | `52efc84` |
-| Whole-block setup slack | 0 or more | +204.3 ps WC, +570.7 ps BC | `make synth` | `83d4840` |
+| Whole-block setup slack | 0 or more | +104.1 ps WC, +570.7 ps BC | `make synth` | `7df652d` |
 | Unit layouts with every net routed, no DRC, no negative slack at WC and BC | every unit | 9 of 16 on the RTL that ships, with the port drive and load of the SDC (see Layout by unit) | `make pnr SYN_TOP=<unit>` | per unit |
 | Whole-block netlist from X, control outputs known after reset | pass | pass, at cycle 46 as on the RTL | `make gate`, `tb_gate_top` | `83d4840` |
 | One top-level test on the whole-block netlist | pass | pass, `top_qd1_prp_list` at cycle 2,910 as on the RTL, in Verilator | `make gate` | `83d4840` |
