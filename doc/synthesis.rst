@@ -72,7 +72,7 @@ Layout plan
 -----------
 
 We lay out unit by unit, with ``SYN_TOP`` set to one unit of ``hnv_top`` and
-the default ``hnv_cfg_t`` except in the two units below, for these reasons:
+the default ``hnv_cfg_t`` except in the three units below, for these reasons:
 
 - The whole block is about nine times the 60,000 cells that one layout can
   hold in the memory of these machines.
@@ -85,18 +85,21 @@ A unit alone sees the port budgets at its own ports, which is tighter than
 inside ``hnv_top`` for a path that crosses units. Paths between units are
 timed only in the whole-block ``make synth``.
 
-At full size, ``hnv_queue_state`` (88,722 cells) and ``hnv_cpl_engine``
-(85,057) are above the 60,000 cells that one layout holds. We lay them out
-with ``num_queues`` of 33 (the admin pair and 32 I/O pairs) and every other
-field of ``hnv_cfg_t`` at its default. Their size follows the queue count,
-because their per-queue pointers, flags and list heads are flops. At 33 queues
-both are below 45,000 cells, which is about the largest unit whose detail
-routing fits the memory of these machines. Neither unit reads
-``num_vectors``, and ``num_ctx`` stays at 1,024, so the entry and link RAMs of
-the completion engine keep their 24 ``fakeregfile_128x64``. The flow cannot
-take a struct literal in ``SYN_PARAMS``, so ``syn/hnv_reduced.f`` adds a
-wrapper for each unit (``hnv_queue_state_reduced`` and
-``hnv_cpl_engine_reduced``). The wrapper sets ``num_queues`` from its
+At full size, ``hnv_queue_state`` (88,358 cells) and ``hnv_cpl_engine``
+(85,107) are above the 60,000 cells that one layout holds, and
+``hnv_sq_arbiter`` (44,183) is above the 40,000 past which the requirements
+allow a reduced size. Its detail route at full size was stopped twice by the
+memory of a shared machine. We lay out the three with ``num_queues`` of 33
+(the admin pair and 32 I/O pairs) and every other field of ``hnv_cfg_t`` at
+its default. Their size follows the queue count, because their per-queue
+pointers, flags, credits and list heads are flops. At 33 queues the queue
+state has 44,345 cells, the completion engine 39,298 and the arbiter
+14,864. None of the three reads ``num_vectors``, and ``num_ctx`` stays at
+1,024, so the entry and link RAMs of the completion engine keep their 24
+``fakeregfile_128x64``. The flow cannot take a struct literal in
+``SYN_PARAMS``, so ``syn/hnv_reduced.f`` adds a wrapper for each unit
+(``hnv_queue_state_reduced``, ``hnv_cpl_engine_reduced`` and
+``hnv_sq_arbiter_reduced``). The wrapper sets ``num_queues`` from its
 ``NumQueues`` parameter and passes every port straight through. The ports keep
 their full-size widths, because the package sizes them from the default
 configuration. A layout is run with, for example::
@@ -119,18 +122,35 @@ differ from the netlist that is taped out in two ways:
   ``fakeram7_256x32``. At 65 queues the SQ RAM is one ``fakeram7_128x64``
   and the CQ RAM is still in flops, but the unit has 64,660 cells.
 
-Full-size timing of these two units comes only from ``make synth`` of each
+Full-size timing of these three units comes only from ``make synth`` of each
 unit and of the whole block. A reduced layout shows that the structure of
 the unit routes and meets timing at 480 MHz at both corners, not that the
 full-size unit does.
 
+``syn/config.mk`` floorplans every unit at 40 % utilization with a macro
+halo of 2 um, except three units whose macros take most of their area:
+
+.. table::
+
+   ====================  ===========  =====  =====================================
+   Unit                  Utilization  Halo   Reason
+   ====================  ===========  =====  =====================================
+   ``hnv_dma_h2c``       60 %         2 um   At 40 % most of the die is empty,
+                                             and the detail router's memory grows
+                                             with the die.
+   ``hnv_desc_fetch``    50 %         4 um   At 2 um detailed placement left clock
+                                             buffers unplaced between macros.
+   ``hnv_ctx_table``     45 %         4 um   As the descriptor prefetch, and at
+                                             50 % five of its 4,027 hold buffers
+                                             found no place.
+   ====================  ===========  =====  =====================================
+
 Units are laid out each in a clean clone of its commit with ``NUM_CORES`` of
-2 to 4. Detail routing holds most of the memory of a layout, and it grows with
-the unit: 6.3 GB for ``hnv_seg_walk`` (14,700 instances), 9.1 GB for
-``hnv_sq_fetch`` (26,000) and 12.6 GB for ``hnv_dma_c2h`` (44,000) when it was
-stopped in its first iteration. So only one unit of 40,000 cells or more can
-route at a time in the 24 GB of these machines, beside one small unit, and a
-run starts only when its routing will fit.
+2 or 3. Detail routing holds most of the memory of a layout. It grows with
+the instances and even more with the macros: 8.8 GB for ``hnv_sq_fetch``
+(26,452 instances, one macro) and 16.5 GB for the completion engine at 33
+queues (39,298 cells, 24 macros) in its third iteration. So a unit with many
+macros needs the 24 GB of these machines nearly to itself.
 
 Gate-level simulation
 ---------------------
