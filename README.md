@@ -85,10 +85,11 @@ default, and `SYN_TOP`, `SYN_F` and `SYN_PARAMS` select another block, file
 list or parameter set from the same configuration and SDC. The whole block is
 far above 40,000 cells, so it is synthesized and timed whole and laid out unit
 by unit (`SYN_TOP` set to a unit of `hnv_top`). Every unit is laid out at full
-size except `hnv_queue_state` and `hnv_cpl_engine`, which are laid out with 33
-queues instead of 129 through the wrappers of `syn/hnv_reduced.f`
-(`SYN_TOP=hnv_queue_state_reduced` or `hnv_cpl_engine_reduced`). Their
-full-size timing comes from `make synth` alone.
+size except `hnv_queue_state`, `hnv_cpl_engine` and `hnv_sq_arbiter`, which
+are laid out with 33 queues instead of 129 through the wrappers of
+`syn/hnv_reduced.f` (`SYN_TOP=hnv_queue_state_reduced`,
+`hnv_cpl_engine_reduced` or `hnv_sq_arbiter_reduced`). Their full-size timing
+comes from `make synth` alone.
 
 ## Measured results
 
