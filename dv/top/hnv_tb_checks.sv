@@ -161,11 +161,13 @@ module hnv_tb_checks
       .host_rsp_i(host_rsp_i)
   );
 
-  // TRANSFER RESPONSES AFTER HOST B
+  // TRANSFER RESPONSES AND EVTXFERDONE AFTER HOST B
 
   hnv_tb_xrsp_check u_xrsp_check (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
+      .reg_req_i (reg_req_i),
+      .reg_rsp_i (reg_rsp_i),
       .host_req_i(host_req_i),
       .host_rsp_i(host_rsp_i),
       .be_req_i  (be_req_i),
