@@ -173,24 +173,21 @@
     fw_xfer_lock.put();
   endtask
 
-  // One transfer, answered before it returns. Data for the host is taken
-  // from the media at the command's model address, and data from the host is
-  // written there, so the usual CQE and media checks see it.
-  task automatic fw_xfer(input tb_fw_plan plan, input tb_fw_xfer xfer);
+  // Data for the host is taken from the media at the command's model
+  // address, and data from the host is written there once its transfer is
+  // answered OK, so the usual CQE and media checks see it.
+  task automatic fw_xfer_send(input tb_fw_plan plan, input tb_fw_xfer xfer);
     hnv_fw_tag_dir_reg_t ctrl;
     longint unsigned media;
-    int unsigned region, from, status;
-    int index;
     media = media_addr(plan.cmd.nsid, plan.cmd.slba * lba_bytes(plan.cmd.nsid) + xfer.offset);
-    region = fw_region_next++;
+    xfer.region = fw_region_next++;
     if (!plan.to_device) mem_copy(SpBuffer, xfer.buf_addr, SpMedia, media, xfer.length);
     if (xfer.length != 0)
-      buf_regions[region] = '{lo: xfer.buf_addr, hi: xfer.buf_addr + xfer.length,
-                              to_device: plan.to_device, tag: plan.tag};
+      buf_regions[xfer.region] = '{lo: xfer.buf_addr, hi: xfer.buf_addr + xfer.length,
+                                   to_device: plan.to_device, tag: plan.tag};
     if (xfer.buf_error)
       buf_errs.push_back('{lo: xfer.buf_addr & ~64'd3, hi: (xfer.buf_addr & ~64'd3) + 4,
                            resp: AxiRespSlverr, on_read: 1, on_write: 1});
-    from = fw_events.size();
     fw_xfer_lock.get();
     fw_write(FwXferOffset, 32'(xfer.offset));
     fw_write(FwXferLength, 32'(xfer.length));
@@ -200,8 +197,19 @@
     ctrl.to_device = plan.to_device;
     fw_write(FwXferCtrl, ctrl);
     fw_xfer_lock.put();
+  endtask
+
+  // Waits for the EvtXferDone of the transfer, the first of its tag from
+  // event index from on, and returns the index after it
+  task automatic fw_xfer_finish(input tb_fw_plan plan, input tb_fw_xfer xfer,
+                                inout int unsigned from);
+    longint unsigned media;
+    int unsigned status;
+    int index;
+    media = media_addr(plan.cmd.nsid, plan.cmd.slba * lba_bytes(plan.cmd.nsid) + xfer.offset);
     fw_wait_event(EvtXferDone, EvtXferDone, plan.tag, from, index);
     if (index >= 0) begin
+      from = index + 1;
       status = fw_events[index].event_word.arg[17:16];
       if (status != xfer.exp_status)
         tb_error($sformatf("%s: firmware transfer offset %0d length %0d answered status %0d, expected %0d",
@@ -210,7 +218,7 @@
       if (plan.to_device && status == XferOk)
         mem_copy(SpMedia, media, SpBuffer, xfer.buf_addr, xfer.length);
     end
-    buf_regions.delete(region);
+    buf_regions.delete(xfer.region);
     if (xfer.length != 0) mem_free(SpBuffer, xfer.buf_addr, xfer.length);
     if (xfer.buf_error)
       foreach (buf_errs[i])
@@ -218,6 +226,14 @@
           buf_errs.delete(i);
           break;
         end
+  endtask
+
+  // One transfer, answered before it returns
+  task automatic fw_xfer(input tb_fw_plan plan, input tb_fw_xfer xfer);
+    int unsigned from;
+    from = fw_events.size();
+    fw_xfer_send(plan, xfer);
+    fw_xfer_finish(plan, xfer, from);
   endtask
 
   task automatic fw_run_plan(input tb_fw_plan plan);
@@ -251,7 +267,13 @@
     end
     if (fetched && plan.fetch_len != 0) plan.cmd.fw_moves_data = 1;
 
-    foreach (plan.xfers[i]) fw_xfer(plan, plan.xfers[i]);
+    if (plan.pipelined) begin
+      from = fw_events.size();
+      foreach (plan.xfers[i]) fw_xfer_send(plan, plan.xfers[i]);
+      foreach (plan.xfers[i]) fw_xfer_finish(plan, plan.xfers[i], from);
+    end else begin
+      foreach (plan.xfers[i]) fw_xfer(plan, plan.xfers[i]);
+    end
 
     fw_complete(plan.tag, plan.status, plan.dw0);
     if (plan.second_cpl) begin

@@ -854,6 +854,7 @@ package hnv_tb_pkg;
     longint unsigned buf_addr;
     int unsigned     exp_status;   // in its EvtXferDone
     bit              buf_error;    // the buffer answers SLVERR on its first dword
+    int unsigned     region;       // buffer region while it runs
   endclass
 
   class tb_fw_plan;
@@ -867,6 +868,7 @@ package hnv_tb_pkg;
     tb_fw_xfer       xfers[$];     // sent after it
     bit              second_cpl;   // complete twice
     bit              cpl_early;    // complete without waiting for the fetch answer
+    bit              pipelined;    // send every transfer before waiting for the first answer
     bit              done;
     hnv_sqe_t        seen_sqe;
     int unsigned     seen_sqid;
@@ -880,6 +882,7 @@ package hnv_tb_pkg;
       fetch_sc = -1;
       second_cpl = 0;
       cpl_early = 0;
+      pipelined = 0;
       done = 0;
     endfunction
   endclass

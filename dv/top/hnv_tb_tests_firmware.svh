@@ -388,6 +388,102 @@
     host_wait(cmd, 20000);
   endtask
 
+  // FIRMWARE TRANSFERS UNDER HOST REORDERING
+  // Routed Reads and Writes on three queues, their data moved by firmware
+  // transfers of random size, some sent back to back on one tag, beside
+  // hardware Reads. The host answers writes out of order after up to 960
+  // cycles, so EvtXferDone can be read while writes of its transfer still
+  // wait for B. Some Reads take SLVERR on one page of their data.
+
+  function automatic layout_t fw_layout_random(bit to_host);
+    layout_t layout;
+    layout = layout_random();
+    if (chance(35)) begin
+      layout = layout_default();
+      layout.sgl = 1;
+      layout.sgl_blocks = urange(1, 6);
+      layout.sgl_buckets = to_host && chance(40);
+      layout.sgl_chain = chance(50);
+    end
+    return layout;
+  endfunction
+
+  // Transfers of chunk bytes, at most 48 per command
+  function automatic tb_fw_plan fw_plan_random(tb_cmd cmd, int unsigned align);
+    int unsigned chunk, least;
+    least = int'((cmd.data_len / 48 + align - 1) / align) * align;
+    chunk = align * urange(1, 8192 / align);
+    if (chunk < least) chunk = least;
+    return fw_plan_data(cmd, chunk, chance(30));
+  endfunction
+
+  // SLVERR on one data page, and host error status on every transfer that
+  // writes into it. The command's pages and transfers are 32-byte aligned,
+  // so no other transfer's write touches the page.
+  function automatic tb_fw_plan fw_plan_host_error(tb_cmd cmd);
+    tb_fw_plan plan;
+    seg_t seg;
+    plan = fw_plan_random(cmd, 32);
+    seg = cmd.segs[urange(0, cmd.segs.size() - 1)];
+    host_errs.push_back('{lo: seg.addr, hi: seg.addr + seg.len, resp: AxiRespSlverr, on_read: 0,
+                          on_write: 1});
+    foreach (plan.xfers[i])
+      if (plan.xfers[i].offset < seg.offset + seg.len &&
+          seg.offset < plan.xfers[i].offset + plan.xfers[i].length)
+        plan.xfers[i].exp_status = XferHostErr;
+    cmd.exp_status = status_of(SctGeneric, ScDataTransferError);
+    return plan;
+  endfunction
+
+  task automatic test_fw_xfer_reorder();
+    tb_cmd cmds[$], cmd;
+    tb_fw_plan plans[$], plan;
+    host_err_t injected[$];
+    int unsigned count, routed, q, length;
+    bit to_host;
+    if (!$value$plusargs("COUNT=%d", count)) count = 60;
+    knobs_stress();
+    host_b_lat_max = urange(400, 960);
+    host_reorder = 1;
+    bring_up();
+    for (int unsigned i = 1; i <= 3; i++) host_create_pair(i, 64, i);
+
+    routed = 0;
+    while (routed < count) begin
+      for (int unsigned n = urange(2, 6); n > 0 && routed < count; n--) begin
+        q = urange(1, 3);
+        to_host = chance(80);
+        length = chance(70) ? 512 * urange(1, 64) : 4 * urange(1, 4096);
+        if (to_host && chance(15)) begin
+          cmd = build_routed_data(q, VendorRead, 4096 * urange(2, 8), 1, layout_default());
+          plan = fw_plan_host_error(cmd);
+          injected.push_back(host_errs[$]);
+        end else begin
+          cmd = build_routed_data(q, to_host ? VendorRead : VendorWrite, length, to_host,
+                                  fw_layout_random(to_host));
+          plan = fw_plan_random(cmd, 4);
+        end
+        plan.pipelined = chance(50);
+        fw_submit(cmd, plan, cmd.exp_status, 0);
+        cmds.push_back(cmd);
+        plans.push_back(plan);
+        routed++;
+      end
+      for (int unsigned n = urange(0, 3); n > 0; n--)
+        route_hw(build_rw(urange(1, 3), OpcRead, Ns4k, 8 * urange(0, 4000), urange(0, 7),
+                          layout_random()), cmds, plans);
+      for (int unsigned i = 1; i <= 3; i++) host_ring(i);
+      route_wait(cmds, plans);
+      foreach (injected[k])
+        foreach (host_errs[i])
+          if (host_errs[i].lo == injected[k].lo) begin
+            host_errs.delete(i);
+            break;
+          end
+      injected.delete();
+    end
+  endtask
+
   // ROUTING
 
   task automatic test_fw_routing();
@@ -1349,6 +1445,7 @@
       "fw_events": test_fw_events();
       "fw_backend_tag": test_fw_backend_tag();
       "fw_cpl_before_fetch": test_fw_cpl_before_fetch();
+      "fw_xfer_reorder": test_fw_xfer_reorder();
       "coalesce": test_coalesce();
       "shared_vectors": test_shared_vectors();
       "wrr_weights": test_wrr_weights();

@@ -26,6 +26,7 @@ module hnv_tb_xrsp_check
     int unsigned     writes_open;     // AW taken, B not yet taken
     int unsigned     writes;
     longint unsigned last_b;          // cycle of the latest B of its writes
+    longint unsigned last_w;          // cycle of the latest W beat of its writes
     bit              waits_at_abort;  // writes without B when abort_all rose
   endclass
 
@@ -74,6 +75,9 @@ module hnv_tb_xrsp_check
   int unsigned     fw_done_read;
   int unsigned     fw_done_host;
   int unsigned     fw_done_with_writes;
+  int unsigned     fw_done_error;             // with host writes and a status other than OK
+  int unsigned     fw_done_early;             // read sooner after the last B than that B after the last W
+  longint unsigned fw_done_closest = '1;      // fewest cycles from the last B to the read
   int unsigned     fw_writes_routed;
   int unsigned     fw_writes_attributed;
   int unsigned     fw_writes_ambiguous;
@@ -267,6 +271,7 @@ module hnv_tb_xrsp_check
       w = w_beats.pop_front();
       if (write.beat == 0 && write.data && by_id.exists(write.id) && by_id[write.id] == write)
         attribute(write, w.strb);
+      if (write.xfer != null) write.xfer.last_w = cycle;
       write.beat++;
       if (write.beat > write.len) void'(w_order.pop_front());
     end
@@ -415,7 +420,15 @@ module hnv_tb_xrsp_check
     fw_done_read++;
     if (!xfer.host_bound) return;
     fw_done_host++;
-    if (xfer.writes != 0) fw_done_with_writes++;
+    if (xfer.writes != 0) begin
+      fw_done_with_writes++;
+      if (status != XferOk) fw_done_error++;
+      if (xfer.writes_open == 0 && cycle - xfer.last_b < fw_done_closest)
+        fw_done_closest = cycle - xfer.last_b;
+      // Had the event been raised at the last W beat, this read would have come before the B
+      if (xfer.writes_open == 0 && cycle - xfer.last_b < xfer.last_b - xfer.last_w)
+        fw_done_early++;
+    end
     if (xfer.writes_open != 0 || (xfer.writes != 0 && xfer.last_b + 1 >= cycle))
       tb_error($sformatf({"%s: EvtXferDone of tag %0d firmware transfer at offset %0d length ",
                           "%0d, status %0d, read in cycle %0d before the B of its host writes ",
@@ -534,10 +547,15 @@ module hnv_tb_xrsp_check
     waiting = 0;
     foreach (fw_waiting[tag]) waiting += fw_waiting[tag].q.size();
     $display("%s", $sformatf({"firmware transfer check: %0d FwXferCtrl writes, %0d EvtXferDone ",
-                              "read (%0d to the host, %0d with host writes), %0d host writes ",
-                              "of routed commands, %0d writes attributed, %0d between ",
-                              "overlapping transfers, %0d transfers without EvtXferDone read"},
+                              "read (%0d to the host, %0d with host writes, %0d of them with ",
+                              "an error status, %0d read sooner after the last B than that B ",
+                              "came after the last W beat, closest read %s cycles after the ",
+                              "last B), %0d host writes of routed commands, %0d writes ",
+                              "attributed, %0d between overlapping transfers, %0d transfers ",
+                              "without EvtXferDone read"},
                              fw_sent, fw_done_read, fw_done_host, fw_done_with_writes,
+                             fw_done_error, fw_done_early,
+                             fw_done_with_writes == 0 ? "no" : $sformatf("%0d", fw_done_closest),
                              fw_writes_routed, fw_writes_attributed, fw_writes_ambiguous,
                              waiting));
     if (fw_writes_routed != 0 && (fw_writes_attributed == 0 || fw_done_with_writes == 0))
