@@ -1,4 +1,4 @@
-// Transfer responses and EvtXferDone reads of host-bound transfers against the B of their host writes.
+// Transfer responses and EvtXferDone reads against the B of their host writes.
 module hnv_tb_xrsp_check
   import hnv_pkg::*;
   import hnv_tb_pkg::*;
