@@ -58,6 +58,18 @@ package hnv_ref_pkg;
 
   int unsigned free_extents[$];
 
+  // END-OF-TEST COUNTS
+
+  int unsigned     cqes_checked = 0;
+  int unsigned     sqhd_checked = 0;
+  int unsigned     read_segments_compared = 0;
+  int unsigned     aborts_accepted = 0;
+  int unsigned     resume_reads_checked = 0;  // first SQE reads after a resume
+
+  // Handshake cycle of the latest Delete SQ write per SQ since its creation,
+  // 0 while none, as the register port shows it
+  longint unsigned sq_delete_taken[NumQueuesMax];
+
   // REFERENCE MODEL
   // Static methods, so that a call is never expanded in place.
 
@@ -632,6 +644,26 @@ package hnv_ref_pkg;
       endcase
     endfunction
 
+    // The SQ head moves at the last beat of an SQE read, so the SQE just
+    // below the reported head must have arrived before the CQE AW. A slot
+    // that holds a later command had its SQE consumed already.
+    static function automatic void check_sqhd_arrived(tb_cmd cmd, int unsigned sqhd,
+                                                      longint unsigned head,
+                                                      longint unsigned aw_cycle);
+      int unsigned entries, slot;
+      tb_cmd below;
+      entries = sqs[cmd.sqid].entries;
+      slot = int'((head - 1) % entries);
+      if (!sqs[cmd.sqid].slot_cmd.exists(slot)) return;
+      below = sqs[cmd.sqid].slot_cmd[slot];
+      if (below.seq != head - 1) return;
+      sqhd_checked++;
+      if (below.sqe_data_cycle == 0 || below.sqe_data_cycle >= aw_cycle)
+        tb_error($sformatf({"%s: SQHD %0d at CQE AW %0d passes slot %0d, whose SQE read ",
+                            "had not returned (last beat %0d)"}, cmd.describe(), sqhd, aw_cycle,
+                           slot, below.sqe_data_cycle));
+    endfunction
+
     // CQE CHECK
     // Called when the CQE write reaches host memory
 
@@ -640,9 +672,21 @@ package hnv_ref_pkg;
       longint unsigned lower, head;
       longint diff;
 
-      // SQE that reached the parser after its SQ began deletion
+      cqes_checked++;
+
+      // SQE that reached the parser after its SQ began deletion. A deletion
+      // starts no earlier than the handshake of its Delete SQ write, and a
+      // descriptor read shows that the parser was done with the command.
       if (cmd.abort_ok && !cmd.be_seen && cqe.status.sct == SctGeneric &&
           cqe.status.sc == ScAbortSqDeletion) begin
+        aborts_accepted++;
+        if (sq_delete_taken[cmd.sqid] == 0 || sq_delete_taken[cmd.sqid] >= aw_cycle)
+          tb_error($sformatf("%s: aborted by SQ deletion with no Delete SQ taken before its CQE AW",
+                             cmd.describe()));
+        else if (cmd.desc_cycle != 0 && cmd.desc_cycle < sq_delete_taken[cmd.sqid])
+          tb_error($sformatf({"%s: aborted by SQ deletion, but its descriptor read at %0d came ",
+                              "before the Delete SQ write at %0d"}, cmd.describe(),
+                             cmd.desc_cycle, sq_delete_taken[cmd.sqid]));
         cmd.exp_status = status_of(SctGeneric, ScAbortSqDeletion);
         cmd.exp_data = 0;
         if (cmd.exp_backend && be_expect.exists(cmd.be_hash)) begin
@@ -661,7 +705,7 @@ package hnv_ref_pkg;
                            status_str(cqe.status), status_str(cmd.exp_status)));
       if (cqe.status.more || cqe.status.crd != 0)
         tb_error($sformatf("%s: CQE status has More or CRD set", cmd.describe()));
-      if (check_dnr && cqe.status.dnr != predict_dnr(cmd))
+      if (cqe.status.dnr != predict_dnr(cmd))
         tb_error($sformatf("%s: CQE DNR %0d, expected %0d", cmd.describe(), cqe.status.dnr,
                            predict_dnr(cmd)));
       if (cqe.dw0 != cmd.exp_dw0)
@@ -676,7 +720,10 @@ package hnv_ref_pkg;
       if (head > sq_db_seq(cmd.sqid))
         tb_error($sformatf("%s: SQHD %0d not between slot %0d and tail %0d", cmd.describe(),
                            cqe.sqhd, cmd.slot, sq_db_tail(cmd.sqid)));
-      else sqs[cmd.sqid].head_seq = head;
+      else begin
+        sqs[cmd.sqid].head_seq = head;
+        check_sqhd_arrived(cmd, cqe.sqhd, head, aw_cycle);
+      end
 
       // every data write acknowledged before the CQE write started
       if (cmd.data_aw_open != 0)
@@ -705,6 +752,7 @@ package hnv_ref_pkg;
             diff = mem_diff(SpHost, cmd.segs[i].addr, SpExpMedia,
                             media_addr(cmd.nsid, cmd.slba * lba_bytes(cmd.nsid) + cmd.segs[i].offset),
                             cmd.segs[i].len);
+            read_segments_compared++;
             if (diff >= 0) begin
               longint unsigned last;
               last = diff;
@@ -773,7 +821,7 @@ package hnv_ref_pkg;
     endfunction
 
     // FINAL MEDIA
-    // Lines that either side has written must agree
+    // Lines that either side has written must agree. Returns the lines compared.
 
     static function automatic int unsigned media_compare();
       int unsigned mismatches;
@@ -792,7 +840,8 @@ package hnv_ref_pkg;
           mismatches++;
         end
       end
-      return mismatches;
+      if (mismatches > 5) tb_error($sformatf("media differs in %0d lines in all", mismatches));
+      return keys.size();
     endfunction
   endclass
 

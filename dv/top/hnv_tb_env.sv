@@ -110,7 +110,7 @@ package hnv_tb_env_pkg;
     // TEST END
 
     task automatic finish_test(input string name);
-      int unsigned leftover, waited;
+      int unsigned leftover, waited, media_lines;
       host_wait_idle();
       // a coalescing timer may hold the last interrupts for up to 100 us
       waited = 0;
@@ -125,9 +125,17 @@ package hnv_tb_env_pkg;
                            cmd_live[k].state.name()));
       if (leftover != 0)
         tb_error($sformatf("%0d acknowledged CQEs never raised an MSI-X", leftover));
-      void'(media_compare());
+      media_lines = media_compare();
       $display("%s: %0d commands submitted, %0d completed, %0d cycles", name, cmds_submitted,
                cmds_done, cycle);
+      $display("%s", $sformatf({"Reference model: %0d CQEs checked, %0d SQHD arrival checks, ",
+                                "%0d read segments compared, %0d aborts by SQ deletion ",
+                                "accepted, %0d media lines compared, %0d SQE reads after a ",
+                                "resume checked"}, cqes_checked, sqhd_checked,
+                               read_segments_compared, aborts_accepted, media_lines,
+                               resume_reads_checked));
+      if (cmds_submitted != 0 && cqes_checked == 0)
+        tb_error($sformatf("%0d commands submitted and no CQE checked", cmds_submitted));
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED (%0d errors)", errors);
     endtask

@@ -2,6 +2,7 @@
 module hnv_tb_port_bounds
   import hnv_pkg::*;
   import hnv_tb_pkg::*;
+  import hnv_ref_pkg::*;
 (
     input logic          clk_i,
     input logic          rst_ni,
@@ -327,6 +328,17 @@ module hnv_tb_port_bounds
     releases.push_back('{due: cycle + CreditLag, cq: q, count: advance});
   endfunction
 
+  // Delete SQ and Create SQ at the write handshake, for the abort check of
+  // the reference model
+  function automatic void queue_cmd_taken(logic [31:0] addr, logic [31:0] data, logic [3:0] strb);
+    hnv_fw_queue_cmd_reg_t command;
+    if (addr != FwBase + 32'(FwQueueCmd)) return;
+    command = merge(queue_cmd, data, strb);
+    if (command.qid >= NumQueuesMax) return;
+    if (command.op == QopDeleteSq) sq_delete_taken[command.qid] = cycle;
+    if (command.op == QopCreateSq) sq_delete_taken[command.qid] = 0;
+  endfunction
+
   function automatic void write_taken(logic [31:0] addr, logic [31:0] data, bit target_busy);
     int unsigned index;
     if (!enabled || addr < 32'(RegDoorbellBase)) return;
@@ -578,6 +590,7 @@ module hnv_tb_port_bounds
       end
       opened = lite_aw_done && lite_w_done;
       if (opened) begin
+        queue_cmd_taken(lite_aw_addr, lite_w_data, lite_w_strb);
         write_taken(lite_aw_addr, lite_w_data, target_busy);
         lite_aw_done = 0;
         lite_w_done = 0;
