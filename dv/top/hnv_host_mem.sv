@@ -255,6 +255,7 @@ module hnv_host_mem
     if (cqe.phase != burst.phase)
       tb_error($sformatf("CQE in CQ %0d slot %0d has phase %0d, expected %0d", burst.cq,
                          burst.slot, cqe.phase, burst.phase));
+    else if (burst.slot == 0 && !burst.phase) cover_hit(CovCqPhaseWrap);
     key = cmd_key(cqe.sqid, cqe.cid);
     if (!cmd_live.exists(key)) begin
       tb_error($sformatf("CQE for no outstanding command (sq %0d cid %0d) in CQ %0d", cqe.sqid,

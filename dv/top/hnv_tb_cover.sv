@@ -10,9 +10,20 @@ module hnv_tb_cover
 );
 
   // CQ SLOTS
-  // A CQE write fills its CQ when the slot after it is the last free one
+  // A CQE write fills its CQ when the slot after it is the last free one.
+  // Commands count as open from their SQE read until the host takes their
+  // CQE, so SQEs still waiting in an SQ do not count.
 
-  logic fills_cq, fills_cq_1024, last_slot;
+  logic        fills_cq, fills_cq_1024;
+  int unsigned fills_1024_count = 0;
+
+  function automatic int unsigned commands_fetched();
+    int unsigned count;
+    count = 0;
+    foreach (cmd_live[k])
+      if (cmd_live[k].state == CmdFetched || cmd_live[k].state == CmdCqeWritten) count++;
+    return count;
+  endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
     int q;
@@ -20,20 +31,20 @@ module hnv_tb_cover
     if (!rst_ni) begin
       fills_cq <= 1'b0;
       fills_cq_1024 <= 1'b0;
-      last_slot <= 1'b0;
     end else begin
       fills_cq <= 1'b0;
       fills_cq_1024 <= 1'b0;
-      last_slot <= 1'b0;
       if (host_req_i.aw_valid && host_rsp_i.aw_ready && host_req_i.aw.id == HostIdCqe &&
           cq_by_page.exists(host_req_i.aw.addr >> 12)) begin
         q = cq_by_page[host_req_i.aw.addr>>12];
         slot = int'((host_req_i.aw.addr - cqs[q].base) / CqeBytes);
         if (ring_dist(cq_db_head(q), slot, cqs[q].entries) == cqs[q].entries - 2) begin
           fills_cq <= 1'b1;
-          fills_cq_1024 <= cmd_live.num() >= 1024;
+          if (commands_fetched() >= 1024) begin
+            fills_cq_1024 <= 1'b1;
+            fills_1024_count++;
+          end
         end
-        last_slot <= slot == cqs[q].entries - 1;
       end
     end
   end
@@ -115,7 +126,11 @@ module hnv_tb_cover
     twin_binds_seen <= be_twin_binds;
   end
 
-  final $display("back-end tags bound among twins by host data: %0d", be_twin_binds);
+  final begin
+    $display("back-end tags bound among twins by host data: %0d", be_twin_binds);
+    $display("CQs filled with 1,024 commands fetched: %0d, CQEs in slot 0 on a phase 0 pass: %0d",
+             fills_1024_count, cover_count[CovCqPhaseWrap]);
+  end
 
   // COVER PROPERTIES
 
@@ -131,7 +146,7 @@ module hnv_tb_cover
   `HNV_TB_COVER(cq_head_doorbell_wrap, model_hit[CovCqHeadWrap])
   `HNV_TB_COVER(cq_full, fills_cq)
   `HNV_TB_COVER(cq_full_1024_open, fills_cq_1024)
-  `HNV_TB_COVER(cq_phase_wrap, last_slot)
+  `HNV_TB_COVER(cq_phase_wrap, model_hit[CovCqPhaseWrap])
   `HNV_TB_COVER(host_r_interleave, r_interleave)
   `HNV_TB_COVER(host_b_reorder, b_reorder)
   `HNV_TB_COVER(backend_twin_bound, twin_bound)
