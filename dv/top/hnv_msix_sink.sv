@@ -2,6 +2,7 @@
 module hnv_msix_sink
   import hnv_pkg::*;
   import hnv_tb_pkg::*;
+  import hnv_ref_pkg::*;
 (
     input  logic            clk_i,
     input  logic            rst_ni,
@@ -186,6 +187,16 @@ module hnv_msix_sink
                          DueBound));
   endfunction
 
+  // REQUEST RISE
+  // A request is made when its valid rises, so a CQE must be counted by
+  // then. The handshake may come much later while ready is low.
+
+  function automatic void check_rise(int unsigned vector);
+    if (vec_credit[vector].size() == 0 || credit_cycle(vec_credit[vector][0]) >= cycle)
+      tb_error($sformatf("MSI-X on vector %0d raised with no CQE counted before it", vector));
+    msix_rises_checked++;
+  endfunction
+
   // HANDSHAKE
 
   function automatic void take(int unsigned vector);
@@ -239,7 +250,10 @@ module hnv_msix_sink
       end
       if (disable_pending) phase_known = 0;
       if (valid_i && vector_i < HnvDefaultCfg.num_vectors) begin
-        if (valid_first[vector_i] == 0) valid_first[vector_i] = cycle;
+        if (valid_first[vector_i] == 0) begin
+          valid_first[vector_i] = cycle;
+          check_rise(vector_i);
+        end
         valid_last[vector_i] = cycle;
       end
       foreach (time_high[v]) begin

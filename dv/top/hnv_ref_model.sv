@@ -65,6 +65,7 @@ package hnv_ref_pkg;
   int unsigned     read_segments_compared = 0;
   int unsigned     aborts_accepted = 0;
   int unsigned     resume_reads_checked = 0;  // first SQE reads after a resume
+  int unsigned     msix_rises_checked = 0;
 
   // Handshake cycle of the latest Delete SQ write per SQ since its creation,
   // 0 while none, as the register port shows it

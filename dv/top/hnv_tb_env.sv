@@ -128,12 +128,12 @@ package hnv_tb_env_pkg;
       media_lines = media_compare();
       $display("%s: %0d commands submitted, %0d completed, %0d cycles", name, cmds_submitted,
                cmds_done, cycle);
-      $display("%s", $sformatf({"Reference model: %0d CQEs checked, %0d SQHD arrival checks, ",
-                                "%0d read segments compared, %0d aborts by SQ deletion ",
-                                "accepted, %0d media lines compared, %0d SQE reads after a ",
-                                "resume checked"}, cqes_checked, sqhd_checked,
+      $display("%s", $sformatf({"Checked: %0d CQEs, %0d SQHD against the SQE reads returned, ",
+                                "%0d read segments, %0d aborts by SQ deletion, %0d media ",
+                                "lines, %0d SQE reads after a resume, %0d MSI-X requests ",
+                                "at their rise"}, cqes_checked, sqhd_checked,
                                read_segments_compared, aborts_accepted, media_lines,
-                               resume_reads_checked));
+                               resume_reads_checked, msix_rises_checked));
       if (cmds_submitted != 0 && cqes_checked == 0)
         tb_error($sformatf("%0d commands submitted and no CQE checked", cmds_submitted));
       if (errors == 0) $display("TEST PASSED");
