@@ -8,15 +8,16 @@ fail CI while it stays open. A release has no data corruption or hang entry.
 Targets not yet met
 -------------------
 
-- Seven of the 16 units have no passing layout with the port drive and load
-  of the SDC (Sign-off by unit in ``doc/synthesis.rst``). ``hnv_ctx_table``,
-  ``hnv_desc_fetch`` and ``hnv_sq_arbiter`` passed clock tree synthesis and
-  global routing. Their detail routes were stopped by the memory of a shared
-  machine, the context table's by us at 18.8 GB. ``hnv_dma_c2h``,
-  ``hnv_dma_h2c``, ``hnv_cpl_engine`` and ``hnv_queue_state`` were not laid
-  out with this SDC. The last ``hnv_dma_c2h`` layout, on older RTL without
-  the drive and load, routed with no DRC or antenna violation and failed BC
-  hold by 33.6 ps at the write data of its stage RAM macros.
+- Five of the 16 units have no passing layout with the port drive and load
+  of the SDC (Sign-off by unit in ``doc/synthesis.rst``). ``hnv_dma_c2h``
+  routed on ``cca15ab`` with no DRC or antenna violation and met WC setup
+  (84.4 ps) and hold, but missed BC hold by 1.9 ps from ``fill_data_q`` to
+  the write data of its stage RAM macro. An earlier layout on older RTL
+  missed BC hold by 33.6 ps at the same macro pins. ``hnv_dma_h2c``,
+  ``hnv_queue_state`` (at 33 queues), ``hnv_desc_fetch`` and
+  ``hnv_ctx_table`` passed CTS and global routing on ``cca15ab`` and were
+  not detail routed. Earlier detail routes of the last two were stopped by
+  the machine's memory.
 - ``hnv_queue_state`` synthesizes to 88,617 cells and ``hnv_cpl_engine`` to
   85,169 in the whole block, above the 45,000 or so cells whose detail
   routing fits the memory of these machines (12.6 GB at 44,000 instances).
@@ -50,10 +51,7 @@ Targets not yet met
 Not yet run
 -----------
 
-- Complete layouts of the seven units above, each alone on the machine.
-- The acceptance run of 200,000 commands on the RTL that ships. It last ran
-  on ``52efc84``, before the queue status flags. CI runs
-  ``top_acceptance_a`` and ``_b`` (2,000 commands each).
+- Detail routes of the four units above that stopped after global routing.
 - Top-level tests on the whole-block netlist other than
   ``top_qd1_prp_list``. That case runs in Verilator from random initial
   values, and only the reset case starts from X.
@@ -81,8 +79,21 @@ Weaknesses found by reasoning or review
   and NLB) by where the block moves its data. Twins that move no host data
   and differ in their injected faults cannot be told apart, and the bench
   then fails the test rather than guess.
-- The transfer response check of the top-level bench does not cover writes
-  of routed commands or firmware transfers.
+- No test sends a firmware transfer on a command at the back end. Neither
+  the transfer responses of Writes nor the EvtXferDone of transfers to the
+  device are checked against the B of their buffer writes.
+- The check of EvtXferDone against the host B of its writes was shown to
+  fail on a copy of the bench with the B times shifted, not on a planted
+  RTL fault.
+- ``test_reset_mid_traffic`` copies the back-end media into the expected
+  media for every live Write, including Writes whose CQE was already
+  checked, so their data is not checked after the reset.
+- The check that a Command Aborted due to SQ Deletion follows a Delete SQ
+  write has met no command waiting in the descriptor prefetch at the
+  deletion, so it has not been shown to catch a wrong abort.
+- The bench has no end-of-test check that every host request was answered.
+  A trial of one failed ``top_delete_sq_in_flight``, because it judged
+  before CQE B latencies of up to 2,000 cycles were due, and it was left out.
 - The coverage build takes random values in another order than the plain
   build, so its METRIC figures can differ by a few cycles from ``make test``
   on the same seed. CI runs the coverage build.
@@ -152,18 +163,17 @@ belongs to RTL that was taken back and is not in the block.
    ================================================  ===================================================
    Item                                              Reason
    ================================================  ===================================================
-   Layouts of seven units with the SDC drive, load   detail routes need the machine alone, four not run
+   Layouts of five units with the SDC drive, load   c2h BC hold -1.9 ps, four not detail routed
    Queue state and completion engine size            88,617 and 85,169 cells after two attempts each
    Small-transfer intake of list and SGL transfers   one-transfer walk, overlapped walk taken back
    Urgent SQ on a shared CQ                          reported only, bound applies with a free slot
-   Acceptance run on the RTL that ships              last on RTL before the queue status flags
    Netlist tests other than ``top_qd1_prp_list``     not run
    Disable tests over several seeds                  one seed per test
    Doorbell error event dropped on a full queue      FwStatus bit 5 only
    Low RREADY after a failed SQE read                rule checked, never met in a run
    Halts skipped for unpopped fetch error events     counted from port signals
    Back-end twins that move no host data             bench fails rather than guess
-   Transfer response check of firmware transfers     not covered
+   Firmware transfers on a back-end tag, buffer B    no test, not checked
    Coverage-build METRIC figures                     random order differs from the plain build
    Internal probes and unstated timings in benches   five unit testbenches
    Return arms and two parser lines                  Verilator limitation, not traced

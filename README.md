@@ -120,11 +120,11 @@ release, and are printed by the coverage build that CI runs.
 | RTL branch arms hit | 90 % | 99.5 % (4,748 of 4,770) | `make coverage` | `2f05eff` |
 | Cover points of the test plan hit | all | 41 of 41 | `make coverage` | `2f05eff` |
 | Mutants killed | 30, at most two waived | 30 of 31 killed, m28 waived as proved equivalent | `make mutants` | `2f05eff` |
-| Acceptance, random commands with every check passing | 200,000 | 200,000 in 16 of 16 jobs, on RTL before the queue status flags | `make acceptance JOBS=8` | `52efc84` |
+| Acceptance, random commands with every check passing | 200,000 | 200,000 in 16 of 16 jobs | `make acceptance JOBS=4` | `cca15ab` |
 | Whole-block setup slack | 0 or more | +104.1 ps WC, +570.7 ps BC | `make synth` | `7df652d` |
-| Unit layouts with every net routed, no DRC, no negative slack at WC and BC | every unit | 9 of 16 on the RTL that ships, with the port drive and load of the SDC (see Layout by unit) | `make pnr SYN_TOP=<unit>` | per unit |
-| Whole-block netlist from X, control outputs known after reset | pass | pass, at cycle 46 as on the RTL | `make gate`, `tb_gate_top` | `83d4840` |
-| One top-level test on the whole-block netlist | pass | pass, `top_qd1_prp_list` at cycle 2,910 as on the RTL, in Verilator | `make gate` | `83d4840` |
+| Unit layouts with every net routed, no DRC, no negative slack at WC and BC | every unit | 11 of 16 on the RTL that ships, with the port drive and load of the SDC (see Layout by unit) | `make pnr SYN_TOP=<unit>` | per unit |
+| Whole-block netlist from X, control outputs known after reset | pass | pass, at cycle 46 as on the RTL | `make gate`, `tb_gate_top` | `cca15ab` |
+| One top-level test on the whole-block netlist | pass | pass, `top_qd1_prp_list` in Verilator | `make gate` | `cca15ab` |
 
 CI took 16 minutes for the whole `.ci/run` on the 8-core machine beside one
 layout (on `2f05eff`).
@@ -147,25 +147,23 @@ slack at WC and BC with the extracted parasitics. Details are in
 | `hnv_cmd_parser` | `6bea80e` | `83d4840` | pass |
 | `hnv_fw_queue` | `11daf78` | `81cfbd2` | pass |
 | `hnv_seg_walk` | `0d49bd9` | `81cfbd2` | pass |
-| `hnv_sq_fetch` | `f6e5b87` | `81cfbd2` | pass |
-| `hnv_ctx_table` | `bfd89d2` | `859451e` | passed CTS and global route with a 4 um macro halo, detail routing stopped by us at 18.8 GB |
-| `hnv_desc_fetch` | `bfd89d2` | `e695b70` | detail routing stopped by the kernel's out-of-memory killer |
-| `hnv_sq_arbiter` | `90d9cb8` | `f7f162a` | detail routing stopped by the kernel's out-of-memory killer |
-| `hnv_dma_c2h` | `11daf78` |  | not run with this SDC |
-| `hnv_dma_h2c` | `11daf78` |  | not run |
-| `hnv_cpl_engine` | `f340da6` |  | not run with this SDC |
-| `hnv_queue_state` | `7ce6fcc` |  | stopped by us in CTS at 33 queues to free memory |
+| `hnv_sq_fetch` | `7df652d` | `7df652d` | pass |
+| `hnv_cpl_engine` | `f340da6` | `3c75f1f` | pass at 33 queues |
+| `hnv_sq_arbiter` | `90d9cb8` | `3c75f1f` | pass at 33 queues |
+| `hnv_dma_c2h` | `11daf78` | `cca15ab` | routed with no DRC, BC hold slack -1.9 ps (see known issues) |
+| `hnv_dma_h2c` | `11daf78` | `cca15ab` | passed CTS and global route, detail route not run |
+| `hnv_queue_state` | `78a082b` | `cca15ab` | passed CTS and global route at 33 queues, detail route not run |
+| `hnv_desc_fetch` | `bfd89d2` | `cca15ab` | passed CTS and global route, detail route not run |
+| `hnv_ctx_table` | `8c468db` | `cca15ab` | passed CTS and global route, detail route not run |
 
 ## Not run
 
-- Complete layouts of seven units with the port drive and load of the SDC:
-  `hnv_ctx_table`, `hnv_desc_fetch` and `hnv_sq_arbiter` passed clock tree
-  synthesis and global routing and need a detail route alone on the machine,
-  and `hnv_dma_c2h`, `hnv_dma_h2c`, `hnv_cpl_engine` and `hnv_queue_state`
-  (at 33 queues) were not laid out (see the table above).
-- The acceptance run of 200,000 commands on the RTL that ships.
-- Gate-level tests of `hnv_cmd_parser`, `hnv_cpl_engine`, `hnv_desc_fetch`,
-  `hnv_dma_h2c`, `hnv_queue_state` and `hnv_sq_arbiter`, top-level tests on
+- Detail routes of `hnv_dma_h2c`, `hnv_queue_state` (at 33 queues),
+  `hnv_desc_fetch` and `hnv_ctx_table`. Each needs about 15 GB and the
+  machine to itself, and their global routes on `cca15ab` were not carried
+  on for lack of time.
+- Gate-level tests of `hnv_cmd_parser`, `hnv_desc_fetch`, `hnv_dma_h2c` and
+  `hnv_sq_arbiter`, top-level tests on
   a netlist other than `top_qd1_prp_list`, and simulation with
   back-annotated delays.
 - The disable tests on more than one seed.
