@@ -831,7 +831,10 @@ Firmware transfer
    transfers by a data length, because its SQE gives none. Firmware must keep
    them inside the length it asked the descriptor fetch to cover. The answer is
    EvtXferDone with the transfer status. A refused transfer answers status 3
-   and does not change the command.
+   and does not change the command. The EvtXferDone of a transfer, whatever
+   its status, is pushed only after the B of every host write issued for
+   that transfer, so a FwEvtData or FwEvtTake read that returns it is taken
+   after those B handshakes.
 
 Firmware completion
    Firmware writes FwCplDw0 and then FwCplCtrl with the tag and status. The

@@ -398,19 +398,18 @@ SDC's BUFx2 drive on the inputs and 4 fF on the outputs.
    ``hnv_cmd_parser``    ``6bea80e``  ``83d4840``  pass                                668.9  37.7
    ``hnv_fw_queue``      ``11daf78``  ``81cfbd2``  pass                                315.2  12.2
    ``hnv_seg_walk``      ``0d49bd9``  ``81cfbd2``  pass                                577.0  15.0
-   ``hnv_sq_fetch``      ``f6e5b87``  ``81cfbd2``  pass                                397.0  23.4
-   ``hnv_ctx_table``     ``bfd89d2``  ``859451e``  passed CTS and global route with a
-                                                   4 um macro halo, detail routing
-                                                   stopped by us at 18.8 GB
-   ``hnv_desc_fetch``    ``bfd89d2``  ``e695b70``  detail routing stopped by the
-                                                   kernel's out-of-memory killer
-   ``hnv_sq_arbiter``    ``90d9cb8``  ``f7f162a``  detail routing stopped by the
-                                                   kernel's out-of-memory killer
-   ``hnv_dma_c2h``       ``11daf78``               not run with this SDC
-   ``hnv_dma_h2c``       ``11daf78``               not run
-   ``hnv_cpl_engine``    ``f340da6``               not run with this SDC
-   ``hnv_queue_state``   ``7ce6fcc``               stopped by us in CTS at 33 queues
-                                                   to free memory
+   ``hnv_sq_fetch``      ``7df652d``  ``7df652d``  pass                                378.0  14.7
+   ``hnv_cpl_engine``    ``f340da6``  ``3c75f1f``  pass at 33 queues                   145.2  19.4
+   ``hnv_sq_arbiter``    ``90d9cb8``  ``3c75f1f``  pass at 33 queues                   107.8  30.1
+   ``hnv_dma_c2h``       ``11daf78``  ``cca15ab``  routed with no DRC, BC hold fails   84.4   -1.9
+   ``hnv_dma_h2c``       ``11daf78``  ``cca15ab``  passed CTS and global route,
+                                                   detail route not run
+   ``hnv_queue_state``   ``78a082b``  ``cca15ab``  passed CTS and global route at 33
+                                                   queues, detail route not run
+   ``hnv_desc_fetch``    ``bfd89d2``  ``cca15ab``  passed CTS and global route,
+                                                   detail route not run
+   ``hnv_ctx_table``     ``8c468db``  ``cca15ab``  passed CTS and global route,
+                                                   detail route not run
    ====================  ===========  ===========  ==================================  =====  =====
 
 Whole-block synthesis
@@ -567,11 +566,13 @@ instance names. Each wrapper holds one instance and no logic of its own.
 Unit layouts
 ~~~~~~~~~~~~
 
-``make pnr SYN_TOP=<unit> SYN_F=rtl/hnv.f NUM_CORES=2``, each in a clean
-clone of the commit given. Instances are the placed cells and macros after
-routing, fill cells excluded. The router's DRC count is after its last
-iteration. Every row has no global route overflow and no antenna violation,
-and ``scripts/check_pnr.py`` passed. Run time is wall time from the start of
+``make pnr SYN_TOP=<unit>``, each in a clean clone of the commit given, with
+``SYN_F=syn/hnv_reduced.f`` for the two ``_reduced`` wrappers at 33 queues.
+The first eight rows ran with ``NUM_CORES=2`` and the last three with
+``NUM_CORES=3``. Instances are the placed cells and macros after routing,
+fill cells excluded. The router's DRC count is after its last iteration.
+Every row has no global route overflow and no antenna violation, and
+``scripts/check_pnr.py`` passed. Run time is wall time from the start of
 synthesis on a machine with a load of 9 to 15 on its 8 cores, so it is
 several times the tools' own time. The RTL of every unit in the table is the
 RTL that ships. The later commits changed the package only by the FwEvtTake
@@ -579,84 +580,88 @@ offset, which no unit but the register file uses.
 
 .. table::
 
-   ====================  ===========  ===========  =========  ===========  ======  ===========  =====  ====  =======  ====  =======  ======
-   Unit                  Layout on    RTL of       Instances  Utilization  Nets    Router DRC   Setup  Hold  Setup    Hold  Run      Peak
-                                                              of core      routed  (iter.)      WC     WC    BC       BC    time     memory
-   ====================  ===========  ===========  =========  ===========  ======  ===========  =====  ====  =======  ====  =======  ======
-   ``hnv_recovery``      ``81cfbd2``  ``42a5fad``  992        53 % of      1,095   0 (4)        922.7  77.2  1,236.4  34.4  3 min    1.2 GB
-                                                              192
-   ``hnv_host_port``     ``81cfbd2``  ``c9854c9``  10,245     46 % of      10,900  0 (6)        529.0  65.4  698.1    38.1  22 min   3.8 GB
-                                                              2,893
-   ``hnv_regs``          ``83d4840``  ``18ce4ec``  14,238     44 % of      14,299  0 (4)        399.5  39.1  634.9    36.9  34 min   4.5 GB
-                                                              4,009
-   ``hnv_dispatch``      ``81cfbd2``  ``3acf012``  17,547     42 % of      16,954  0 (4)        225.3  66.0  563.4    38.4  42 min   5.5 GB
-                                                              5,654
-   ``hnv_irq_coalesce``  ``81cfbd2``  ``11daf78``  9,888      43 % of      9,327   0 (5)        368.7  49.3  1,068.3  20.8  35 min   3.7 GB
-                                                              3,567
-   ``hnv_cmd_parser``    ``83d4840``  ``6bea80e``  24,398     44 % of      23,798  0 (5)        668.9  57.8  759.7    37.7  48 min   7.7 GB
-                                                              7,615
-   ``hnv_fw_queue``      ``81cfbd2``  ``11daf78``  18,003     43 % of      17,909  0 (5)        315.2  40.7  772.4    12.2  42 min   5.8 GB
-                                                              8,108
-   ``hnv_seg_walk``      ``81cfbd2``  ``0d49bd9``  14,511     41 % of      14,020  0 (6)        577.0  51.8  716.3    15.0  32 min   5.9 GB
-                                                              11,231
-   ``hnv_sq_fetch``      ``81cfbd2``  ``f6e5b87``  25,751     42 % of      24,555  0 (5)        397.0  53.0  693.7    23.4  59 min   8.8 GB
-                                                              14,914
-   ====================  ===========  ===========  =========  ===========  ======  ===========  =====  ====  =======  ====  =======  ======
+   ==========================  ===========  ===========  =========  ===========  ======  ==========  =====  ====  =======  ====  =======  =======
+   Unit                        Layout on    RTL of       Instances  Utilization  Nets    Router DRC  Setup  Hold  Setup    Hold  Run      Peak
+                                                                    of core      routed  (iter.)     WC     WC    BC       BC    time     memory
+   ==========================  ===========  ===========  =========  ===========  ======  ==========  =====  ====  =======  ====  =======  =======
+   ``hnv_recovery``            ``81cfbd2``  ``42a5fad``  992        53 % of      1,095   0 (4)       922.7  77.2  1,236.4  34.4  3 min    1.2 GB
+                                                                    192
+   ``hnv_host_port``           ``81cfbd2``  ``c9854c9``  10,245     46 % of      10,900  0 (6)       529.0  65.4  698.1    38.1  22 min   3.8 GB
+                                                                    2,893
+   ``hnv_regs``                ``83d4840``  ``18ce4ec``  14,238     44 % of      14,299  0 (4)       399.5  39.1  634.9    36.9  34 min   4.5 GB
+                                                                    4,009
+   ``hnv_dispatch``            ``81cfbd2``  ``3acf012``  17,547     42 % of      16,954  0 (4)       225.3  66.0  563.4    38.4  42 min   5.5 GB
+                                                                    5,654
+   ``hnv_irq_coalesce``        ``81cfbd2``  ``11daf78``  9,888      43 % of      9,327   0 (5)       368.7  49.3  1,068.3  20.8  35 min   3.7 GB
+                                                                    3,567
+   ``hnv_cmd_parser``          ``83d4840``  ``6bea80e``  24,398     44 % of      23,798  0 (5)       668.9  57.8  759.7    37.7  48 min   7.7 GB
+                                                                    7,615
+   ``hnv_fw_queue``            ``81cfbd2``  ``11daf78``  18,003     43 % of      17,909  0 (5)       315.2  40.7  772.4    12.2  42 min   5.8 GB
+                                                                    8,108
+   ``hnv_seg_walk``            ``81cfbd2``  ``0d49bd9``  14,511     41 % of      14,020  0 (6)       577.0  51.8  716.3    15.0  32 min   5.9 GB
+                                                                    11,231
+   ``hnv_sq_fetch``            ``7df652d``  ``7df652d``  26,452     42 % of      25,243  0 (7)       378.0  14.7  626.8    31.2  101 min  8.8 GB
+                                                                    15,033
+   ``hnv_cpl_engine_reduced``  ``3c75f1f``  ``f340da6``  46,926     42 % of      46,927  0 (7)       145.2  55.1  684.2    19.4  184 min  17.1 GB
+                                                                    29,720
+   ``hnv_sq_arbiter_reduced``  ``3c75f1f``  ``90d9cb8``  17,256     44 % of      18,435  0 (6)       107.8  67.3  851.5    30.1  87 min   6.3 GB
+                                                                    4,354
+   ==========================  ===========  ===========  =========  ===========  ======  ==========  =====  ====  =======  ====  =======  =======
 
 The slacks are from ``syn/final_timing.tcl`` on ``6_final.odb`` with the
 extracted ``6_final.spef``. The routed netlist of every unit in the table
-but ``hnv_cmd_parser``, which has no gate-level testbench, passed its
-gate-level testbench at the cycle of the RTL (Gate-level runs).
+but ``hnv_cmd_parser`` and ``hnv_sq_arbiter_reduced``, which had no
+gate-level testbench then, passed its gate-level testbench at the cycle of
+the RTL (Gate-level runs).
 
 Layouts that did not pass
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These ran with the SDC's port drive and load, each in a clean clone of the
-commit given, at the defaults of ``syn/config.mk`` (utilization 40 %,
-placement density 0.60, macro halo 2 by 2 um) unless stated.
+These ran with the SDC's port drive and load on the RTL that ships, each in
+a clean clone of the commit given. "Defaults" are those of
+``syn/config.mk`` (utilization 40 %, placement density 0.60, macro halo 2 by
+2 um). The settings of the ``cca15ab`` rows are the ones ``syn/config.mk``
+now gives each unit.
 
 .. table::
 
-   ======================  ===========  ======================  ===========  ===============================================
-   Unit                    Commit       Settings                Stopped in   Result
-   ======================  ===========  ======================  ===========  ===============================================
-   ``hnv_ctx_table``       ``e695b70``  defaults                CTS          one leaf clock buffer left unplaced
-                                                                             (DPL-0036), before hold repair
-   ``hnv_ctx_table``       ``859451e``  macro halo 4 by 4 um    detail       CTS passed with 2,613 hold buffers, global
-                                                                route        route passed, then we stopped detail routing
-                                                                             at 18.8 GB, 40 % into its first iteration,
-                                                                             to leave memory for a CI run
-   ``hnv_desc_fetch``      ``e695b70``  defaults                detail       CTS passed with 4,464 hold buffers, global
-                                                                route        route passed (49,390 instances, 47,573
-                                                                             nets), then the kernel's out-of-memory
-                                                                             killer stopped detail routing at 13.6 GB.
-                                                                             Resumed alone from the global route, its
-                                                                             first router iteration left 9,116
-                                                                             violations at 14 GB, and the run was
-                                                                             ended unfinished after 40 minutes
-   ``hnv_sq_arbiter``      ``f7f162a``  defaults                detail       CTS passed with 42 hold buffers, global
-                                                                route        route passed (52,217 instances, 52,295
-                                                                             nets), then the out-of-memory killer
-                                                                             stopped detail routing at 12.6 GB
-   ``hnv_queue_state``     ``83d4840``  33 queues               CTS          stopped by us to free memory for the others
-   ======================  ===========  ======================  ===========  ===============================================
+   ===================  ===========  ====================  ============  ==============================================
+   Unit                 Commit       Settings              Stopped in    Result
+   ===================  ===========  ====================  ============  ==============================================
+   ``hnv_dma_c2h``      ``cca15ab``  defaults              finished      routed with no DRC or antenna violation in 5
+                                                                         iterations (46,502 instances, 42 % of 17,035
+                                                                         um2 of core, 14.6 GB peak). WC setup 84.4,
+                                                                         WC hold 66.2, BC setup 597.7 and BC hold
+                                                                         -1.9 ps, at the write data of the stage RAM
+                                                                         (``fakeregfile_128x64``) from ``fill_data_q``
+   ``hnv_dma_h2c``      ``cca15ab``  utilization 60 %      global route  CTS and global route passed, detail route not
+                                                                         run
+   ``hnv_queue_state``  ``cca15ab``  33 queues             global route  CTS and global route passed, detail route not
+                                                                         run
+   ``hnv_desc_fetch``   ``3c75f1f``  utilization 60 %,     CTS           clock buffers left unplaced between the macros
+                                     macro halo 4 by 4 um
+   ``hnv_desc_fetch``   ``cca15ab``  utilization 50 %,     global route  CTS and global route passed, detail route not
+                                     macro halo 4 by 4 um                run
+   ``hnv_ctx_table``    ``2a19bb1``  utilization 50 %,     CTS           five of 4,027 hold buffers found no place near
+                                     macro halo 4 by 4 um                the macro pins
+   ``hnv_ctx_table``    ``cca15ab``  utilization 45 %,     global route  CTS and global route passed, detail route not
+                                     macro halo 4 by 4 um                run
+   ===================  ===========  ====================  ============  ==============================================
 
-The out-of-memory stops came while two or three detail routes shared the
-24 GB of the machine. Detail routing memory follows the instance count (5.9
-GB at 14,500 instances, 8.8 GB at 25,800), and the context table took 18.8 GB
-with its 36 macros before its first iteration was half done, so it needs the
-machine to itself.
-With the drive and load of the SDC, the hold repair of the descriptor
-prefetch and the context table placed all its buffers, which it did not in
-the earlier runs with an ideal input drive. The next step for the three
-units is a detail route alone on the machine, resumed from the global route
-of these runs.
+The device-to-host DMA has now missed BC hold in two complete layouts, by
+33.6 ps on the older RTL of ``e4cb413`` without the drive and load of the
+SDC, and by 1.9 ps on ``cca15ab``, both at the write data of its stage RAM
+macros. The flow's hold repair ran in both with its default margin. A third
+run with a larger hold margin for this unit has not been tried.
 
-Earlier layouts on older RTL and without the drive and load of the SDC are
-not repeated here. Among them, ``hnv_dma_c2h`` on ``e4cb413`` routed with
-no DRC or antenna violation and failed BC hold by 33.6 ps at the write data
-of its stage RAM macros, and the full-size ``hnv_cpl_engine`` on
-``e4cb413`` was placed with 253.2 ps of WC setup slack and not routed.
+Detail routing memory follows the instance count (5.9 GB at 14,500
+instances, 8.8 GB at 25,800, 14.6 GB at 46,500 and 17.1 GB at 46,900), so
+the four units still to be detail routed need the machine to themselves, one
+at a time, for one to three hours each. Their global routes on ``cca15ab``
+were not carried on for lack of time. Earlier detail routes of the context
+table and the descriptor prefetch on ``859451e`` and ``e695b70`` were
+stopped, by us or by the kernel's out-of-memory killer, while two or three
+detail routes shared the 24 GB of the machine.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
@@ -698,8 +703,10 @@ Their sources in ``e879bcc`` are those of ``f6e5b87`` (fetcher) and
    ``hnv_ctx_table``             synthesized (31,630 cells, 36 macros)   ``8c468db``  122    no
    ``hnv_dma_c2h``               synthesized (42,169 cells, 4 macros)    ``e879bcc``  111    no
    ``hnv_sq_fetch``              routed                                  ``e879bcc``  119    no
+   ``hnv_sq_fetch``              routed (layout of ``7df652d``)          ``7df652d``  119    no
    ``hnv_dma_c2h``               routed (BC hold fails)                  ``e4cb413``  111    no
    ``hnv_cpl_engine_reduced``    synthesized (39,298 cells, 24 macros)   ``1b671a5``  504    no
+   ``hnv_cpl_engine_reduced``    routed (layout of ``3c75f1f``)          ``f340da6``  504    no
    ``hnv_queue_state_reduced``   synthesized (43,468 cells)              ``1b671a5``  fails  yes
    ``hnv_queue_state_reduced``   synthesized (44,345 cells)              ``78a082b``  518    no
    ============================  ======================================  ===========  =====  ===========
@@ -798,28 +805,28 @@ itself. The Verilator C++ is compiled after Verilator has ended, with
 ``make -j4`` and ``-O0``, so that its 6.5 GB are free for the compilers. Each
 of the Yosys, Verilator, compile and run steps fails at one hour.
 
-We ran ``make gate SYN_TOP=hnv_top`` in the clone of ``83d4840`` that ran
-the whole-block ``make synth`` above, on its netlist (485,012 cells, of which
-24,631 are ``DFFASRHQNx1`` and 47,798 ``DFFHQx4``, and 121 macros). It ran at
-a load of 10 to 13 on the 8 cores, beside three layouts. The memory column
-of the table below is from the earlier run on ``c564798`` and was not
-measured again.
+We last ran ``make gate SYN_TOP=hnv_top`` in a clone of ``cca15ab``, whose
+RTL is the RTL that ships, on the netlist of its own whole-block ``make
+synth``, beside layouts on the same machine. Memory was not measured in that
+run. The figures from the earlier run on ``83d4840`` (485,012 cells, of which
+24,631 are ``DFFASRHQNx1`` and 47,798 ``DFFHQx4``, and 121 macros) were 4.7 GB
+for Yosys and 6.6 GB for the Verilator build.
 
 .. table::
 
-   ============================  ===============  =========  ======
-   Step                          Tool             Wall time  Memory
-   ============================  ===============  =========  ======
-   Reset case, compile           Icarus 13.0      50 s
-   Reset case, run               Icarus 13.0      40 s
-   Cells to Liberty functions    Yosys 0.69       144 s      4.7 GB
-   Verilation and C++ compile    Verilator 5.052  509 s      6.6 GB
-   ``top_qd1_prp_list``          Verilator 5.052  2 s
-   ============================  ===============  =========  ======
+   ============================  ===============  =========
+   Step                          Tool             Wall time
+   ============================  ===============  =========
+   Reset case, compile           Icarus 13.0      55 s
+   Reset case, run               Icarus 13.0      48 s
+   Cells to Liberty functions    Yosys 0.69       150 s
+   Verilation and C++ compile    Verilator 5.052  531 s
+   ``top_qd1_prp_list``          Verilator 5.052  15 s
+   ============================  ===============  =========
 
-Both cases passed, and ``make gate`` took 13 minutes in all. The reset case
-ended at cycle 46 as on the RTL, and ``top_qd1_prp_list`` completed its four
-commands at cycle 2,910, as it does on the RTL with the same seed.
+Both cases passed. The reset case ended at cycle 46 as on the RTL. On
+``83d4840`` ``top_qd1_prp_list`` completed its four commands at cycle 2,910,
+as it does on the RTL with the same seed.
 
 The top-level case failed on a scratch copy of the netlist in which one
 ``AO21x1`` of the host port's W register slice (W data bit 71) was changed to

@@ -126,7 +126,8 @@ and the ownership of every host page it uses. The model then predicts:
 SQHD cannot be predicted exactly, because the head moves when SQE data
 arrives. Read as a count of SQEs placed, it must lie past the command's own
 slot and the last reported head and no further than the tail the block has
-been given. At the end of a test the expected media and the back end's media
+been given. The SQE just below that head must also have had the last beat
+of its read before the CQE's AW. At the end of a test the expected media and the back end's media
 must agree on every line that either has written.
 
 Checkers
@@ -142,9 +143,9 @@ Every check fails the test at once with a line that names the command.
   back-end command response.
 * An MSI-X comes after a CQE. The sink counts each OKAY B of a CQE of an
   interrupt-enabled CQ as a credit one cycle after the B handshake, unless a
-  CQE B of that CQ has failed since the CQ was created, and every
-  request must cover at least one credit counted before its handshake. A
-  credit counted in the handshake cycle waits for the next request.
+  CQE B of that CQ has failed since the CQ was created. Every request must
+  cover at least one credit counted before its valid rises, and a credit
+  counted in the handshake cycle waits for the next request.
 * Coalescing. A request of a coalescing vector (CD clear, TIME not 0, vector
   not 0) that rises with at most THR credits counted must not rise before the
   earliest expiry of its timer. The timer starts at the first credit after
@@ -229,6 +230,12 @@ Every check fails the test at once with a line that names the command.
   rule is checked where, from cycle 0 to cycle 4, BREADY stays high, every
   AW and W beat is taken when offered and no data write owes W beats. Other
   halts are measured only.
+* Transfer answers after their host writes. A transfer response of a Read
+  at the back-end port, and an EvtXferDone that firmware reads for a
+  firmware transfer to the host, whatever its status, must come after the B
+  of every host write issued for that transfer. The writes are tied to their
+  transfer by tag and data offset, and a test fails if it moved host data
+  for such transfers and tied none of it.
 * Host data reads and writes touch only pages of a command in flight that
   has reached the back end, and writes only the bytes of its segments.
   Descriptor reads touch only list and segment pages of a command being
@@ -249,6 +256,10 @@ Every check fails the test at once with a line that names the command.
 * Back end. Every command request matches a fetched command with the same
   opcode, NSID, SLBA, NLB, FUA and LBA size. Commands with equal fields are
   matched oldest first, preferring the same FUA.
+* Every test ends with a "Checked:" line that counts the CQEs, SQHD
+  values, read segments, deletion aborts, media lines, SQE reads after a
+  resume and MSI-X rises that were checked. A test that submitted commands
+  and checked no CQE fails.
 * A cycle limit and a stall watchdog (no completion for 400,000 cycles while
   commands are open) end a hung test with a dump of every queue. An admin
   command whose CQE is not consumed 200,000 cycles after its submission ends
@@ -267,7 +278,11 @@ The recovery tests add these checks:
   last B comes before EvtSqDeleted. A command whose SQE data arrived after
   the FwQueueCmd write completes with Command Aborted due to SQ Deletion, a
   command at the back end completes with its own status, and SQEs not
-  fetched are never fetched.
+  fetched are never fetched. Every CQE with Command Aborted due to SQ
+  Deletion must follow the handshake of a Delete SQ write for its SQ.
+* Reads after a resume. In every test, the first SQE read of an SQ after its
+  Resume SQ write must not start while a read of that SQ issued before the
+  halt is still open.
 * Disable, counted from the B of the CC.EN = 0 write. A request that starts
   on the buffer, back-end command or MSI-X port after ``N_stop`` fails, and
   at most four host reads and three host writes may start after it, each
@@ -724,9 +739,9 @@ after a delete or a halt are met in ``top_sq_stop_late_reads`` with
 ``N_delete`` 4 of 7, ``K_delete`` 2 of 2, ``N_halt`` 5 of 5 and ``K_halt``
 2 of 2.
 
-The acceptance run of 200,000 commands passed in 16 of 16 jobs with
-``make acceptance JOBS=8`` on ``52efc84``, whose RTL is from before the queue
-status flags, and took 53 minutes. It has not been repeated on this RTL.
+The acceptance run of 200,000 commands passed in 16 of 16 jobs of 12,500
+commands with ``make acceptance JOBS=4`` on ``cca15ab``, whose RTL is the RTL
+of this release, and took 86 minutes beside layouts on the same machine.
 
 DMA throughput in data beats per cycle on the 256-bit path, from the unit
 testbenches of ``make test`` on ``772dcc9``. The DMA units have not changed
@@ -746,36 +761,37 @@ same figures on ``11daf78``:
    Host to device, 128 KiB, host R after 1 us       0.984   ``dma_h2c_latency``
    ===============================================  ======  ===============================
 
-The acceptance jobs of ``52efc84`` printed these figures.
+The acceptance jobs of ``cca15ab`` printed these figures.
 
 .. table::
 
-   ===  =========  =================  =====  ====================
-   Job  Cycles     Worst SQE read to  Admin  Worst admin doorbell
-                   CQE (cycles)              to CQE (cycles)
-   ===  =========  =================  =====  ====================
-   0    5,861,891  3,291,315          26     1,433
-   1    3,182,086  955,135            35     1,188
-   2    2,655,693  714,354            26     1,129
-   3    4,464,935  2,927,319          28     1,032
-   4    2,448,223  746,753            33     1,172
-   5    1,930,918  712,178            24     1,267
-   6    4,590,481  1,989,267          28     1,009
-   7    6,089,353  4,420,751          21     1,975
-   8    4,268,239  1,414,739          31     1,063
-   9    7,052,063  4,084,418          26     1,095
-   10   1,920,743  583,805            21     2,264
-   11   2,209,060  669,028            21     1,245
-   12   2,563,866  1,237,900          28     1,188
-   13   2,208,876  903,316            35     1,232
-   14   2,208,959  863,747            24     1,082
-   15   3,253,656  1,444,452          21     1,102
-   ===  =========  =================  =====  ====================
+   ===  =================  =====  ====================
+   Job  Worst SQE read to  Admin  Worst admin doorbell
+        CQE (cycles)              to CQE (cycles)
+   ===  =================  =====  ====================
+   0    936,046            33     1,254
+   1    699,912            25     1,054
+   2    1,938,401          23     1,440
+   3    1,103,950          28     973
+   4    1,367,742          25     1,004
+   5    726,859            24     1,156
+   6    831,496            23     1,135
+   7    636,531            16     1,098
+   8    1,275,788          33     1,116
+   9    10,028,153         25     2,359
+   10   1,265,177          23     1,036
+   11   775,678            25     1,087
+   12   764,940            30     1,083
+   13   672,594            31     1,141
+   14   380,205            22     1,147
+   15   687,247            19     1,059
+   ===  =================  =====  ====================
 
-Each worst SQE-read-to-CQE time belongs to a Read or Write of 472 KiB to
-960 KiB in a round whose back end moved small transfers. List commands wait
-longest, because commands without a list pass them and the list walk serves
-one command at a time (see Known issues).
+The jobs completed 405 admin commands, the slowest in 2,359 cycles. The
+run did not record which command had the worst SQE-read-to-CQE time of each
+job, and the longest, 10,028,153 cycles in job 9, was not traced. Known
+issues lists the pool wait of list commands behind small back-end transfers,
+for which the specification gives no bound, as one cause of such waits.
 
 SQE reads after a delete or halt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
