@@ -45,44 +45,46 @@ module tb_gate_desc_fetch;
   localparam [7:0] ScPrpOffsetInvalid = 8'h13;
   localparam [7:0] ScSglGranularity = 8'h1e;
   localparam [2:0] CtrlEnabled = 3'b100;  // enabled, stop, reinit
+  localparam [2:0] CtrlStop = 3'b110;
+  localparam [2:0] CtrlReinit = 3'b111;
   localparam [2:0] CtrlOff = 3'b000;
 
-  reg     [          2:0] ctrl;
-  reg                     hw_cmd_valid;
-  reg     [          9:0] hw_cmd_tag;
-  wire                    hw_cmd_ready;
-  reg                     fw_fetch_valid;
-  reg     [FetchBits-1:0] fw_fetch;  // tag, length, to device
-  wire                    fw_fetch_ready;
-  wire                    fld_req_valid;
-  wire    [          9:0] fld_req_tag;
-  reg                     fld_req_ready;
-  reg                     fld_rsp_valid;
-  reg     [FieldBits-1:0] fld_rsp;
-  wire                    ar_valid;
-  wire    [   ArBits-1:0] ar;
-  reg                     ar_ready;
-  reg                     r_valid;
-  reg     [    RBits-1:0] r;
-  wire                    r_ready;
-  wire                    ready_valid;
-  wire    [          9:0] ready_tag;
-  reg                     ready_ready;
-  wire                    ev_valid;
-  wire    [   EvBits-1:0] ev;
-  reg                     ev_ready;
-  reg                     data_done_valid;
-  reg     [          9:0] data_done_tag;
-  wire                    data_done_ready;
-  reg                     desc_rd_valid;
-  reg     [         17:0] desc_rd;  // tag, index
-  wire                    desc_rd_ready;
-  wire                    desc_rsp_valid;
-  wire    [ DescBits-1:0] desc_rsp;
-  wire                    evt_valid;
-  wire    [         31:0] evt;  // code, argument
-  reg                     evt_ready;
-  wire                    idle;
+  reg  [          2:0] ctrl;
+  reg                  hw_cmd_valid;
+  reg  [          9:0] hw_cmd_tag;
+  wire                 hw_cmd_ready;
+  reg                  fw_fetch_valid;
+  reg  [FetchBits-1:0] fw_fetch;  // tag, length, to device
+  wire                 fw_fetch_ready;
+  wire                 fld_req_valid;
+  wire [          9:0] fld_req_tag;
+  reg                  fld_req_ready;
+  reg                  fld_rsp_valid;
+  reg  [FieldBits-1:0] fld_rsp;
+  wire                 ar_valid;
+  wire [   ArBits-1:0] ar;
+  reg                  ar_ready;
+  reg                  r_valid;
+  reg  [    RBits-1:0] r;
+  wire                 r_ready;
+  wire                 ready_valid;
+  wire [          9:0] ready_tag;
+  reg                  ready_ready;
+  wire                 ev_valid;
+  wire [   EvBits-1:0] ev;
+  reg                  ev_ready;
+  reg                  data_done_valid;
+  reg  [          9:0] data_done_tag;
+  wire                 data_done_ready;
+  reg                  desc_rd_valid;
+  reg  [         17:0] desc_rd;  // tag, index
+  wire                 desc_rd_ready;
+  wire                 desc_rsp_valid;
+  wire [ DescBits-1:0] desc_rsp;
+  wire                 evt_valid;
+  wire [         31:0] evt;  // code, argument
+  reg                  evt_ready;
+  wire                 idle;
 
   `include "gate_common.svh"
 
@@ -154,47 +156,53 @@ module tb_gate_desc_fetch;
 
   // HOST MEMORY
   // Each command in flight owns a region of four pages for its lists.
-  reg     [  63:0] host_qword       [0:Slots*RegionQwords-1];
-  reg              slot_busy        [          0:Slots-1];
-  integer          slot_cmd         [          0:Slots-1];
-  integer          slot_entry       [0:Slots*EntriesMax-1];  // qword of each pool entry
+  reg     [63:0] host_qword[0:Slots*RegionQwords-1];
+  reg            slot_busy [             0:Slots-1];
+  integer        slot_cmd  [             0:Slots-1];
+  integer        slot_entry[  0:Slots*EntriesMax-1];  // qword of each pool entry
 
   function automatic [63:0] region_address(input integer slot, input integer qword);
     region_address = RegionBase + 64'(slot) * RegionQwords * 8 + 64'(qword) * 8;
   endfunction
 
   // COMMAND MODEL
-  integer          cmd_count;
-  integer          cmds_closed;
-  integer          tag_cmd          [       0:1023];
-  reg     [   9:0] cmd_tag          [0:CommandsMax-1];
-  integer          cmd_slot         [0:CommandsMax-1];
-  reg              cmd_fw           [0:CommandsMax-1];
-  reg     [  20:0] cmd_length       [0:CommandsMax-1];
-  reg              cmd_to_device    [0:CommandsMax-1];
-  reg     [ 273:0] cmd_fields       [0:CommandsMax-1];
-  reg     [   7:0] cmd_sc           [0:CommandsMax-1];  // model status without host errors
-  reg              cmd_list         [0:CommandsMax-1];
-  reg              cmd_sgl          [0:CommandsMax-1];
-  reg              cmd_inject       [0:CommandsMax-1];  // host errors on its list reads
-  integer          cmd_entries      [0:CommandsMax-1];
-  integer          cmd_first_read   [0:CommandsMax-1];
-  integer          cmd_reads        [0:CommandsMax-1];
-  integer          cmd_reads_issued [0:CommandsMax-1];
-  integer          cmd_err_page     [0:CommandsMax-1];  // page of the first failed read
-  reg              cmd_taken        [0:CommandsMax-1];
-  reg              cmd_fld_asked    [0:CommandsMax-1];
-  reg              cmd_started      [0:CommandsMax-1];
-  reg              cmd_result       [0:CommandsMax-1];
-  reg              cmd_ok           [0:CommandsMax-1];
-  reg              cmd_told         [0:CommandsMax-1];
-  integer          cmd_pool_reads   [0:CommandsMax-1];  // descriptor reads not yet answered
+  integer cmd_count;
+  integer cmds_closed;
+  integer cmds_closed_oldest;  // every older command has its result
+  integer tag_cmd[0:1023];
+  reg [9:0] cmd_tag[0:CommandsMax-1];
+  integer cmd_slot[0:CommandsMax-1];
+  reg cmd_fw[0:CommandsMax-1];
+  reg [20:0] cmd_length[0:CommandsMax-1];
+  reg cmd_to_device[0:CommandsMax-1];
+  reg [273:0] cmd_fields[0:CommandsMax-1];
+  reg [7:0] cmd_sc[0:CommandsMax-1];  // model status without host errors
+  reg cmd_list[0:CommandsMax-1];
+  reg cmd_sgl[0:CommandsMax-1];
+  reg cmd_inject[0:CommandsMax-1];  // host errors on its list reads
+  integer cmd_entries[0:CommandsMax-1];
+  integer cmd_first_read[0:CommandsMax-1];
+  integer cmd_reads[0:CommandsMax-1];
+  integer cmd_reads_issued[0:CommandsMax-1];
+  integer cmd_err_page[0:CommandsMax-1];  // page of the first failed read
+  reg cmd_taken[0:CommandsMax-1];
+  reg cmd_fld_asked[0:CommandsMax-1];
+  reg cmd_started[0:CommandsMax-1];
+  reg cmd_result[0:CommandsMax-1];
+  reg cmd_ok[0:CommandsMax-1];
+  reg cmd_told[0:CommandsMax-1];
+  integer cmd_pool_reads[0:CommandsMax-1];  // descriptor reads not yet answered
+  reg cmd_stopped[0:CommandsMax-1];  // open while stop was high
+  reg [7:0] cmd_result_sc[0:CommandsMax-1];
+
+  integer status_count[0:31];  // model statuses, by SC
+  integer result_count[0:31];
 
   // Expected list reads, in issue order per command
-  integer          read_count;
-  reg     [  63:0] read_addr        [   0:ReadsMax-1];
-  integer          read_qwords      [   0:ReadsMax-1];
-  integer          read_page        [   0:ReadsMax-1];
+  integer read_count;
+  reg [63:0] read_addr[0:ReadsMax-1];
+  integer read_qwords[0:ReadsMax-1];
+  integer read_page[0:ReadsMax-1];
 
   // A list read stops at the next 512-byte boundary.
   task automatic add_reads(input [63:0] address, input integer qwords, input integer page);
@@ -335,9 +343,9 @@ module tb_gate_desc_fetch;
   // COMMAND GENERATION
   // The kind of command is drawn first, then its pointers and lists. The
   // model status follows from the walks above, not from the kind.
-  reg     [   1:0] cmd_psdt         [0:CommandsMax-1];
-  reg     [  63:0] cmd_prp1         [0:CommandsMax-1];
-  reg     [  63:0] cmd_prp2         [0:CommandsMax-1];
+  reg [ 1:0] cmd_psdt[0:CommandsMax-1];
+  reg [63:0] cmd_prp1[0:CommandsMax-1];
+  reg [63:0] cmd_prp2[0:CommandsMax-1];
 
   function [31:0] rand_word(input integer unused);
     begin
@@ -362,6 +370,7 @@ module tb_gate_desc_fetch;
     integer near_end;
     integer short_offset;
     integer bad_entry;
+    integer bad_bit;
     begin
       remaining = entries;
       page = 0;
@@ -378,7 +387,8 @@ module tb_gate_desc_fetch;
           short_offset = rand_below(24);
           offset = (near_end == 0 && page < 2) ? 510 - short_offset : short_offset;
           host_qword[q+capacity-1] = region_address(cmd_slot[c], (page + 1) * 512 + offset);
-          if (bad == 2 && page == 0) host_qword[q+capacity-1][1] = 1'b1;
+          bad_bit = rand_below(3);
+          if (bad == 2 && page == 0) host_qword[q+capacity-1][bad_bit] = 1'b1;
           remaining = remaining - (capacity - 1);
           page = page + 1;
         end else begin
@@ -394,7 +404,7 @@ module tb_gate_desc_fetch;
   // Segments sit in pages 0 to 2, some across a 512-byte boundary. The data
   // length covers every data descriptor, one dword more, or less. Error
   // kinds 1 to 6 break a data descriptor, 7 to 11 a chain descriptor, 12 to
-  // 15 the descriptor in the SQE and 16 the length.
+  // 15 and 17 the descriptor in the SQE and 16 the length.
   task automatic fill_sgl(input integer c, input integer error);
     integer segments;
     integer s;
@@ -446,9 +456,13 @@ module tb_gate_desc_fetch;
 
       // Chain descriptors, each at the end of the segment before
       for (s = 1; s < segments; s = s + 1) begin
-        descriptor = sgl_descriptor(s == segments - 1 ? SglLastSegment : SglSegment, 4'd0,
-                                    32'(count[s] * 16), region_address(cmd_slot[c],
-                                                                       s * 512 + offset[s]));
+        descriptor = sgl_descriptor(
+            s == segments - 1 ? SglLastSegment : SglSegment,
+            4'd0,
+            32'(count[s] * 16),
+            region_address(
+                cmd_slot[c], s * 512 + offset[s])
+        );
         if (s == 1) begin
           case (error)
             7: descriptor[3:0] = 4'h8;
@@ -463,13 +477,19 @@ module tb_gate_desc_fetch;
         {host_qword[q+1], host_qword[q]} = descriptor;
       end
 
-      descriptor = sgl_descriptor(segments == 1 ? SglLastSegment : SglSegment, 4'd0,
-                                  32'(count[0] * 16), region_address(cmd_slot[c], offset[0]));
+      descriptor = sgl_descriptor(
+          segments == 1 ? SglLastSegment : SglSegment,
+          4'd0,
+          32'(count[0] * 16),
+          region_address(
+              cmd_slot[c], offset[0])
+      );
       case (error)
         12: descriptor[95:64] = 32'd0;
         13: descriptor[67:64] = 4'h8;
         14: descriptor[123:120] = 4'h2;
         15: descriptor[95:64] = 32'd4800;
+        17: descriptor[3] = 1'b1;
         default: ;
       endcase
       {cmd_prp2[c], cmd_prp1[c]} = descriptor;
@@ -569,8 +589,11 @@ module tb_gate_desc_fetch;
         10, 11: begin
           cmd_psdt[c] = PsdtSglBuf;
           {cmd_prp2[c], cmd_prp1[c]} = sgl_descriptor(
-              bad < 6 ? SglDataBlock : SglBitBucket, 4'd0, cmd_length[c] + 4 * (roll % 4),
-              page + offset);
+              bad < 6 ? SglDataBlock : SglBitBucket,
+              4'd0,
+              cmd_length[c] + 4 * (roll % 4),
+              page + offset
+          );
           case (bad)
             2: cmd_prp2[c][33:32] = 2'd1;
             3: cmd_prp1[c][0] = 1'b1;
@@ -582,11 +605,11 @@ module tb_gate_desc_fetch;
         end
         12, 13, 14, 15, 16, 17: begin
           cmd_psdt[c] = kind < 15 ? PsdtSglBuf : PsdtSglSeg;
-          fill_sgl(c, bad < 5 ? 0 : 1 + (roll % 16));
+          fill_sgl(c, bad < 4 ? 0 : 1 + (roll % 17));
         end
         18: cmd_psdt[c] = PsdtReserved;
         default: begin
-          cmd_psdt[c] = 2'(roll % 3);
+          cmd_psdt[c]   = 2'(roll % 3);
           cmd_length[c] = 0;
         end
       endcase
@@ -595,13 +618,29 @@ module tb_gate_desc_fetch;
       // Firmware fetches take their length and direction from the request,
       // so the fields carry others.
       if (fw) begin
-        cmd_fields[c] = fields_word(cmd_to_device[c] ? OpWrite : OpRead, 5'd1, 64'd0, 16'd0,
-                                    cmd_psdt[c], cmd_prp1[c], cmd_prp2[c],
-                                    cmd_length[c] ^ 21'h0_0150, !cmd_to_device[c]);
+        cmd_fields[c] = fields_word(
+            cmd_to_device[c] ? OpWrite : OpRead,
+            5'd1,
+            64'd0,
+            16'd0,
+            cmd_psdt[c],
+            cmd_prp1[c],
+            cmd_prp2[c],
+            cmd_length[c] ^ 21'h0_0150,
+            !cmd_to_device[c]
+        );
       end else begin
-        cmd_fields[c] = fields_word(cmd_to_device[c] ? OpWrite : OpRead, 5'd1, 64'd0, 16'd0,
-                                    cmd_psdt[c], cmd_prp1[c], cmd_prp2[c], cmd_length[c],
-                                    cmd_to_device[c]);
+        cmd_fields[c] = fields_word(
+            cmd_to_device[c] ? OpWrite : OpRead,
+            5'd1,
+            64'd0,
+            16'd0,
+            cmd_psdt[c],
+            cmd_prp1[c],
+            cmd_prp2[c],
+            cmd_length[c],
+            cmd_to_device[c]
+        );
       end
       cmd_reads_issued[c] = 0;
       cmd_err_page[c] = -1;
@@ -612,21 +651,22 @@ module tb_gate_desc_fetch;
       cmd_ok[c] = 1'b0;
       cmd_told[c] = 1'b0;
       cmd_pool_reads[c] = 0;
-      status_count[cmd_sc[c] % 32] = status_count[cmd_sc[c] % 32] + 1;
+      cmd_stopped[c] = ctrl[1];
+      status_count[cmd_sc[c]%32] = status_count[cmd_sc[c]%32] + 1;
       cmd_count = cmd_count + 1;
     end
   endtask
 
   // HOST READS, IN ORDER ON ONE ID
-  integer          aq_head;
-  integer          aq_tail;
-  integer          aq_cmd           [0:ReadQueue-1];
-  integer          aq_read          [0:ReadQueue-1];
-  reg     [  63:0] aq_addr          [0:ReadQueue-1];
-  integer          aq_beats         [0:ReadQueue-1];
-  integer          aq_sent          [0:ReadQueue-1];
-  integer          aq_err_beat      [0:ReadQueue-1];
-  integer          aq_due           [0:ReadQueue-1];
+  integer        aq_head;
+  integer        aq_tail;
+  integer        aq_cmd     [0:ReadQueue-1];
+  integer        aq_read    [0:ReadQueue-1];
+  reg     [63:0] aq_addr    [0:ReadQueue-1];
+  integer        aq_beats   [0:ReadQueue-1];
+  integer        aq_sent    [0:ReadQueue-1];
+  integer        aq_err_beat[0:ReadQueue-1];
+  integer        aq_due     [0:ReadQueue-1];
 
   function automatic [63:0] host_read(input [63:0] address);
     reg [63:0] offset;
@@ -637,20 +677,20 @@ module tb_gate_desc_fetch;
   endfunction
 
   // POOL READS AND RELEASES
-  integer          pq_head;  // descriptor reads to offer
-  integer          pq_tail;
-  integer          pq_cmd           [0:DescQueue-1];
-  integer          pq_index         [0:DescQueue-1];
-  integer          xq_head;  // answers owed, in request order
-  integer          xq_tail;
-  integer          xq_cmd           [0:DescQueue-1];
-  reg     [ 127:0] xq_data          [0:DescQueue-1];
-  integer          dq_head;  // releases, in the order the commands were told
-  integer          dq_tail;
-  integer          dq_cmd           [0:CommandsMax-1];
-  integer          tq_head;  // told commands whose pool reads are not drawn yet
-  integer          tq_tail;
-  integer          tq_cmd           [0:CommandsMax-1];
+  integer         pq_head;  // descriptor reads to offer
+  integer         pq_tail;
+  integer         pq_cmd                                                       [  0:DescQueue-1];
+  integer         pq_index                                                     [  0:DescQueue-1];
+  integer         xq_head;  // answers owed, in request order
+  integer         xq_tail;
+  integer         xq_cmd                                                       [  0:DescQueue-1];
+  reg     [127:0] xq_data                                                      [  0:DescQueue-1];
+  integer         dq_head;  // releases, in the order the commands were told
+  integer         dq_tail;
+  integer         dq_cmd                                                       [0:CommandsMax-1];
+  integer         tq_head;  // told commands whose pool reads are not drawn yet
+  integer         tq_tail;
+  integer         tq_cmd                                                       [0:CommandsMax-1];
 
   // Expected answer to a descriptor read. A tag without pool chunks
   // answers with the direct flag alone.
@@ -665,47 +705,70 @@ module tb_gate_desc_fetch;
   endfunction
 
   // DRIVER AND MONITOR STATE
-  integer          ready_percent;
-  integer          valid_percent;
-  integer          latency_max;
-  integer          inject_percent;
-  integer          fw_percent;
-  integer          hw_cmd_c;
-  integer          fw_fetch_c;
-  reg              hw_fire;
-  reg              fw_fire;
-  reg              r_fire;
-  reg              ar_fire;
-  reg              desc_fire;
-  reg              done_fire;
-  reg              ev_shown;
-  reg              ready_shown;
-  reg              evt_shown;
-  reg              fld_pipe_valid   [          0:1];
-  integer          fld_pipe_cmd     [          0:1];
-  reg              ar_held;
-  reg     [  91:0] ar_last;
-  reg              ev_held;
-  reg     [ 104:0] ev_last;
-  reg              ready_held;
-  reg     [   9:0] ready_last;
-  reg              evt_held;
-  reg     [  31:0] evt_last;
-  reg              fld_held;
-  reg     [   9:0] fld_last;
-  integer          status_count     [         0:31];
-  integer          result_count     [         0:31];
-  integer          told_ok;
-  integer          pool_checked;
-  integer          i;
+  integer         ready_percent;
+  integer         valid_percent;
+  integer         latency_max;
+  integer         inject_percent;
+  integer         fw_percent;
+  integer         hw_cmd_c;
+  integer         fw_fetch_c;
+  reg             hw_fire;
+  reg             fw_fire;
+  reg             r_fire;
+  reg             ar_fire;
+  reg             desc_fire;
+  reg             done_fire;
+  reg             ev_shown;
+  reg             ready_shown;
+  reg             evt_shown;
+  reg             fld_pipe_valid                                   [0:1];
+  integer         fld_pipe_cmd                                     [0:1];
+  reg             ar_held;
+  reg     [ 91:0] ar_last;
+  reg             ev_held;
+  reg     [104:0] ev_last;
+  reg             ready_held;
+  reg     [  9:0] ready_last;
+  reg             evt_held;
+  reg     [ 31:0] evt_last;
+  reg             fld_held;
+  reg     [  9:0] fld_last;
+  integer         told_ok;
+  integer         stop_age;
+  integer         stopped_lists;  // list fetches ended by the stop
+  reg             ar_valid_q;
+  integer         pool_checked;
+  integer         i;
 
   // KNOWN OUTPUTS
   always @(posedge clk) begin
-    check_known({hw_cmd_ready, fw_fetch_ready, fld_req_valid, ar_valid, r_ready, ready_valid,
-                 ev_valid, data_done_ready, desc_rd_ready, desc_rsp_valid, evt_valid, idle});
-    check_low_in_reset({hw_cmd_ready, fw_fetch_ready, fld_req_valid, ar_valid, r_ready,
-                        ready_valid, ev_valid, data_done_ready, desc_rd_ready, desc_rsp_valid,
-                        evt_valid});
+    check_known({
+                hw_cmd_ready,
+                fw_fetch_ready,
+                fld_req_valid,
+                ar_valid,
+                r_ready,
+                ready_valid,
+                ev_valid,
+                data_done_ready,
+                desc_rd_ready,
+                desc_rsp_valid,
+                evt_valid,
+                idle
+                });
+    check_low_in_reset({
+                       hw_cmd_ready,
+                       fw_fetch_ready,
+                       fld_req_valid,
+                       ar_valid,
+                       r_ready,
+                       ready_valid,
+                       ev_valid,
+                       data_done_ready,
+                       desc_rd_ready,
+                       desc_rsp_valid,
+                       evt_valid
+                       });
     check_low_until_running({hw_cmd_ready, fw_fetch_ready, data_done_ready, desc_rd_ready});
   end
 
@@ -721,6 +784,12 @@ module tb_gate_desc_fetch;
     desc_fire = 1'b0;
     done_fire = 1'b0;
     if (out_of_reset) begin
+      stop_age = ctrl[1] ? stop_age + 1 : 0;
+      if (ctrl[1]) mark_stopped;
+
+      // A unit sees the stop in the cycle it is high, so a list read may
+      // start only at the edge that ends the first stop cycle.
+      check(stop_age < 2 || ar_valid !== 1'b1 || ar_valid_q, "list read started in stop");
       check_held;
       fld_pipe_valid[1] = fld_pipe_valid[0];
       fld_pipe_cmd[1]   = fld_pipe_cmd[0];
@@ -748,7 +817,15 @@ module tb_gate_desc_fetch;
         dq_head = dq_head + 1;
       end
     end
+    ar_valid_q = ar_valid === 1'b1;
   end
+
+  task automatic mark_stopped;
+    integer c;
+    for (c = cmds_closed_oldest; c < cmd_count; c = c + 1) begin
+      if (!cmd_result[c]) cmd_stopped[c] = 1'b1;
+    end
+  endtask
 
   task automatic close_command(input integer c);
     begin
@@ -761,14 +838,14 @@ module tb_gate_desc_fetch;
   task automatic check_held;
     begin
       if (ar_held) check(ar_valid === 1'b1 && ar === ar_last, "list read changed before taken");
-      if (ev_held) check(ev_valid === 1'b1 && ev === ev_last,
-                         "context event changed before taken");
-      if (ready_held) check(ready_valid === 1'b1 && ready_tag === ready_last,
-                            "ready tag changed before taken");
-      if (evt_held) check(evt_valid === 1'b1 && evt === evt_last,
-                          "firmware event changed before taken");
-      if (fld_held) check(fld_req_valid === 1'b1 && fld_req_tag === fld_last,
-                          "field read changed before taken");
+      if (ev_held) check(ev_valid === 1'b1 && ev === ev_last, "context event changed before taken");
+      if (ready_held)
+        check(ready_valid === 1'b1 && ready_tag === ready_last, "ready tag changed before taken");
+      if (evt_held)
+        check(evt_valid === 1'b1 && evt === evt_last, "firmware event changed before taken");
+      if (fld_held)
+        check(fld_req_valid === 1'b1 && fld_req_tag === fld_last,
+              "field read changed before taken");
       ar_held    = ar_valid === 1'b1 && !ar_ready;
       ar_last    = ar;
       ev_held    = ev_valid === 1'b1 && !ev_ready;
@@ -813,7 +890,7 @@ module tb_gate_desc_fetch;
     reg [63:0] offset;
     begin
       offset = ar[83:20] - RegionBase;
-      slot = offset >> 14;
+      slot   = offset >> 14;
       if (ar[83:20] < RegionBase || offset >= Slots * RegionQwords * 8 || !slot_busy[slot]) begin
         check(0, "list read outside every list");
       end else begin
@@ -881,18 +958,27 @@ module tb_gate_desc_fetch;
       ev_shown = 1'b1;
       c = tag_cmd[ev[104:95]];
       if (ev[94:91] === EvFetchStart) begin
-        check(cmd_fw[c] && cmd_tag[c] === ev[104:95] && !cmd_started[c] && fw_fetch_valid &&
-              fw_fetch_c == c && ev[90:0] === 91'd0, "fetch announcement differs");
+        check(
+            cmd_fw[c] && cmd_tag[c] === ev[104:95] && !cmd_started[c] && fw_fetch_valid &&
+              fw_fetch_c == c && ev[90:0] === 91'd0,
+            "fetch announcement differs");
       end else begin
+        // A list fetch that the stop meets ends with Data Transfer Error
         sc = expected_sc(c);
+        if (cmd_stopped[c] && cmd_list[c] && ev[40:33] === ScDataTransferError) begin
+          sc = ScDataTransferError;
+        end
         check(cmd_tag[c] === ev[104:95] && cmd_fld_asked[c] && !cmd_result[c],
               "result for a tag without a fetch");
-        check(ev[94:91] === (sc == ScSuccess ? EvDescReady : EvDescError) &&
-              ev[47:33] === (sc == ScSuccess ? 15'd0 : status_of(sc)) && ev[90:48] === 43'd0 &&
-              ev[32:0] === 33'd0, "result event differs from the model");
-        if (ev[40:33] !== sc) $display("cycle %0d: tag %0d status %h, model %h", cycle,
-                                       ev[104:95], ev[40:33], sc);
-        check(cmd_reads_issued[c] == reads_owed(c), "result before the last list read");
+        check(
+            ev[94:91] === (sc == ScSuccess ? EvDescReady : EvDescError) &&
+              ev[47:33] === (sc == ScSuccess ? 15'd0 : status_of(
+            sc)) && ev[90:48] === 43'd0 && ev[32:0] === 33'd0,
+            "result event differs from the model");
+        if (ev[40:33] !== sc)
+          $display("cycle %0d: tag %0d status %h, model %h", cycle, ev[104:95], ev[40:33], sc);
+        check(cmd_reads_issued[c] == reads_owed(c) || (cmd_stopped[c] && sc == ScDataTransferError),
+              "result before the last list read");
         for (k = aq_head; k < aq_tail; k = k + 1) begin
           check(aq_cmd[k%ReadQueue] != c, "result before the last list beat");
         end
@@ -910,6 +996,15 @@ module tb_gate_desc_fetch;
       end else begin
         cmd_result[c] = 1'b1;
         cmd_ok[c] = ev[94:91] === EvDescReady;
+        cmd_result_sc[c] = ev[40:33];
+        if (cmd_stopped[c] && cmd_list[c] && ev[40:33] === ScDataTransferError && expected_sc(
+                c
+            ) != ScDataTransferError) begin
+          stopped_lists = stopped_lists + 1;
+        end
+        while (cmds_closed_oldest < cmd_count && cmd_result[cmds_closed_oldest]) begin
+          cmds_closed_oldest = cmds_closed_oldest + 1;
+        end
         result_count[ev[40:33]%32] = result_count[ev[40:33]%32] + 1;
         if (!cmd_fw[c] && !cmd_ok[c]) close_command(c);
       end
@@ -934,7 +1029,7 @@ module tb_gate_desc_fetch;
     begin
       evt_shown = 1'b1;
       c = tag_cmd[evt[9:0]];
-      sc = expected_sc(c);
+      sc = cmd_result_sc[c];
       check(cmd_fw[c] && cmd_tag[c] === evt[9:0] && cmd_result[c] && !cmd_told[c],
             "firmware event without a taken result");
       if (sc == ScSuccess) begin
@@ -1091,7 +1186,7 @@ module tb_gate_desc_fetch;
         data_done_valid = 1'b0;
         if (dq_head < dq_tail && cmd_pool_reads[dq_cmd[dq_head%CommandsMax]] == 0 &&
             roll_done < valid_percent) begin
-          data_done_tag = cmd_tag[dq_cmd[dq_head%CommandsMax]];
+          data_done_tag   = cmd_tag[dq_cmd[dq_head%CommandsMax]];
           data_done_valid = 1'b1;
         end
       end
@@ -1127,61 +1222,65 @@ module tb_gate_desc_fetch;
 
   // SEQUENCE
   initial begin
-    rng             = Seed;
-    ctrl            = CtrlOff;
-    hw_cmd_valid    = 1'b0;
-    hw_cmd_tag      = 10'd0;
-    fw_fetch_valid  = 1'b0;
-    fw_fetch        = {FetchBits{1'b0}};
-    fld_req_ready   = 1'b0;
-    fld_rsp_valid   = 1'b0;
-    fld_rsp         = {FieldBits{1'b0}};
-    ar_ready        = 1'b0;
-    r_valid         = 1'b0;
-    r               = {RBits{1'b0}};
-    ready_ready     = 1'b0;
-    ev_ready        = 1'b0;
-    data_done_valid = 1'b0;
-    data_done_tag   = 10'd0;
-    desc_rd_valid   = 1'b0;
-    desc_rd         = 18'd0;
-    evt_ready       = 1'b0;
-    cmd_count       = 0;
-    cmds_closed     = 0;
-    read_count      = 0;
-    aq_head         = 0;
-    aq_tail         = 0;
-    pq_head         = 0;
-    pq_tail         = 0;
-    xq_head         = 0;
-    xq_tail         = 0;
-    dq_head         = 0;
-    dq_tail         = 0;
-    tq_head         = 0;
-    tq_tail         = 0;
-    hw_cmd_c        = 0;
-    fw_fetch_c      = 0;
-    hw_fire         = 1'b0;
-    fw_fire         = 1'b0;
-    r_fire          = 1'b0;
-    ar_fire         = 1'b0;
-    desc_fire       = 1'b0;
-    done_fire       = 1'b0;
-    ev_shown        = 1'b0;
-    ready_shown     = 1'b0;
-    evt_shown       = 1'b0;
-    ar_held         = 1'b0;
-    ev_held         = 1'b0;
-    ready_held      = 1'b0;
-    evt_held        = 1'b0;
-    fld_held        = 1'b0;
-    told_ok         = 0;
-    pool_checked    = 0;
-    ready_percent   = 100;
-    valid_percent   = 100;
-    latency_max     = 0;
-    inject_percent  = 0;
-    fw_percent      = 0;
+    rng                = Seed;
+    ctrl               = CtrlOff;
+    hw_cmd_valid       = 1'b0;
+    hw_cmd_tag         = 10'd0;
+    fw_fetch_valid     = 1'b0;
+    fw_fetch           = {FetchBits{1'b0}};
+    fld_req_ready      = 1'b0;
+    fld_rsp_valid      = 1'b0;
+    fld_rsp            = {FieldBits{1'b0}};
+    ar_ready           = 1'b0;
+    r_valid            = 1'b0;
+    r                  = {RBits{1'b0}};
+    ready_ready        = 1'b0;
+    ev_ready           = 1'b0;
+    data_done_valid    = 1'b0;
+    data_done_tag      = 10'd0;
+    desc_rd_valid      = 1'b0;
+    desc_rd            = 18'd0;
+    evt_ready          = 1'b0;
+    cmd_count          = 0;
+    cmds_closed        = 0;
+    read_count         = 0;
+    aq_head            = 0;
+    aq_tail            = 0;
+    pq_head            = 0;
+    pq_tail            = 0;
+    xq_head            = 0;
+    xq_tail            = 0;
+    dq_head            = 0;
+    dq_tail            = 0;
+    tq_head            = 0;
+    tq_tail            = 0;
+    hw_cmd_c           = 0;
+    fw_fetch_c         = 0;
+    hw_fire            = 1'b0;
+    fw_fire            = 1'b0;
+    r_fire             = 1'b0;
+    ar_fire            = 1'b0;
+    desc_fire          = 1'b0;
+    done_fire          = 1'b0;
+    ev_shown           = 1'b0;
+    ready_shown        = 1'b0;
+    evt_shown          = 1'b0;
+    ar_held            = 1'b0;
+    ev_held            = 1'b0;
+    ready_held         = 1'b0;
+    evt_held           = 1'b0;
+    fld_held           = 1'b0;
+    told_ok            = 0;
+    stop_age           = 0;
+    stopped_lists      = 0;
+    ar_valid_q         = 1'b0;
+    cmds_closed_oldest = 0;
+    pool_checked       = 0;
+    ready_percent      = 100;
+    valid_percent      = 100;
+    latency_max        = 0;
+    inject_percent     = 0;
+    fw_percent         = 0;
     for (i = 0; i < 2; i = i + 1) fld_pipe_valid[i] = 1'b0;
     for (i = 0; i < 2; i = i + 1) fld_pipe_cmd[i] = 0;
     for (i = 0; i < Slots; i = i + 1) slot_busy[i] = 1'b0;
@@ -1201,21 +1300,46 @@ module tb_gate_desc_fetch;
 
     // Fast host first, then failed list reads and reordered delays, then
     // back-pressure on every handshake.
-    traffic(60, 95, 95, 0, 0, 25);
+    traffic(100, 95, 95, 0, 0, 25);
     drain;
-    traffic(60, 70, 70, 16, 25, 25);
+    traffic(100, 70, 70, 16, 25, 25);
     drain;
-    traffic(50, 25, 40, 32, 25, 25);
+    traffic(80, 25, 40, 32, 25, 25);
+    drain;
+    run_cycles(QuietCycles, 1'b0);
+    check(idle === 1'b1, "not idle after the traffic");
+
+    // STOP IN MID-TRAFFIC
+    // List reads already issued return, commands keep coming, and list
+    // fetches end with Data Transfer Error.
+    traffic(24, 90, 90, 24, 0, 25);
+    ctrl = CtrlStop;
+    traffic(16, 90, 90, 24, 0, 25);
+    drain;
+    check(stopped_lists != 0, "no list fetch ended by the stop");
+    run_cycles(QuietCycles, 1'b0);
+    check(idle === 1'b1, "not idle after the stop");
+    ctrl = CtrlReinit;
+    run_cycles(1, 1'b0);
+
+    // COMMAND IN THE FIRST CYCLE AFTER REINIT
+    ctrl = CtrlEnabled;
+    create_command(0, 1'b0, 0);
+    hw_cmd_c     = cmd_count - 1;
+    hw_cmd_tag   = cmd_tag[hw_cmd_c];
+    hw_cmd_valid = 1'b1;
+    traffic(20, 60, 70, 16, 25, 25);
     drain;
 
     run_cycles(QuietCycles, 1'b0);
     check(idle === 1'b1, "not idle at the end");
     check(xq_head == xq_tail && pq_head == pq_tail && aq_head == aq_tail, "requests left over");
-    check(result_count[ScDataTransferError] != 0 && result_count[ScPrpOffsetInvalid] != 0 &&
+    check(
+        result_count[ScDataTransferError] != 0 && result_count[ScPrpOffsetInvalid] != 0 &&
           result_count[ScInvalidSglSegment % 32] != 0 && told_ok != 0,
-          "a kind of result never seen");
-    $display("commands %0d, list reads %0d, pool answers %0d, successes %0d", cmd_count,
-             read_count, pool_checked, result_count[0]);
+        "a kind of result never seen");
+    $display("commands %0d, list reads %0d, pool answers %0d, successes %0d, ended by the stop %0d",
+             cmd_count, read_count, pool_checked, result_count[0], stopped_lists);
     for (i = 0; i < 32; i = i + 1) begin
       if (result_count[i] != 0) $display("status %h: %0d results", i[7:0], result_count[i]);
     end

@@ -27,29 +27,29 @@ module tb_gate_dma_h2c;
   localparam [2:0] CtrlReinit = 3'b111;
   localparam [2:0] CtrlOff = 3'b000;
 
-  reg     [          2:0] ctrl;
-  reg                     seg_valid;
-  reg     [  SegBits-1:0] seg;
-  wire                    seg_ready;
-  wire                    ar_valid;
-  wire    [   ArBits-1:0] ar;
-  reg                     ar_ready;
-  reg                     r_valid;
-  reg     [    RBits-1:0] r;
-  wire                    r_ready;
-  wire                    buf_aw_valid;
-  wire    [BufAwBits-1:0] buf_aw;
-  reg                     buf_aw_ready;
-  wire                    buf_w_valid;
-  wire    [ BufWBits-1:0] buf_w;
-  reg                     buf_w_ready;
-  reg                     buf_b_valid;
-  reg     [          3:0] buf_b;  // ID, response
-  wire                    buf_b_ready;
-  wire                    rsp_valid;
-  wire    [  RspBits-1:0] rsp;  // tag, status, firmware
-  reg                     rsp_ready;
-  wire                    idle;
+  reg  [          2:0] ctrl;
+  reg                  seg_valid;
+  reg  [  SegBits-1:0] seg;
+  wire                 seg_ready;
+  wire                 ar_valid;
+  wire [   ArBits-1:0] ar;
+  reg                  ar_ready;
+  reg                  r_valid;
+  reg  [    RBits-1:0] r;
+  wire                 r_ready;
+  wire                 buf_aw_valid;
+  wire [BufAwBits-1:0] buf_aw;
+  reg                  buf_aw_ready;
+  wire                 buf_w_valid;
+  wire [ BufWBits-1:0] buf_w;
+  reg                  buf_w_ready;
+  reg                  buf_b_valid;
+  reg  [          3:0] buf_b;  // ID, response
+  wire                 buf_b_ready;
+  wire                 rsp_valid;
+  wire [  RspBits-1:0] rsp;  // tag, status, firmware
+  reg                  rsp_ready;
+  wire                 idle;
 
   `include "gate_common.svh"
 
@@ -105,38 +105,38 @@ module tb_gate_dma_h2c;
   // TRAFFIC MODEL
   // Transfers are cut into segments and the segments into the requests the
   // split must produce, ahead of the traffic.
-  integer          xfer_count;
-  integer          answered;
-  integer          oldest_open;  // no older transfer is open
-  reg     [   9:0] xfer_tag           [0:TransfersMax-1];
-  reg              xfer_firmware      [0:TransfersMax-1];
-  integer          xfer_first_seg     [0:TransfersMax-1];
-  integer          xfer_segs          [0:TransfersMax-1];
-  integer          xfer_first_req     [0:TransfersMax-1];
-  integer          xfer_reqs          [0:TransfersMax-1];
-  integer          xfer_segs_taken    [0:TransfersMax-1];
-  reg              xfer_stopped       [0:TransfersMax-1];
-  reg              xfer_answered      [0:TransfersMax-1];
+  integer xfer_count;
+  integer answered;
+  integer oldest_open;  // no older transfer is open
+  reg [9:0] xfer_tag[0:TransfersMax-1];
+  reg xfer_firmware[0:TransfersMax-1];
+  integer xfer_first_seg[0:TransfersMax-1];
+  integer xfer_segs[0:TransfersMax-1];
+  integer xfer_first_req[0:TransfersMax-1];
+  integer xfer_reqs[0:TransfersMax-1];
+  integer xfer_segs_taken[0:TransfersMax-1];
+  reg xfer_stopped[0:TransfersMax-1];
+  reg xfer_answered[0:TransfersMax-1];
 
-  integer          seg_count;
-  integer          seg_next;  // next segment to offer
-  reg     [ 122:0] seg_word           [ 0:SegmentsMax-1];
-  integer          seg_xfer           [ 0:SegmentsMax-1];
+  integer seg_count;
+  integer seg_next;  // next segment to offer
+  reg [122:0] seg_word[0:SegmentsMax-1];
+  integer seg_xfer[0:SegmentsMax-1];
 
-  integer          req_count;
-  integer          req_next_ar;  // request the next AR must carry
-  reg     [  63:0] req_host           [ 0:RequestsMax-1];
-  reg     [  31:0] req_buf            [ 0:RequestsMax-1];
-  integer          req_length         [ 0:RequestsMax-1];
-  integer          req_xfer           [ 0:RequestsMax-1];
-  reg              req_read_done      [ 0:RequestsMax-1];
-  reg              req_host_err       [ 0:RequestsMax-1];
-  reg              req_written        [ 0:RequestsMax-1];  // bound to a buffer write
-  reg              req_b_done         [ 0:RequestsMax-1];
-  reg              req_b_err          [ 0:RequestsMax-1];
+  integer req_count;
+  integer req_next_ar;  // request the next AR must carry
+  reg [63:0] req_host[0:RequestsMax-1];
+  reg [31:0] req_buf[0:RequestsMax-1];
+  integer req_length[0:RequestsMax-1];
+  integer req_xfer[0:RequestsMax-1];
+  reg req_read_done[0:RequestsMax-1];
+  reg req_host_err[0:RequestsMax-1];
+  reg req_written[0:RequestsMax-1];  // bound to a buffer write
+  reg req_b_done[0:RequestsMax-1];
+  reg req_b_err[0:RequestsMax-1];
 
-  reg     [  63:0] host_page;
-  reg     [  31:0] buf_cursor;
+  reg [63:0] host_page;
+  reg [31:0] buf_cursor;
 
   function automatic integer beats_of(input [63:0] address, input integer length);
     beats_of = ((address + length - 1) >> 5) - (address >> 5) + 1;
@@ -180,6 +180,7 @@ module tb_gate_dma_h2c;
     integer s;
     integer length;
     integer offset;
+    integer size;
     reg [63:0] host;
     reg [31:0] buffer;
     begin
@@ -196,7 +197,8 @@ module tb_gate_dma_h2c;
       xfer_answered[x] = 1'b0;
       buffer = buf_cursor + 4 * rand_below(64);
       for (s = 0; s < xfer_segs[x]; s = s + 1) begin
-        case (rand_below(3))
+        size = rand_below(3);
+        case (size)
           0: length = 4 * (1 + rand_below(16));
           1: length = 4 * (1 + rand_below(256));
           default: length = 4 * (1 + rand_below(largest / 4));
@@ -205,7 +207,13 @@ module tb_gate_dma_h2c;
         host_page = host_page + 1 + rand_below(2);
         host = {host_page, 12'd0} + offset;
         seg_word[seg_count] = {
-          xfer_tag[x], host, buffer, 13'(length), 1'b0, s == 0, s == xfer_segs[x] - 1,
+          xfer_tag[x],
+          host,
+          buffer,
+          13'(length),
+          1'b0,
+          s == 0,
+          s == xfer_segs[x] - 1,
           xfer_firmware[x]
         };
         seg_xfer[seg_count] = x;
@@ -220,63 +228,63 @@ module tb_gate_dma_h2c;
   endtask
 
   // HOST READS BY ID
-  reg              read_active        [0:ReadIds-1];
-  integer          read_req           [0:ReadIds-1];
-  integer          read_beats         [0:ReadIds-1];
-  integer          read_sent          [0:ReadIds-1];
-  integer          read_due           [0:ReadIds-1];
-  integer          read_err_beat      [0:ReadIds-1];
-  integer          reads_open;
+  reg             read_active                         [   0:ReadIds-1];
+  integer         read_req                            [   0:ReadIds-1];
+  integer         read_beats                          [   0:ReadIds-1];
+  integer         read_sent                           [   0:ReadIds-1];
+  integer         read_due                            [   0:ReadIds-1];
+  integer         read_err_beat                       [   0:ReadIds-1];
+  integer         reads_open;
 
   // BUFFER WRITES IN AW ORDER
   // A write is bound to its request at its first W beat, by the strobes,
   // because two short requests can start in the same buffer beat.
-  reg     [  31:0] write_addr         [0:WriteQueue-1];
-  integer          write_beats        [0:WriteQueue-1];
-  integer          write_req          [0:WriteQueue-1];
-  reg              write_aw_taken     [0:WriteQueue-1];
-  reg              write_w_done       [0:WriteQueue-1];
-  integer          write_offered;
-  integer          write_w;
-  integer          write_b;
-  integer          write_beat;
-  integer          writes_open;  // AW taken, B not yet
-  reg              aw_open;
+  reg     [ 31:0] write_addr                          [0:WriteQueue-1];
+  integer         write_beats                         [0:WriteQueue-1];
+  integer         write_req                           [0:WriteQueue-1];
+  reg             write_aw_taken                      [0:WriteQueue-1];
+  reg             write_w_done                        [0:WriteQueue-1];
+  integer         write_offered;
+  integer         write_w;
+  integer         write_b;
+  integer         write_beat;
+  integer         writes_open;  // AW taken, B not yet
+  reg             aw_open;
 
   // DRIVER AND MONITOR STATE
-  integer          ready_percent;
-  integer          valid_percent;
-  integer          latency_max;
-  integer          host_err_percent;
-  integer          buf_err_percent;
-  integer          largest_segment;
-  integer          stop_age;
-  reg              seg_fire;
-  reg              ar_fire;
-  integer          ar_fire_id;
-  reg              r_fire;
-  reg              b_fire;
-  reg              rsp_shown;
-  integer          r_id;
-  reg              ar_held;
-  reg     [  91:0] ar_last;
-  reg              aw_held;
-  reg     [  46:0] aw_last;
-  reg              w_held;
-  reg     [ 288:0] w_last;
-  reg              rsp_held;
-  reg     [  12:0] rsp_last;
-  reg              ar_valid_q;
-  reg              aw_valid_q;
-  integer          i;
-  integer          responses_by_status[0:3];
+  integer         ready_percent;
+  integer         valid_percent;
+  integer         latency_max;
+  integer         host_err_percent;
+  integer         buf_err_percent;
+  integer         largest_segment;
+  integer         stop_age;
+  reg             seg_fire;
+  reg             ar_fire;
+  integer         ar_fire_id;
+  reg             r_fire;
+  reg             b_fire;
+  reg             rsp_shown;
+  integer         r_id;
+  reg             ar_held;
+  reg     [ 91:0] ar_last;
+  reg             aw_held;
+  reg     [ 46:0] aw_last;
+  reg             w_held;
+  reg     [288:0] w_last;
+  reg             rsp_held;
+  reg     [ 12:0] rsp_last;
+  reg             ar_valid_q;
+  reg             aw_valid_q;
+  integer         i;
+  integer         responses_by_status                 [           0:3];
 
   // KNOWN OUTPUTS
   always @(posedge clk) begin
-    check_known({seg_ready, ar_valid, r_ready, buf_aw_valid, buf_w_valid, buf_b_ready, rsp_valid,
-                 idle});
-    check_low_in_reset({seg_ready, ar_valid, r_ready, buf_aw_valid, buf_w_valid, buf_b_ready,
-                        rsp_valid});
+    check_known(
+        {seg_ready, ar_valid, r_ready, buf_aw_valid, buf_w_valid, buf_b_ready, rsp_valid, idle});
+    check_low_in_reset(
+        {seg_ready, ar_valid, r_ready, buf_aw_valid, buf_w_valid, buf_b_ready, rsp_valid});
     check_low_until_running({seg_ready, r_ready, buf_b_ready});
   end
 
@@ -322,11 +330,11 @@ module tb_gate_dma_h2c;
   task automatic check_held;
     begin
       if (ar_held) check(ar_valid === 1'b1 && ar === ar_last, "host read changed before taken");
-      if (aw_held) check(buf_aw_valid === 1'b1 && buf_aw === aw_last,
-                         "buffer write changed before taken");
+      if (aw_held)
+        check(buf_aw_valid === 1'b1 && buf_aw === aw_last, "buffer write changed before taken");
       if (w_held) check(buf_w_valid === 1'b1 && buf_w === w_last, "W beat changed before taken");
-      if (rsp_held) check(rsp_valid === 1'b1 && rsp === rsp_last,
-                          "transfer response changed before taken");
+      if (rsp_held)
+        check(rsp_valid === 1'b1 && rsp === rsp_last, "transfer response changed before taken");
       ar_held  = ar_valid === 1'b1 && !ar_ready && !ctrl[0];
       ar_last  = ar;
       aw_held  = buf_aw_valid === 1'b1 && !buf_aw_ready && !ctrl[0];
@@ -367,7 +375,7 @@ module tb_gate_dma_h2c;
           3'd0
         };
         check(ar === expected, "host read differs from the next request");
-        check(id < ReadIds && !read_active[id % ReadIds], "host read ID busy or out of range");
+        check(id < ReadIds && !read_active[id%ReadIds], "host read ID busy or out of range");
         id                = id % ReadIds;
         read_active[id]   = 1'b1;
         read_req[id]      = req_next_ar;
@@ -413,9 +421,9 @@ module tb_gate_dma_h2c;
             "buffer write ID, size, burst or alignment");
       found = 0;
       for (k = 0; k < req_count; k = k + 1) begin
-        if (!req_written[k] && (req_buf[k] & ~32'd31) == buf_aw[44:13] &&
-            beats_of(req_buf[k], req_length[k]) == buf_aw[12:5] + 1 && req_read_done[k] &&
-            !req_host_err[k]) begin
+        if (!req_written[k] && (req_buf[k] & ~32'd31) == buf_aw[44:13] && beats_of(
+                req_buf[k], req_length[k]
+            ) == buf_aw[12:5] + 1 && req_read_done[k] && !req_host_err[k]) begin
           found = 1;
         end
       end
@@ -460,9 +468,11 @@ module tb_gate_dma_h2c;
       end else begin
         if (write_beat == 0) begin
           for (k = 0; k < req_count; k = k + 1) begin
-            if (!req_written[k] && (req_buf[k] & ~32'd31) == write_addr[slot] &&
-                beats_of(req_buf[k], req_length[k]) == write_beats[slot] &&
-                first_strobes(req_buf[k], req_length[k]) === buf_w[32:1]) begin
+            if (!req_written[k] && (req_buf[k] & ~32'd31) == write_addr[slot] && beats_of(
+                    req_buf[k], req_length[k]
+                ) == write_beats[slot] && first_strobes(
+                    req_buf[k], req_length[k]
+                ) === buf_w[32:1]) begin
               write_req[slot] = k;
             end
           end
@@ -470,7 +480,7 @@ module tb_gate_dma_h2c;
           if (write_req[slot] >= 0) begin
             req_written[write_req[slot]] = 1'b1;
             check(req_read_done[write_req[slot]] && !req_host_err[write_req[slot]],
-                  "buffer written with data of a failed or missing host read");
+                  "buffer data from a failed or missing host read");
           end
         end
         request = write_req[slot];
@@ -480,8 +490,9 @@ module tb_gate_dma_h2c;
             address = write_addr[slot] + 32 * write_beat + lane;
             strobes[lane] = address >= req_buf[request] &&
                 address < req_buf[request] + req_length[request];
-            if (strobes[lane] &&
-                buf_w[33+lane*8+:8] !== host_byte(req_host[request] + (address - req_buf[request])))
+            if (strobes[lane] && buf_w[33+lane*8+:8] !== host_byte(
+                    req_host[request] + (address - req_buf[request])
+                ))
               data_ok = 1'b0;
           end
           check(buf_w[32:1] === strobes, "W strobes differ");
@@ -503,7 +514,7 @@ module tb_gate_dma_h2c;
     integer slot;
     begin
       b_fire = 1'b1;
-      slot = write_b % WriteQueue;
+      slot   = write_b % WriteQueue;
       if (write_req[slot] >= 0) begin
         req_b_done[write_req[slot]] = 1'b1;
         req_b_err[write_req[slot]]  = buf_b[1];
@@ -554,14 +565,15 @@ module tb_gate_dma_h2c;
         end
         for (k = write_w; k < write_offered; k = k + 1) begin
           slot = k % WriteQueue;
-          for (other = xfer_first_req[x]; other < xfer_first_req[x] + xfer_reqs[x];
-               other = other + 1) begin
+          for (
+              other = xfer_first_req[x]; other < xfer_first_req[x] + xfer_reqs[x]; other = other + 1
+          ) begin
             if ((req_buf[other] & ~32'd31) == write_addr[slot] && !req_written[other]) begin
               pending = 1'b1;
             end
           end
         end
-        check(!pending, "response before the B of a buffer write of the transfer");
+        check(!pending, "response before the B of a buffer write");
         case (rsp[2:1])
           XferOk: check(complete && !host_err && !buf_err, "OK for a transfer that failed");
           XferHostErr: check(host_err, "host error without a host error response");
@@ -802,9 +814,10 @@ module tb_gate_dma_h2c;
     check_idle("not idle at the end");
     check(answered == xfer_count, "transfers left unanswered");
 
-    $display("transfers %0d, requests %0d, responses OK %0d, host error %0d, buffer error %0d, aborted %0d",
-             xfer_count, req_count, responses_by_status[0], responses_by_status[1],
-             responses_by_status[2], responses_by_status[3]);
+    $display(
+        "transfers %0d, requests %0d, responses OK %0d, host error %0d, buffer error %0d, aborted %0d",
+        xfer_count, req_count, responses_by_status[0], responses_by_status[1],
+        responses_by_status[2], responses_by_status[3]);
     finish_test;
   end
 
