@@ -195,7 +195,6 @@ module tb_gate_desc_fetch;
   reg cmd_stopped[0:CommandsMax-1];  // open while stop was high
   reg [7:0] cmd_result_sc[0:CommandsMax-1];
 
-  integer status_count[0:31];  // model statuses, by SC
   integer result_count[0:31];
 
   // Expected list reads, in issue order per command
@@ -652,7 +651,6 @@ module tb_gate_desc_fetch;
       cmd_told[c] = 1'b0;
       cmd_pool_reads[c] = 0;
       cmd_stopped[c] = ctrl[1];
-      status_count[cmd_sc[c]%32] = status_count[cmd_sc[c]%32] + 1;
       cmd_count = cmd_count + 1;
     end
   endtask
@@ -787,8 +785,7 @@ module tb_gate_desc_fetch;
       stop_age = ctrl[1] ? stop_age + 1 : 0;
       if (ctrl[1]) mark_stopped;
 
-      // A unit sees the stop in the cycle it is high, so a list read may
-      // start only at the edge that ends the first stop cycle.
+      // No list read rises at an edge where stop is high
       check(stop_age < 2 || ar_valid !== 1'b1 || ar_valid_q, "list read started in stop");
       check_held;
       fld_pipe_valid[1] = fld_pipe_valid[0];
@@ -1067,7 +1064,7 @@ module tb_gate_desc_fetch;
     end
   endtask
 
-  // Answers come in request order. No cycle is given for them.
+  // No cycle is given for an answer, so only their order is checked
   task automatic check_pool_answer;
     integer c;
     begin
@@ -1284,7 +1281,6 @@ module tb_gate_desc_fetch;
     for (i = 0; i < 2; i = i + 1) fld_pipe_valid[i] = 1'b0;
     for (i = 0; i < 2; i = i + 1) fld_pipe_cmd[i] = 0;
     for (i = 0; i < Slots; i = i + 1) slot_busy[i] = 1'b0;
-    for (i = 0; i < 32; i = i + 1) status_count[i] = 0;
     for (i = 0; i < 32; i = i + 1) result_count[i] = 0;
     for (i = 0; i < 1024; i = i + 1) tag_cmd[i] = 0;
     for (i = 0; i < Slots * RegionQwords; i = i + 1) host_qword[i] = 64'd0;
@@ -1306,6 +1302,8 @@ module tb_gate_desc_fetch;
     drain;
     traffic(80, 25, 40, 32, 25, 25);
     drain;
+
+    // No cycle is given for idle, so it is checked a few cycles after the last result
     run_cycles(QuietCycles, 1'b0);
     check(idle === 1'b1, "not idle after the traffic");
 

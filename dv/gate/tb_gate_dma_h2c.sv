@@ -110,7 +110,6 @@ module tb_gate_dma_h2c;
   integer oldest_open;  // no older transfer is open
   reg [9:0] xfer_tag[0:TransfersMax-1];
   reg xfer_firmware[0:TransfersMax-1];
-  integer xfer_first_seg[0:TransfersMax-1];
   integer xfer_segs[0:TransfersMax-1];
   integer xfer_first_req[0:TransfersMax-1];
   integer xfer_reqs[0:TransfersMax-1];
@@ -128,7 +127,6 @@ module tb_gate_dma_h2c;
   reg [63:0] req_host[0:RequestsMax-1];
   reg [31:0] req_buf[0:RequestsMax-1];
   integer req_length[0:RequestsMax-1];
-  integer req_xfer[0:RequestsMax-1];
   reg req_read_done[0:RequestsMax-1];
   reg req_host_err[0:RequestsMax-1];
   reg req_written[0:RequestsMax-1];  // bound to a buffer write
@@ -144,8 +142,7 @@ module tb_gate_dma_h2c;
 
   // A piece ends at the segment end, the next 512-byte host block or the
   // next 4 KiB buffer page, whichever comes first.
-  task automatic add_requests(input [63:0] host, input [31:0] buffer, input integer length,
-                              input integer xfer);
+  task automatic add_requests(input [63:0] host, input [31:0] buffer, input integer length);
     integer done;
     integer stop;
     integer block_end;
@@ -161,7 +158,6 @@ module tb_gate_dma_h2c;
         req_host[req_count]      = host + done;
         req_buf[req_count]       = buffer + done;
         req_length[req_count]    = stop - done;
-        req_xfer[req_count]      = xfer;
         req_read_done[req_count] = 1'b0;
         req_host_err[req_count]  = 1'b0;
         req_written[req_count]   = 1'b0;
@@ -190,7 +186,6 @@ module tb_gate_dma_h2c;
       else xfer_tag[x] = 10'(16 + rand_below(1000));
       xfer_firmware[x] = rand_below(4) == 0;
       xfer_segs[x] = 1 + rand_below(3);
-      xfer_first_seg[x] = seg_count;
       xfer_first_req[x] = req_count;
       xfer_segs_taken[x] = 0;
       xfer_stopped[x] = 1'b0;
@@ -218,7 +213,7 @@ module tb_gate_dma_h2c;
         };
         seg_xfer[seg_count] = x;
         seg_count = seg_count + 1;
-        add_requests(host, buffer, length, x);
+        add_requests(host, buffer, length);
         buffer = buffer + length;
       end
       xfer_reqs[x] = req_count - xfer_first_req[x];
@@ -308,8 +303,7 @@ module tb_gate_dma_h2c;
       if (rsp_valid === 1'b1 && !rsp_shown) show_response;
       if (rsp_valid === 1'b1 && rsp_ready) rsp_shown = 1'b0;
 
-      // A unit sees the stop in the cycle it is high, so a valid may rise
-      // only at the edge that ends the first stop cycle.
+      // No valid rises at an edge where stop is high
       if (stop_age >= 2 && ar_valid === 1'b1 && !ar_valid_q) check(0, "host read started in stop");
       if (stop_age >= 2 && buf_aw_valid === 1'b1 && !aw_valid_q) begin
         check(0, "buffer write started in stop");
@@ -708,8 +702,7 @@ module tb_gate_dma_h2c;
     end
   endtask
 
-  // The unit is idle once a few quiet cycles have passed, since no cycle is
-  // given for idle after the last response.
+  // No cycle is given for idle, so it is checked a few cycles after the last response
   task automatic check_idle(input [8*48-1:0] what);
     begin
       run_cycles(QuietCycles, 1'b0);
