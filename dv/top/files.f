@@ -11,6 +11,7 @@ dv/top/hnv_msix_sink.sv
 dv/top/hnv_tb_xrsp_check.sv
 dv/top/hnv_tb_sqe_stop.sv
 dv/top/hnv_tb_port_bounds.sv
+dv/top/hnv_tb_host_ledger.sv
 dv/top/hnv_tb_checks.sv
 dv/top/hnv_tb_cover.sv
 dv/top/hnv_tb_env.sv

@@ -127,6 +127,11 @@ module hnv_host_mem
                          ax.len, lo, hi));
   endfunction
 
+  function automatic void note_latency(tb_burst burst);
+    if (burst.due > cycle && burst.due - cycle > host_lat_max)
+      host_lat_max = int'(burst.due - cycle);
+  endfunction
+
   function automatic void accept_ar(hnv_host_ax_t ax);
     tb_burst burst;
     longint unsigned last;
@@ -179,6 +184,7 @@ module hnv_host_mem
       if (burst.due < host_desc_rd_release) burst.due = host_desc_rd_release;
       desc_reads_open++;
     end
+    note_latency(burst);
     reads.push_back(burst);
   endfunction
 
@@ -323,6 +329,7 @@ module hnv_host_mem
         void'(writes.pop_front());
         burst.due = cycle + (burst.is_cqe ? urange(host_cqe_b_lat_min, host_cqe_b_lat_max) :
                                             urange(host_b_lat_min, host_b_lat_max));
+        note_latency(burst);
         bresps.push_back(burst);
       end
     end
@@ -397,6 +404,7 @@ module hnv_host_mem
       host_cqe_b_owed = 0;
       host_reads_open = 0;
       host_writes_open = 0;
+      host_model_held = 0;
       rsp_o <= '0;
     end else begin
       if (dump_request)
@@ -462,6 +470,7 @@ module hnv_host_mem
         if (burst != null) rsp_o.b <= '{burst.id[HostIdW-1:0], burst.resp};
       end
 
+      host_model_held = reads.size() + writes.size() + bresps.size() + wbeats.size();
       host_w_owed = writes.size();
       host_cqe_b_owed = 0;
       foreach (writes[i]) if (writes[i].is_cqe) host_cqe_b_owed++;

@@ -139,6 +139,15 @@ module hnv_tb_checks
     end
   end
 
+  // HOST REQUESTS AND ANSWERS
+
+  hnv_tb_host_ledger u_host_ledger (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .host_req_i(host_req_i),
+      .host_rsp_i(host_rsp_i)
+  );
+
   // SQE READS AFTER A DELETE OR HALT
 
   hnv_tb_sqe_stop u_sqe_stop (

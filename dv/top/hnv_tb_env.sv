@@ -107,11 +107,67 @@ package hnv_tb_env_pkg;
       host_enable(admin_entries, admin_entries, wrr);
     endtask
 
+    // HOST PORT AT THE END
+    // The interconnect is reset with the block, so a test that ends in reset
+    // owes nothing at the host port, and the ledger and the model must both
+    // be empty. During a disable every request already taken must still be
+    // answered and every W beat sent, so the check runs as after a drain.
+
+    task automatic host_port_check(input string name);
+      longint unsigned start, bound, drained;
+      int unsigned owed, gap;
+      bit [31:0] control, status;
+      string state;
+      if (!vif.rst_n) begin
+        host_port_report = 1;
+        @(posedge vif.clk);
+        if (host_port_report) tb_error("host ledger did not report in reset");
+        if (host_model_held != 0)
+          tb_error($sformatf("host model holds %0d bursts in reset", host_model_held));
+        $display("%s: host port checked in reset, %0d requests open at the pins when it came",
+                 name, host_port_reset_dropped);
+        return;
+      end
+
+      state = "register port driven by the test";
+      if (!lite_manual) begin
+        reg_read(32'(RegCc), control);
+        reg_read(32'(RegCsts), status);
+        state = control[0] ? (status[0] ? "enabled" : "enabling") :
+            (status[0] ? "in a disable" : "disabled");
+      end
+
+      // The bound is the longest wait the model has set for any answer, then
+      // four times the expected cycles of each beat and B still owed at its
+      // gap rate, counted from the last AR, AW or W taken. In
+      // top_delete_sq_in_flight, whose slow SQE reads wait up to 3,183
+      // cycles, with 12 answers owed and no gaps, it is 3,183 + 4 x 12 =
+      // 3,231 cycles.
+      gap = (host_resp_gap_pct > 90) ? 90 : host_resp_gap_pct;
+      owed = host_port_owed + host_model_held;
+      bound = host_lat_max + 4 * owed * 100 / (100 - gap);
+      start = cycle;
+      while ((host_port_owed != 0 || host_model_held != 0) && vif.rst_n &&
+             cycle - (host_port_last_take > start ? host_port_last_take : start) < bound)
+        @(posedge vif.clk);
+      drained = cycle - start;
+      if (!vif.rst_n) tb_error("reset during the host port drain");
+      host_port_report = 1;
+      @(posedge vif.clk);
+      if (host_port_report) tb_error("host ledger did not report");
+      if (host_model_held != 0)
+        tb_error($sformatf("host model still holds %0d bursts", host_model_held));
+      $display("%s", $sformatf({"%s: host port checked with the block %s, drained in %0d of ",
+                                "%0d cycles, %0d answers owed at the start, %0d not asked for"},
+                               name, state, drained, bound, owed, host_port_stray));
+    endtask
+
     // TEST END
 
     task automatic finish_test(input string name);
       int unsigned leftover, waited, media_lines;
       host_wait_idle();
+      host_port_check(name);
       // a coalescing timer may hold the last interrupts for up to 100 us
       waited = 0;
       do begin

@@ -965,6 +965,13 @@ package hnv_tb_pkg;
   longint unsigned host_data_bytes = 0;  // data bytes at the host, R beats and W strobes
   int unsigned     host_w_owed = 0;      // writes whose AW was taken and W is not all in
   int unsigned     host_cqe_b_owed = 0;  // CQE writes whose B has not arrived
+  int unsigned     host_model_held = 0;  // bursts the host model holds, read, write or B
+  int unsigned     host_lat_max = 0;     // longest wait the host model has set for an answer
+  int unsigned     host_port_owed = 0;   // R beats, W beats and B owed at the host pins
+  longint unsigned host_port_last_take = 0;  // latest AR, AW or W handshake at the host pins
+  int unsigned     host_port_stray = 0;  // R beats and B at the host pins that nothing asked for
+  int unsigned     host_port_reset_dropped = 0;  // requests open at the host pins when a reset came
+  bit              host_port_report = 0; // the host ledger reports each open request, then clears it
   int unsigned     sqe_reads_open = 0;   // SQE reads at the host
   int unsigned     sqe_reads_open_sq[NumQueuesMax];  // the same, per SQ
   bit              sqe_resume_armed[NumQueuesMax];  // Resume SQ written, no SQE read since

@@ -1296,6 +1296,54 @@
     check_no_breach(breaches_before);
   endtask
 
+  // TEST ENDS IN A DISABLE OR A RESET
+  // Read data writes wait 2,000 cycles or more for their B, so the host port
+  // still owes answers when the test ends
+
+  task automatic writes_left_open();
+    int unsigned waited;
+    knobs_fast();
+    host_b_lat_min = 2000;
+    host_b_lat_max = 3000;
+    bring_up();
+    host_create_pair(1, 64, 1);
+    for (int i = 0; i < 8; i++)
+      host_place(build_rw(1, OpcRead, Ns4k, 64 * i, 15, layout_random()));
+    host_ring(1);
+    waited = 0;
+    while (host_writes_open < 8 && waited < 60000) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+    $display("  at the end: %0d host data writes without B", host_writes_open);
+    if (host_writes_open < 8) tb_error("the test end found fewer than 8 host writes open");
+  endtask
+
+  // The drain still waits for those B when the test ends, with RDY = 1
+  task automatic test_end_in_disable();
+    hnv_cc_t cc;
+    writes_left_open();
+    cc = '0;
+    cc.iosqes = 4'd6;
+    cc.iocqes = 4'd4;
+    reg_write(32'(RegCc), cc);
+    disable_stamp = lite_b_cycle;
+    disable_pending = 1;
+
+    // the late requests that may still start are past before the commands go
+    repeat (100) @(posedge vif.clk);
+    forget_all();
+  endtask
+
+  task automatic test_end_in_reset();
+    writes_left_open();
+    epoch++;
+    vif.rst_n <= 1'b0;
+    if (!lite_manual) vif.reg_req <= '0;
+    forget_all();
+    repeat (16) @(posedge vif.clk);
+  endtask
+
   // DISPATCH
 
   task automatic run_test_recovery(input string name, output bit found);
@@ -1308,6 +1356,8 @@
       "disable_enable_during_drain": test_disable_enable_during_drain();
       "reset_stale_tag": test_reset_stale_tag();
       "delete_sq_in_flight": test_delete_sq_in_flight();
+      "end_in_disable": test_end_in_disable();
+      "end_in_reset": test_end_in_reset();
       "cqe_write_error_delete": test_cqe_write_error_delete();
       "cqe_error_last_aw": test_cqe_error_last_aw();
       "sqe_fetch_error": test_sqe_fetch_error();
