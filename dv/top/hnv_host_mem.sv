@@ -18,7 +18,6 @@ module hnv_host_mem
   bit [63:0]   rd_id_busy;
   bit [63:0]   wr_id_busy;
   bit          sqe_ar_busy;
-  longint unsigned sqe_ar_open[NumQueuesMax][$];  // AR cycles of the SQE reads open per SQ
 
   // REQUEST CHECKS
 
@@ -162,9 +161,9 @@ module hnv_host_mem
       if (host_sqe_slow_sq < 0 || host_sqe_slow_sq == int'(burst.cq))
         burst.due += host_sqe_rd_lat_extra;
       if (check_resume_order && !dropped && sqe_resume_armed[burst.cq] &&
-          sqe_reads_open_sq[burst.cq] != 0)
+          sqe_reads_open_sq(burst.cq) != 0)
         tb_error($sformatf("SQE read of SQ %0d after its resume with %0d older reads open",
-                           burst.cq, sqe_reads_open_sq[burst.cq]));
+                           burst.cq, sqe_reads_open_sq(burst.cq)));
 
       // The resume waits for every read of the SQ issued before the halt,
       // whatever the test sets
@@ -175,7 +174,6 @@ module hnv_host_mem
                            sqe_ar_open[burst.cq][0], sq_halt_stamp[burst.cq]));
       if (!dropped && sqe_resume_armed[burst.cq]) resume_reads_checked++;
       if (!dropped) sqe_resume_armed[burst.cq] = 0;
-      sqe_reads_open_sq[burst.cq]++;
       sqe_ar_open[burst.cq].push_back(cycle);
     end
     if (ax.id == HostIdSqe) sqe_reads_open++;
@@ -397,7 +395,6 @@ module hnv_host_mem
       rd_id_busy = '0;
       wr_id_busy = '0;
       sqe_reads_open = 0;
-      foreach (sqe_reads_open_sq[q]) sqe_reads_open_sq[q] = 0;
       foreach (sqe_ar_open[q]) sqe_ar_open[q].delete();
       desc_reads_open = 0;
       host_w_owed = 0;
@@ -439,9 +436,9 @@ module hnv_host_mem
           if (r_current.id == HostIdSqe) begin
             sqe_data_seen(r_current);
             if (sqe_reads_open > 0) sqe_reads_open--;
-            if (sqe_reads_open_sq[r_current.cq] > 0) sqe_reads_open_sq[r_current.cq]--;
-            if (r_current.sq_known && sqe_ar_open[r_current.cq].size() != 0)
-              void'(sqe_ar_open[r_current.cq].pop_front());
+            if (r_current.sq_known && sqe_ar_open[r_current.cq].size() == 0)
+              tb_error($sformatf("SQE read of SQ %0d returned with none open", r_current.cq));
+            else if (r_current.sq_known) void'(sqe_ar_open[r_current.cq].pop_front());
           end
           if (r_current.id < HostIdSqe) begin
             rd_id_busy[r_current.id[5:0]] = 0;

@@ -973,13 +973,17 @@ package hnv_tb_pkg;
   int unsigned     host_port_reset_dropped = 0;  // requests open at the host pins when a reset came
   bit              host_port_report = 0; // the host ledger reports each open request, then clears it
   int unsigned     sqe_reads_open = 0;   // SQE reads at the host
-  int unsigned     sqe_reads_open_sq[NumQueuesMax];  // the same, per SQ
+  longint unsigned sqe_ar_open[NumQueuesMax][$];  // AR cycles of the SQE reads open per SQ
   bit              sqe_resume_armed[NumQueuesMax];  // Resume SQ written, no SQE read since
   bit              check_resume_order = 0;  // the first read after a resume waits for older ones
   int unsigned     desc_reads_open = 0;  // descriptor reads at the host
   longint unsigned last_desc_rsp = 0;    // last R beat of a descriptor read
   int unsigned     be_open_xfers = 0;    // transfers the back-end model holds open
   int unsigned     fw_resume_reads_open; // SQE reads open when the latest resume was written
+
+  function automatic int unsigned sqe_reads_open_sq(int unsigned q);
+    return sqe_ar_open[q].size();
+  endfunction
 
   // SQE READS OF HALTED AND DELETED SQS
   // A halt runs from the first error beat of an SQE read to the B of the
@@ -1237,7 +1241,7 @@ package hnv_tb_pkg;
       msix_covered[q] = 0;
       sqe_fetched[q] = 0;
       sqe_reads[q] = 0;
-      sqe_reads_open_sq[q] = 0;
+      sqe_ar_open[q].delete();
       sqe_resume_armed[q] = 0;
       sq_stop_clear(q);
       cqe_error_stamp[q] = 0;

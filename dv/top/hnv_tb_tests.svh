@@ -811,25 +811,44 @@
     rw_one(1, OpcRead, Ns4k, 1, 0, layout_default());
   endtask
 
+  // A write whose SQE was read and whose CQE has not arrived may or may not
+  // reach the media before a reset, so the media stands as the back end has
+  // it. Writes with a checked CQE, and those never fetched, keep their
+  // expected data.
+  function automatic void media_follow_undecided_writes();
+    longint unsigned addr;
+    foreach (cmd_live[k])
+      if (cmd_live[k].is_write && cmd_live[k].state == CmdFetched) begin
+        addr = media_addr(cmd_live[k].nsid, cmd_live[k].slba * lba_bytes(cmd_live[k].nsid));
+        mem_copy(SpExpMedia, addr, SpMedia, addr, cmd_live[k].data_len);
+      end
+  endfunction
+
   task automatic test_reset_mid_traffic();
+    int unsigned decided, undecided;
     knobs_stress();
     bring_up();
     random_queues(4, 64, 0, 0);
+
+    // CQEs wait before the host takes them, so the reset finds writes
+    // whose CQE was checked still open
+    host_consume_delay = 4000;
     fork
       run_random(400, 4, 16, 0, 0);
     join_none
     repeat (urange(3000, 20000)) @(posedge vif.clk);
     host_db_batch = 1;
-    // writes in flight may or may not have reached the media
-    foreach (cmd_live[k]) if (cmd_live[k].is_write)
-      mem_copy(SpExpMedia, media_addr(cmd_live[k].nsid, cmd_live[k].slba * lba_bytes(cmd_live[k].nsid)),
-               SpMedia, media_addr(cmd_live[k].nsid, cmd_live[k].slba * lba_bytes(cmd_live[k].nsid)),
-               cmd_live[k].data_len);
+    host_consume_delay = 0;
+    decided = 0;
+    undecided = 0;
+    foreach (cmd_live[k])
+      if (cmd_live[k].is_write && cmd_live[k].state == CmdFetched) undecided++;
+      else if (cmd_live[k].is_write && cmd_live[k].state == CmdCqeWritten) decided++;
+    $display("  at the reset: %0d writes undecided, %0d with their CQE checked", undecided,
+             decided);
+    media_follow_undecided_writes();
     apply_reset(10);
-    foreach (cmd_live[k]) if (cmd_live[k].is_write)
-      mem_copy(SpExpMedia, media_addr(cmd_live[k].nsid, cmd_live[k].slba * lba_bytes(cmd_live[k].nsid)),
-               SpMedia, media_addr(cmd_live[k].nsid, cmd_live[k].slba * lba_bytes(cmd_live[k].nsid)),
-               cmd_live[k].data_len);
+    media_follow_undecided_writes();
     queues_forget();
     extents_reset();
     active_cqs.delete();

@@ -1610,7 +1610,7 @@
         tb_error("no EvtSqeFetchError");
         continue;
       end
-      if (sqe_reads_open_sq[1] != 0) early++;
+      if (sqe_reads_open_sq(1) != 0) early++;
 
       // doorbells while the SQ is halted
       for (int unsigned i = 0; i < 4; i++) begin
