@@ -115,8 +115,8 @@ module hnv_tb_host_ledger
         host_port_report = 0;
       end
     end else begin
-      if (host_req_i.ar_valid && host_rsp_i.ar_ready || host_req_i.aw_valid && host_rsp_i.aw_ready ||
-          host_req_i.w_valid && host_rsp_i.w_ready)
+      if (host_req_i.ar_valid && host_rsp_i.ar_ready ||
+          host_req_i.aw_valid && host_rsp_i.aw_ready || host_req_i.w_valid && host_rsp_i.w_ready)
         host_port_last_take = cycle;
       if (host_req_i.ar_valid && host_rsp_i.ar_ready) take_ar(host_req_i.ar);
       if (host_req_i.aw_valid && host_rsp_i.aw_ready) take_aw(host_req_i.aw);

@@ -971,7 +971,7 @@ package hnv_tb_pkg;
   longint unsigned host_port_last_take = 0;  // latest AR, AW or W handshake at the host pins
   int unsigned     host_port_stray = 0;  // R beats and B at the host pins that nothing asked for
   int unsigned     host_port_reset_dropped = 0;  // requests open at the host pins when a reset came
-  bit              host_port_report = 0; // the host ledger reports each open request, then clears it
+  bit              host_port_report = 0; // the host ledger reports what is open, then clears it
   int unsigned     sqe_reads_open = 0;   // SQE reads at the host
   longint unsigned sqe_ar_open[NumQueuesMax][$];  // AR cycles of the SQE reads open per SQ
   bit              sqe_resume_armed[NumQueuesMax];  // Resume SQ written, no SQE read since
