@@ -124,8 +124,8 @@ package hnv_tb_env_pkg;
         if (host_port_report) tb_error("host ledger did not report in reset");
         if (host_model_held != 0)
           tb_error($sformatf("host model holds %0d bursts in reset", host_model_held));
-        $display("%s: host port checked in reset, %0d requests open at the pins when it came",
-                 name, host_port_reset_dropped);
+        $display("%s: host port checked in reset, %0d open requests dropped by resets", name,
+                 host_port_reset_dropped);
         return;
       end
 
