@@ -18,7 +18,6 @@ module hnv_host_mem
   bit [63:0]   rd_id_busy;
   bit [63:0]   wr_id_busy;
   bit          sqe_ar_busy;
-  longint unsigned sqe_ar_open[NumQueuesMax][$];  // AR cycles of the SQE reads open per SQ
 
   // REQUEST CHECKS
 
@@ -127,6 +126,11 @@ module hnv_host_mem
                          ax.len, lo, hi));
   endfunction
 
+  function automatic void note_latency(tb_burst burst);
+    if (burst.due > cycle && burst.due - cycle > host_lat_max)
+      host_lat_max = int'(burst.due - cycle);
+  endfunction
+
   function automatic void accept_ar(hnv_host_ax_t ax);
     tb_burst burst;
     longint unsigned last;
@@ -157,9 +161,9 @@ module hnv_host_mem
       if (host_sqe_slow_sq < 0 || host_sqe_slow_sq == int'(burst.cq))
         burst.due += host_sqe_rd_lat_extra;
       if (check_resume_order && !dropped && sqe_resume_armed[burst.cq] &&
-          sqe_reads_open_sq[burst.cq] != 0)
+          sqe_reads_open_sq(burst.cq) != 0)
         tb_error($sformatf("SQE read of SQ %0d after its resume with %0d older reads open",
-                           burst.cq, sqe_reads_open_sq[burst.cq]));
+                           burst.cq, sqe_reads_open_sq(burst.cq)));
 
       // The resume waits for every read of the SQ issued before the halt,
       // whatever the test sets
@@ -170,7 +174,6 @@ module hnv_host_mem
                            sqe_ar_open[burst.cq][0], sq_halt_stamp[burst.cq]));
       if (!dropped && sqe_resume_armed[burst.cq]) resume_reads_checked++;
       if (!dropped) sqe_resume_armed[burst.cq] = 0;
-      sqe_reads_open_sq[burst.cq]++;
       sqe_ar_open[burst.cq].push_back(cycle);
     end
     if (ax.id == HostIdSqe) sqe_reads_open++;
@@ -179,6 +182,7 @@ module hnv_host_mem
       if (burst.due < host_desc_rd_release) burst.due = host_desc_rd_release;
       desc_reads_open++;
     end
+    note_latency(burst);
     reads.push_back(burst);
   endfunction
 
@@ -323,6 +327,7 @@ module hnv_host_mem
         void'(writes.pop_front());
         burst.due = cycle + (burst.is_cqe ? urange(host_cqe_b_lat_min, host_cqe_b_lat_max) :
                                             urange(host_b_lat_min, host_b_lat_max));
+        note_latency(burst);
         bresps.push_back(burst);
       end
     end
@@ -390,13 +395,13 @@ module hnv_host_mem
       rd_id_busy = '0;
       wr_id_busy = '0;
       sqe_reads_open = 0;
-      foreach (sqe_reads_open_sq[q]) sqe_reads_open_sq[q] = 0;
       foreach (sqe_ar_open[q]) sqe_ar_open[q].delete();
       desc_reads_open = 0;
       host_w_owed = 0;
       host_cqe_b_owed = 0;
       host_reads_open = 0;
       host_writes_open = 0;
+      host_model_held = 0;
       rsp_o <= '0;
     end else begin
       if (dump_request)
@@ -431,9 +436,9 @@ module hnv_host_mem
           if (r_current.id == HostIdSqe) begin
             sqe_data_seen(r_current);
             if (sqe_reads_open > 0) sqe_reads_open--;
-            if (sqe_reads_open_sq[r_current.cq] > 0) sqe_reads_open_sq[r_current.cq]--;
-            if (r_current.sq_known && sqe_ar_open[r_current.cq].size() != 0)
-              void'(sqe_ar_open[r_current.cq].pop_front());
+            if (r_current.sq_known && sqe_ar_open[r_current.cq].size() == 0)
+              tb_error($sformatf("SQE read of SQ %0d returned with none open", r_current.cq));
+            else if (r_current.sq_known) void'(sqe_ar_open[r_current.cq].pop_front());
           end
           if (r_current.id < HostIdSqe) begin
             rd_id_busy[r_current.id[5:0]] = 0;
@@ -462,6 +467,7 @@ module hnv_host_mem
         if (burst != null) rsp_o.b <= '{burst.id[HostIdW-1:0], burst.resp};
       end
 
+      host_model_held = reads.size() + writes.size() + bresps.size() + wbeats.size();
       host_w_owed = writes.size();
       host_cqe_b_owed = 0;
       foreach (writes[i]) if (writes[i].is_cqe) host_cqe_b_owed++;
