@@ -31,63 +31,63 @@ module tb_gate_cmd_parser;
   localparam [31:0] NsidBroadcast = 32'hffff_ffff;
   localparam [20:0] MdtsBytes = 21'h10_0000;
 
-  reg     [           2:0] ctrl;
-  reg                      sqe_valid;
-  reg     [StagedBits-1:0] sqe;
-  wire                     sqe_ready;
-  reg                      ns_valid;
-  reg     [    NsBits-1:0] ns;  // index, size, active, 4 KiB, route
-  reg     [         128:0] sq_deleting;
-  reg                      tag_valid;
-  reg     [           9:0] tag;
-  wire                     tag_ready;
-  wire                     ctx_valid;
-  wire    [   CtxBits-1:0] ctx;
-  reg                      ctx_ready;
-  wire                     rcmd_valid;
-  wire    [  RcmdBits-1:0] rcmd;
-  reg                      rcmd_ready;
-  wire                     idle;
+  reg [2:0] ctrl;
+  reg sqe_valid;
+  reg [StagedBits-1:0] sqe;
+  wire sqe_ready;
+  reg ns_valid;
+  reg [NsBits-1:0] ns;  // index, size, active, 4 KiB, route
+  reg [128:0] sq_deleting;
+  reg tag_valid;
+  reg [9:0] tag;
+  wire tag_ready;
+  wire ctx_valid;
+  wire [CtxBits-1:0] ctx;
+  reg ctx_ready;
+  wire rcmd_valid;
+  wire [RcmdBits-1:0] rcmd;
+  reg rcmd_ready;
+  wire idle;
 
   // Namespace table model
-  reg     [          63:0] ns_size                 [0:31];
-  reg                      ns_active               [0:31];
-  reg                      ns_4k                   [0:31];
-  reg                      ns_route                [0:31];
+  reg [63:0] ns_size[0:31];
+  reg ns_active[0:31];
+  reg ns_4k[0:31];
+  reg ns_route[0:31];
 
   // Expected contexts and routed commands, in SQE order
-  reg     [   CtxBits-1:0] expected_ctx            [0:Depth-1];
-  reg                      expected_whole          [0:Depth-1];
-  reg     [         511:0] expected_sqe            [0:Depth-1];
-  integer                  expected_head;
-  integer                  expected_tail;
-  reg     [  RcmdBits-1:0] routed                  [0:Depth-1];
-  integer                  routed_head;
-  integer                  routed_tail;
+  reg [CtxBits-1:0] expected_ctx[0:Depth-1];
+  reg expected_whole[0:Depth-1];
+  reg [511:0] expected_sqe[0:Depth-1];
+  integer expected_head;
+  integer expected_tail;
+  reg [RcmdBits-1:0] routed[0:Depth-1];
+  integer routed_head;
+  integer routed_tail;
 
   // Monitors
-  reg     [           9:0] tag_taken;
-  integer                  tags_open;
-  reg                      tag_handshake;
-  reg                      ctx_held;
-  reg     [   CtxBits-1:0] ctx_last;
-  reg                      rcmd_held;
-  reg     [  RcmdBits-1:0] rcmd_last;
-  reg                      draining;
-  integer                  sqes_taken;
-  integer                  ctx_written;
-  integer                  rcmd_written;
-  integer                  outcome                 [0:7];  // hardware, routed, then the five errors
-  integer                  routed_by_ns;
-  integer                  ready_percent;
-  reg                      rcmd_blocked;
-  reg     [          31:0] stimulus_seed;
-  reg     [          31:0] sink_seed;
-  reg     [          31:0] value;
-  reg     [StagedBits-1:0] command;
-  integer                  slot;
-  integer                  i;
-  integer                  n;
+  reg [9:0] tag_taken;
+  integer tags_open;
+  reg tag_handshake;
+  reg ctx_held;
+  reg [CtxBits-1:0] ctx_last;
+  reg rcmd_held;
+  reg [RcmdBits-1:0] rcmd_last;
+  reg draining;
+  integer sqes_taken;
+  integer ctx_written;
+  integer rcmd_written;
+  integer outcome[0:7];  // hardware, routed, then the five errors
+  integer routed_by_ns;
+  integer ready_percent;
+  reg rcmd_blocked;
+  reg [31:0] stimulus_seed;
+  reg [31:0] sink_seed;
+  reg [31:0] value;
+  reg [StagedBits-1:0] command;
+  integer slot;
+  integer i;
+  integer n;
 
   `include "gate_common.svh"
 
@@ -255,8 +255,7 @@ module tb_gate_cmd_parser;
         check(idle === 1'b0, "idle with a command in flight");
 
       // held outputs
-      if (ctx_held)
-        check(ctx_valid === 1'b1 && ctx === ctx_last, "context changed before taken");
+      if (ctx_held) check(ctx_valid === 1'b1 && ctx === ctx_last, "context changed before taken");
       if (rcmd_held && ctrl == CtrlEnabled)
         check(rcmd_valid === 1'b1 && rcmd === rcmd_last, "routed command changed before taken");
       ctx_held  = ctx_valid === 1'b1 && !ctx_ready && !ctrl[0];
@@ -287,9 +286,12 @@ module tb_gate_cmd_parser;
         // A stop drops commands that have not taken a tag, so a context
         // written during the drain may skip some.
         if (draining)
-          while (expected_head != expected_tail &&
-                 identity(ctx) !== identity({tag_taken, expected_ctx[expected_head%Depth][290:0]}))
-            expected_head = expected_head + 1;
+          while (expected_head != expected_tail && identity(
+              ctx
+          ) !== identity(
+              {tag_taken, expected_ctx[expected_head%Depth][290:0]}
+          ))
+          expected_head = expected_head + 1;
         if (expected_head == expected_tail) begin
           check(1'b0, "context with no SQE left");
         end else begin
@@ -300,10 +302,18 @@ module tb_gate_cmd_parser;
             check(identity(ctx) === identity({tag_taken, expected_ctx[slot][290:0]}),
                   "routed or error context differs");
           if (ctx !== {tag_taken, expected_ctx[slot][290:0]} && expected_whole[slot])
-            $display("ERROR cycle %0d: context %h, expected %h", cycle, ctx, {
-                     tag_taken, expected_ctx[slot][290:0]});
+            $display(
+                "ERROR cycle %0d: context %h, expected %h",
+                cycle,
+                ctx,
+                {
+                  tag_taken, expected_ctx[slot][290:0]
+                }
+            );
           if (expected_ctx[slot][16:15] == RouteFw) begin
-            routed[routed_tail%Depth] = {tag_taken, expected_ctx[slot][290:283], expected_sqe[slot]};
+            routed[routed_tail%Depth] = {
+              tag_taken, expected_ctx[slot][290:283], expected_sqe[slot]
+            };
             routed_tail = routed_tail + 1;
             outcome[1] = outcome[1] + 1;
           end else if (expected_ctx[slot][16:15] == RouteHw) begin
@@ -385,18 +395,18 @@ module tb_gate_cmd_parser;
     begin
       roll(draw);
       roll(high);
-      command                 = {StagedBits{1'b0}};
-      command[7:0]            = opcode;
-      command[31:16]          = draw[15:0];
-      command[63:32]          = nsid;
-      command[95:64]          = high;
-      command[255:192]        = {high, draw[31:12], prp1_offset};
-      command[319:256]        = {draw, high[31:12], prp2_offset};
-      command[383:320]        = slba;
-      command[399:384]        = nlb;
-      command[414]            = draw[16];  // FUA
-      command[447:416]        = high ^ draw;
-      command                 = {command[511:0], sqid, draw[18:17] == 2'd3 ? 2'd2 : draw[18:17]};
+      command          = {StagedBits{1'b0}};
+      command[7:0]     = opcode;
+      command[31:16]   = draw[15:0];
+      command[63:32]   = nsid;
+      command[95:64]   = high;
+      command[255:192] = {high, draw[31:12], prp1_offset};
+      command[319:256] = {draw, high[31:12], prp2_offset};
+      command[383:320] = slba;
+      command[399:384] = nlb;
+      command[414]     = draw[16];  // FUA
+      command[447:416] = high ^ draw;
+      command          = {command[511:0], sqid, draw[18:17] == 2'd3 ? 2'd2 : draw[18:17]};
     end
   endtask
 
@@ -425,8 +435,8 @@ module tb_gate_cmd_parser;
     end
   endtask
 
-  task automatic send_rw(input [7:0] opcode, input [31:0] nsid, input [63:0] slba,
-                         input [15:0] nlb, input [11:0] prp1_offset, input [11:0] prp2_offset);
+  task automatic send_rw(input [7:0] opcode, input [31:0] nsid, input [63:0] slba, input [15:0] nlb,
+                         input [11:0] prp1_offset, input [11:0] prp2_offset);
     begin
       make_sqe(8'd3, opcode, nsid, slba, nlb, prp1_offset, prp2_offset);
       send;
@@ -448,11 +458,11 @@ module tb_gate_cmd_parser;
     begin
       roll(draw);
       roll(shape);
-      sqid   = draw[3:0] == 4'd0 ? 8'd0 : 8'd1 + {1'b0, draw[10:4]};
+      sqid = draw[3:0] == 4'd0 ? 8'd0 : 8'd1 + {1'b0, draw[10:4]};
       opcode = draw[13:11] == 3'd0 ? draw[21:14] : {6'd0, draw[13:12] == 2'd3 ? 2'd2 : draw[13:12]};
       case (shape[2:0])
-        3'd0:    nsid = {27'd0, shape[7:3]} + 32'd1;
-        3'd1:    nsid = shape[8] ? 32'd0 : (shape[9] ? NsidBroadcast : 32'd33 + {29'd0, shape[5:3]});
+        3'd0: nsid = {27'd0, shape[7:3]} + 32'd1;
+        3'd1: nsid = shape[8] ? 32'd0 : (shape[9] ? NsidBroadcast : 32'd33 + {29'd0, shape[5:3]});
         default: nsid = {30'd0, shape[4:3]} + 32'd1;
       endcase
       roll(draw);
@@ -486,8 +496,7 @@ module tb_gate_cmd_parser;
         step;
         waited = waited + 1;
       end
-      check(expected_head == expected_tail && routed_head == routed_tail,
-            "commands not written");
+      check(expected_head == expected_tail && routed_head == routed_tail, "commands not written");
       repeat (2) step;
       check(idle === 1'b1, "not idle once every command is written");
     end
@@ -533,7 +542,7 @@ module tb_gate_cmd_parser;
     // ADMIN COMMAND ACROSS THE RELEASE
     // sqe_ready_o is high in reset, and the SQE may be taken at the first
     // edge after the release. It must be taken exactly once.
-    ctrl = CtrlEnabled;
+    ctrl          = CtrlEnabled;
     make_sqe(8'd0, 8'h06, 32'd1, 64'd0, 16'd0, 12'd0, 12'd0);
     sqe       = command;
     sqe_valid = 1'b1;
@@ -651,7 +660,7 @@ module tb_gate_cmd_parser;
       random_sqe;
     end
     drain;
-    sq_deleting = 129'd0;
+    sq_deleting   = 129'd0;
 
     // ROUTED-COMMAND FIFO FULL
     // Routed commands wait at the output and hold the SQEs behind them.

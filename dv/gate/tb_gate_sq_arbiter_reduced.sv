@@ -26,142 +26,142 @@ module tb_gate_sq_arbiter_reduced;
   localparam integer ClsLow = 4;
   localparam integer ClsAll = 5;
 
-  reg     [          2:0] ctrl;
-  reg                     wrr;
-  reg     [         23:0] arb_cfg;  // HPW, MPW, LPW
-  reg     [QueuesMax-1:0] sq_ready;
-  reg     [        257:0] sq_prio;
-  reg     [        386:0] sq_burst;
-  reg     [       1031:0] sq_cqid;
-  reg                     sq_create_valid;
-  reg     [          7:0] sq_create_qid;
-  reg                     cq_cfg_valid;
-  reg     [         20:0] cq_cfg;  // qid, create, size
-  reg                     cq_head_valid;
-  reg     [         31:0] cq_head;  // qid, head, slots freed
-  wire                    grant_valid;
-  wire    [         13:0] grant;  // qid, pool, count
-  reg                     grant_ready;
-  reg     [         14:0] ctx_ret;  // five bits per pool
-  reg     [         14:0] stage_ret;
-  reg     [          2:0] read_slot_ok;
-  reg                     ctx_free_valid;
-  reg     [          1:0] ctx_free_pool;
-  reg                     size_ret_valid;
-  reg     [         11:0] size_ret;  // qid, count
-  reg                     drop_ret_valid;
-  reg     [         11:0] drop_ret;
+  reg [2:0] ctrl;
+  reg wrr;
+  reg [23:0] arb_cfg;  // HPW, MPW, LPW
+  reg [QueuesMax-1:0] sq_ready;
+  reg [257:0] sq_prio;
+  reg [386:0] sq_burst;
+  reg [1031:0] sq_cqid;
+  reg sq_create_valid;
+  reg [7:0] sq_create_qid;
+  reg cq_cfg_valid;
+  reg [20:0] cq_cfg;  // qid, create, size
+  reg cq_head_valid;
+  reg [31:0] cq_head;  // qid, head, slots freed
+  wire grant_valid;
+  wire [13:0] grant;  // qid, pool, count
+  reg grant_ready;
+  reg [14:0] ctx_ret;  // five bits per pool
+  reg [14:0] stage_ret;
+  reg [2:0] read_slot_ok;
+  reg ctx_free_valid;
+  reg [1:0] ctx_free_pool;
+  reg size_ret_valid;
+  reg [11:0] size_ret;  // qid, count
+  reg drop_ret_valid;
+  reg [11:0] drop_ret;
 
   // Queue state model
-  reg                     created               [0:Queues-1];
-  reg                     halted                [0:Queues-1];
-  integer                 posted                [0:Queues-1];  // not yet sized into a read
-  integer                 shown                 [0:Queues-1];  // not yet fetched, as the ready vector shows
-  integer                 ready_since           [0:Queues-1];
-  integer                 unmasked_since        [0:Queues-1];
-  integer                 halt_cycle            [0:Queues-1];
-  integer                 pointer               [0:5];
-  integer                 turn;
-  integer                 turn_used;
+  reg created[0:Queues-1];
+  reg halted[0:Queues-1];
+  integer posted[0:Queues-1];  // not yet sized into a read
+  integer shown[0:Queues-1];  // not yet fetched, as the ready vector shows
+  integer ready_since[0:Queues-1];
+  integer unmasked_since[0:Queues-1];
+  integer halt_cycle[0:Queues-1];
+  integer pointer[0:5];
+  integer turn;
+  integer turn_used;
 
   // CQ model: credit is the size less the slots held by grants and CQEs
-  reg                     cq_live               [0:Cqs-1];
-  reg                     cq_stuck              [0:Cqs-1];
-  integer                 cq_size               [0:Cqs-1];
-  integer                 cq_held               [0:Cqs-1];
-  integer                 cq_unreleased         [0:Cqs-1];
-  integer                 cq_head_ptr           [0:Cqs-1];
-  integer                 cq_recent             [0:4*Cqs-1];  // returns of the last four cycles
-  integer                 cq_low                [0:Window*Cqs-1];  // lowest safe credit per cycle
-  integer                 credit_since          [0:Cqs-1];
-  integer                 release_next;
+  reg cq_live[0:Cqs-1];
+  reg cq_stuck[0:Cqs-1];
+  integer cq_size[0:Cqs-1];
+  integer cq_held[0:Cqs-1];
+  integer cq_unreleased[0:Cqs-1];
+  integer cq_head_ptr[0:Cqs-1];
+  integer cq_recent[0:4*Cqs-1];  // returns of the last four cycles
+  integer cq_low[0:Window*Cqs-1];  // lowest safe credit per cycle
+  integer credit_since[0:Cqs-1];
+  integer release_next;
 
   // Pools
-  integer                 ctx_size              [0:2];
-  integer                 stage_size            [0:2];
-  integer                 ctx_held              [0:2];
-  integer                 stage_held            [0:2];
-  integer                 ctx_before            [0:2];
-  integer                 stage_before          [0:2];
-  reg     [          2:0] slot_before;
-  integer                 room_since            [0:2];
-  reg     [          2:0] slot_blocked;
+  integer ctx_size[0:2];
+  integer stage_size[0:2];
+  integer ctx_held[0:2];
+  integer stage_held[0:2];
+  integer ctx_before[0:2];
+  integer stage_before[0:2];
+  reg [2:0] slot_before;
+  integer room_since[0:2];
+  reg [2:0] slot_blocked;
 
   // Fetcher, staging and contexts
-  reg                     fetch_busy;
-  integer                 fetch_free_at;
-  integer                 fetch_size_at;
-  reg     [         13:0] fetch_grant;
-  integer                 fetch_read;  // SQEs sized into the read
-  integer                 advance_at;
-  integer                 advance_qid;
-  integer                 advance_count;
-  reg                     read_live             [0:Reads-1];
-  integer                 read_qid              [0:Reads-1];
-  integer                 read_pool             [0:Reads-1];
-  integer                 read_count            [0:Reads-1];
-  integer                 read_due              [0:Reads-1];
-  reg                     read_error            [0:Reads-1];
-  integer                 reads_out             [0:2];
-  integer                 staged_qid            [0:Ring-1];
-  integer                 staged_pool           [0:Ring-1];
-  integer                 staged_head;
-  integer                 staged_tail;
-  integer                 done_qid              [0:Ring-1];
-  integer                 done_pool             [0:Ring-1];
-  integer                 done_due              [0:Ring-1];
-  integer                 done_head;
-  integer                 done_tail;
-  integer                 drop_qid              [0:Ring-1];
-  integer                 drop_count            [0:Ring-1];
-  integer                 drop_head;
-  integer                 drop_tail;
-  reg                     drop_sent;
+  reg fetch_busy;
+  integer fetch_free_at;
+  integer fetch_size_at;
+  reg [13:0] fetch_grant;
+  integer fetch_read;  // SQEs sized into the read
+  integer advance_at;
+  integer advance_qid;
+  integer advance_count;
+  reg read_live[0:Reads-1];
+  integer read_qid[0:Reads-1];
+  integer read_pool[0:Reads-1];
+  integer read_count[0:Reads-1];
+  integer read_due[0:Reads-1];
+  reg read_error[0:Reads-1];
+  integer reads_out[0:2];
+  integer staged_qid[0:Ring-1];
+  integer staged_pool[0:Ring-1];
+  integer staged_head;
+  integer staged_tail;
+  integer done_qid[0:Ring-1];
+  integer done_pool[0:Ring-1];
+  integer done_due[0:Ring-1];
+  integer done_head;
+  integer done_tail;
+  integer drop_qid[0:Ring-1];
+  integer drop_count[0:Ring-1];
+  integer drop_head;
+  integer drop_tail;
+  reg drop_sent;
 
   // Returns for the next cycle
-  integer                 next_ctx              [0:2];
-  integer                 next_stage            [0:2];
-  reg                     next_size_valid;
-  reg     [         11:0] next_size;
-  reg                     next_drop_valid;
-  reg     [         11:0] next_drop;
-  reg                     next_free_valid;
-  reg     [          1:0] next_free_pool;
-  reg                     next_head_valid;
-  reg     [         31:0] next_head;
-  reg                     head_sent;
+  integer next_ctx[0:2];
+  integer next_stage[0:2];
+  reg next_size_valid;
+  reg [11:0] next_size;
+  reg next_drop_valid;
+  reg [11:0] next_drop;
+  reg next_free_valid;
+  reg [1:0] next_free_pool;
+  reg next_head_valid;
+  reg [31:0] next_head;
+  reg head_sent;
 
   // Monitor state
-  reg                     valid_before;
-  reg                     handshake_before;
-  reg     [         13:0] grant_before;
-  reg     [QueuesMax-1:0] ready_before;
-  reg     [          2:0] ctrl_before;
-  reg                     wrr_before;
-  reg     [         23:0] weights_before;
-  integer                 quiet_since;
-  integer                 grants;
-  integer                 grants_of             [0:5];
-  integer                 lent;
-  integer                 cut_by_pool;
-  integer                 cut_by_credit;
-  integer                 skipped_turns;
-  integer                 dropped_reads;
-  integer                 cancelled;
+  reg valid_before;
+  reg handshake_before;
+  reg [13:0] grant_before;
+  reg [QueuesMax-1:0] ready_before;
+  reg [2:0] ctrl_before;
+  reg wrr_before;
+  reg [23:0] weights_before;
+  integer quiet_since;
+  integer grants;
+  integer grants_of[0:5];
+  integer lent;
+  integer cut_by_pool;
+  integer cut_by_credit;
+  integer skipped_turns;
+  integer dropped_reads;
+  integer cancelled;
 
   // Stimulus modes
-  integer                 post_percent;
-  integer                 parse_percent;
-  integer                 release_percent;
-  integer                 error_percent;
-  reg                     admin_posts;
-  reg                     medium_posts;
-  reg     [         31:0] env_seed;
-  reg     [         31:0] stimulus_seed;
-  integer                 i;
-  integer                 q;
-  integer                 c;
-  integer                 p;
+  integer post_percent;
+  integer parse_percent;
+  integer release_percent;
+  integer error_percent;
+  reg admin_posts;
+  reg medium_posts;
+  reg [31:0] env_seed;
+  reg [31:0] stimulus_seed;
+  integer i;
+  integer q;
+  integer c;
+  integer p;
 
   `include "gate_common.svh"
 
@@ -286,8 +286,8 @@ module tb_gate_sq_arbiter_reduced;
     begin
       window_credit = Never;
       for (k = 0; k < Window; k = k + 1)
-        if (cq_low[cq*Window+(at-k)%Window] < window_credit)
-          window_credit = cq_low[cq*Window+(at-k)%Window];
+      if (cq_low[cq*Window+(at-k)%Window] < window_credit)
+        window_credit = cq_low[cq*Window+(at-k)%Window];
     end
   endfunction
 
@@ -313,7 +313,7 @@ module tb_gate_sq_arbiter_reduced;
     begin
       class_present = 1'b0;
       for (k = 0; k < Queues; k = k + 1)
-        if (class_of(k, weighted) == cls && surely_present(k, at, weighted)) class_present = 1'b1;
+      if (class_of(k, weighted) == cls && surely_present(k, at, weighted)) class_present = 1'b1;
     end
   endfunction
 
@@ -384,10 +384,10 @@ module tb_gate_sq_arbiter_reduced;
     integer k;
     integer order;
     begin
-      qid   = grant[13:6];
-      pool  = grant[5:4];
+      qid = grant[13:6];
+      pool = grant[5:4];
       count = grant[3:0];
-      cls   = class_of(qid, wrr_before);
+      cls = class_of(qid, wrr_before);
       grants = grants + 1;
       check(qid < Queues && created[qid], "grant of an SQ that does not exist");
       check(ctrl_before == CtrlEnabled, "grant loaded while not running");
@@ -396,9 +396,9 @@ module tb_gate_sq_arbiter_reduced;
 
       // Pool of the grant
       expected_pool = pool_of(qid, wrr_before);
-      if (expected_pool == PoolNormal && !wrr_before &&
-          !pool_ok(PoolNormal, ctx_before[PoolNormal], stage_before[PoolNormal],
-                   slot_before[PoolNormal])) begin
+      if (expected_pool == PoolNormal && !wrr_before && !pool_ok(
+              PoolNormal, ctx_before[PoolNormal], stage_before[PoolNormal], slot_before[PoolNormal]
+          )) begin
         expected_pool = PoolUrgent;
         lent = lent + 1;
       end
@@ -417,8 +417,14 @@ module tb_gate_sq_arbiter_reduced;
         if (credit_of(cq) < burst_of(qid)) cut_by_credit = cut_by_credit + 1;
       end
       if (count < smallest || count > largest || count == 0)
-        $display("ERROR cycle %0d: grant of %0d to SQ %0d, expected %0d to %0d", cycle, count, qid,
-                 smallest, largest);
+        $display(
+            "ERROR cycle %0d: grant of %0d to SQ %0d, expected %0d to %0d",
+            cycle,
+            count,
+            qid,
+            smallest,
+            largest
+        );
       if (count < smallest || count > largest || count == 0) errors = errors + 1;
 
       // Strict classes
@@ -435,8 +441,8 @@ module tb_gate_sq_arbiter_reduced;
             check(!class_present(k, at, 1'b1), "turn skipped while its class waits");
             k = next_class(k);
           end
-          turn      = cls;
-          turn_used = 0;
+          turn          = cls;
+          turn_used     = 0;
           skipped_turns = skipped_turns + 1;
         end
         turn_used = turn_used + 1;
@@ -457,7 +463,7 @@ module tb_gate_sq_arbiter_reduced;
       grants_of[cls] = grants_of[cls] + 1;
 
       // Reservations
-      ctx_held[pool]   = ctx_held[pool] + count;
+      ctx_held[pool] = ctx_held[pool] + count;
       stage_held[pool] = stage_held[pool] + count;
       check(ctx_held[pool] <= ctx_size[pool] && stage_held[pool] <= stage_size[pool],
             "pool overbooked");
@@ -473,17 +479,17 @@ module tb_gate_sq_arbiter_reduced;
   // Inputs presented in a cycle are applied to the model at its closing
   // edge, and the environment then prepares the inputs of the next cycle.
   always @(posedge clk) begin : monitor
-    integer qid;
-    integer pool;
-    integer count;
-    integer cq;
-    integer unused;
-    integer slot;
-    integer k;
+    integer        qid;
+    integer        pool;
+    integer        count;
+    integer        cq;
+    integer        unused;
+    integer        slot;
+    integer        k;
     reg     [31:0] draw;
-    reg     new_grant;
-    integer cq_index;
-    integer pool_index;
+    reg            new_grant;
+    integer        cq_index;
+    integer        pool_index;
 
     check_known({grant_valid, grant_valid === 1'b1 ? grant : 14'd0});
     check_low_in_reset(grant_valid);
@@ -502,8 +508,8 @@ module tb_gate_sq_arbiter_reduced;
       // STALL
       if (cycle - quiet_since == StallBound)
         for (k = 0; k < Queues; k = k + 1)
-          check(!surely_eligible(k, cycle - StallBound + Window, wrr),
-                "eligible SQ left without a grant");
+        check(!surely_eligible(k, cycle - StallBound + Window, wrr),
+              "eligible SQ left without a grant");
 
       // INPUTS OF THIS CYCLE
       for (pool_index = 0; pool_index < 3; pool_index = pool_index + 1) begin
@@ -550,9 +556,17 @@ module tb_gate_sq_arbiter_reduced;
         else if (ready_since[k] == Never) ready_since[k] = cycle;
       end
       for (pool_index = 0; pool_index < 3; pool_index = pool_index + 1) begin
-        if (!pool_ok(pool_index, ctx_before[pool_index], stage_before[pool_index], read_slot_ok[pool_index]) &&
-            !(pool_index == PoolNormal && !wrr && pool_ok(PoolUrgent, ctx_before[PoolUrgent],
-              stage_before[PoolUrgent], read_slot_ok[PoolUrgent])))
+        if (!pool_ok(
+                pool_index,
+                ctx_before[pool_index],
+                stage_before[pool_index],
+                read_slot_ok[pool_index]
+            ) && !(pool_index == PoolNormal && !wrr && pool_ok(
+                PoolUrgent,
+                ctx_before[PoolUrgent],
+                stage_before[PoolUrgent],
+                read_slot_ok[PoolUrgent]
+            )))
           room_since[pool_index] = Never;
         else if (room_since[pool_index] == Never) room_since[pool_index] = cycle;
       end
@@ -628,7 +642,7 @@ module tb_gate_sq_arbiter_reduced;
         // the SQ is dropped too. Each drop returns its reservations.
         for (slot = 0; slot < Reads; slot = slot + 1) begin
           if (read_live[slot] && read_due[slot] <= cycle) begin
-            qid  = read_qid[slot];
+            qid = read_qid[slot];
             pool = read_pool[slot];
             read_live[slot] = 1'b0;
             reads_out[pool] = reads_out[pool] - 1;
@@ -647,7 +661,7 @@ module tb_gate_sq_arbiter_reduced;
               end
             end else begin
               for (k = 0; k < read_count[slot]; k = k + 1) begin
-                staged_qid[staged_tail%Ring]  = qid;
+                staged_qid[staged_tail%Ring] = qid;
                 staged_pool[staged_tail%Ring] = pool;
                 staged_tail = staged_tail + 1;
               end
@@ -667,7 +681,7 @@ module tb_gate_sq_arbiter_reduced;
           if (halted[k] && cycle > halt_cycle[k] + 24) begin
             halted[k] = 1'b0;
             for (slot = 0; slot < Reads; slot = slot + 1)
-              if (read_live[slot] && read_qid[slot] == k) halted[k] = 1'b1;
+            if (read_live[slot] && read_qid[slot] == k) halted[k] = 1'b1;
             if (fetch_busy && fetch_grant[13:6] == k) halted[k] = 1'b1;
           end
         end
@@ -678,11 +692,11 @@ module tb_gate_sq_arbiter_reduced;
         // when the host writes the CQ head.
         env_roll(draw);
         if (staged_head != staged_tail && draw[6:0] < 7'(parse_percent)) begin
-          qid  = staged_qid[staged_head%Ring];
+          qid = staged_qid[staged_head%Ring];
           pool = staged_pool[staged_head%Ring];
           staged_head = staged_head + 1;
           next_stage[pool] = next_stage[pool] + 1;
-          done_qid[done_tail%Ring]  = qid;
+          done_qid[done_tail%Ring] = qid;
           done_pool[done_tail%Ring] = pool;
           done_due[done_tail%Ring] = cycle + 8 + draw[12:8];
           done_tail = done_tail + 1;
@@ -698,10 +712,10 @@ module tb_gate_sq_arbiter_reduced;
           cq = release_next;
           release_next = release_next % (Cqs - 1) + 1;
           if (cq_live[cq] && !cq_stuck[cq] && cq_unreleased[cq] != 0) begin
-            count            = cq_unreleased[cq];
-            cq_head_ptr[cq]  = (cq_head_ptr[cq] + count) % (cq_size[cq] + 1);
-            next_head_valid  = 1'b1;
-            next_head        = {cq[7:0], cq_head_ptr[cq][11:0], count[11:0]};
+            count             = cq_unreleased[cq];
+            cq_head_ptr[cq]   = (cq_head_ptr[cq] + count) % (cq_size[cq] + 1);
+            next_head_valid   = 1'b1;
+            next_head         = {cq[7:0], cq_head_ptr[cq][11:0], count[11:0]};
             cq_unreleased[cq] = 0;
           end
         end
@@ -710,9 +724,9 @@ module tb_gate_sq_arbiter_reduced;
         // DOORBELLS
         env_roll(draw);
         qid = draw[15:8] % Queues;
-        if (draw[6:0] < 7'(post_percent) && created[qid] && (qid != 0 || admin_posts) &&
-            (class_of(qid, 1'b1) != ClsMedium || medium_posts) &&
-            shown[qid] < 48) begin
+        if (draw[6:0] < 7'(post_percent) && created[qid] && (qid != 0 || admin_posts) && (class_of(
+                qid, 1'b1
+            ) != ClsMedium || medium_posts) && shown[qid] < 48) begin
           posted[qid] = posted[qid] + 1 + draw[19:16];
           shown[qid]  = shown[qid] + 1 + draw[19:16];
         end
@@ -724,7 +738,7 @@ module tb_gate_sq_arbiter_reduced;
   always @(negedge clk) begin : driver
     integer index;
     for (index = 0; index < Queues; index = index + 1)
-      sq_ready[index] = created[index] && !halted[index] && shown[index] > 0 && ctrl == CtrlEnabled;
+    sq_ready[index] = created[index] && !halted[index] && shown[index] > 0 && ctrl == CtrlEnabled;
     grant_ready = !fetch_busy;
     for (index = 0; index < 3; index = index + 1) begin
       ctx_ret[index*5+:5]   = next_ctx[index];
@@ -737,14 +751,14 @@ module tb_gate_sq_arbiter_reduced;
         reads_out[1] + reads_out[2] < 7 && !slot_blocked[1];
     read_slot_ok[PoolNormal] = reads_out[0] + reads_out[1] + reads_out[2] < 8 &&
         reads_out[1] + reads_out[2] < 7 && reads_out[2] < 6 && !slot_blocked[2];
-    ctx_free_valid  = next_free_valid;
-    ctx_free_pool   = next_free_pool;
-    size_ret_valid  = next_size_valid;
-    size_ret        = next_size;
-    drop_ret_valid  = next_drop_valid;
-    drop_ret        = next_drop;
-    cq_head_valid   = next_head_valid;
-    cq_head         = next_head;
+    ctx_free_valid = next_free_valid;
+    ctx_free_pool = next_free_pool;
+    size_ret_valid = next_size_valid;
+    size_ret = next_size;
+    drop_ret_valid = next_drop_valid;
+    drop_ret = next_drop;
+    cq_head_valid = next_head_valid;
+    cq_head = next_head;
     next_free_valid = 1'b0;
     next_size_valid = 1'b0;
     next_drop_valid = 1'b0;
@@ -812,7 +826,7 @@ module tb_gate_sq_arbiter_reduced;
           done_head != done_tail || reads_out[0] + reads_out[1] + reads_out[2] != 0 ||
           drop_head != drop_tail;
       for (index = 0; index < Queues; index = index + 1)
-        if (halted[index] || posted[index] != 0) in_flight = 1'b1;
+      if (halted[index] || posted[index] != 0) in_flight = 1'b1;
     end
   endfunction
 
@@ -822,7 +836,9 @@ module tb_gate_sq_arbiter_reduced;
       post_percent  = 0;
       parse_percent = 100;
       waited        = 0;
-      while (in_flight(0) && waited < 600) begin
+      while (in_flight(
+          0
+      ) && waited < 600) begin
         for (q = 0; q < Queues; q = q + 1) begin
           shown[q]  = shown[q] - posted[q];
           posted[q] = 0;
@@ -832,7 +848,7 @@ module tb_gate_sq_arbiter_reduced;
       end
       run_cycles(8);
       for (p = 0; p < 3; p = p + 1)
-        check(ctx_held[p] == 0 && stage_held[p] == 0, "reservations not returned");
+      check(ctx_held[p] == 0 && stage_held[p] == 0, "reservations not returned");
     end
   endtask
 
@@ -850,17 +866,17 @@ module tb_gate_sq_arbiter_reduced;
     done_tail     = 0;
     drop_tail     = 0;
     clear_model;
-    grants          = 0;
+    grants = 0;
     for (i = 0; i < 6; i = i + 1) grants_of[i] = 0;
-    lent            = 0;
-    cut_by_pool     = 0;
-    cut_by_credit   = 0;
-    skipped_turns   = 0;
-    dropped_reads   = 0;
-    cancelled       = 0;
-    release_next    = 1;
-    drop_sent       = 1'b0;
-    head_sent       = 1'b0;
+    lent          = 0;
+    cut_by_pool   = 0;
+    cut_by_credit = 0;
+    skipped_turns = 0;
+    dropped_reads = 0;
+    cancelled     = 0;
+    release_next  = 1;
+    drop_sent     = 1'b0;
+    head_sent     = 1'b0;
     for (i = 0; i < Cqs; i = i + 1) cq_stuck[i] = 1'b0;
     post_percent    = 0;
     parse_percent   = 100;
@@ -887,7 +903,7 @@ module tb_gate_sq_arbiter_reduced;
     // on CQs 1 to 8, with bursts of 1 to 16 SQEs
     configure_sq(0, 0, 3, 0);
     for (q = 1; q < Queues; q = q + 1)
-      configure_sq(q, q < 4 ? 0 : (q < 14 ? 1 : (q < 24 ? 2 : 3)), q % 5, 1 + (q - 1) % 8);
+    configure_sq(q, q < 4 ? 0 : (q < 14 ? 1 : (q < 24 ? 2 : 3)), q % 5, 1 + (q - 1) % 8);
     apply_reset;
     #0.2;
     create_queues;
@@ -897,7 +913,7 @@ module tb_gate_sq_arbiter_reduced;
     // Random doorbells, then a parser that takes little so the staging
     // slots of the normal pool run out, and normal read slots held by the
     // host. In both the I/O SQs borrow the urgent pool.
-    post_percent  = 30;
+    post_percent = 30;
     error_percent = 4;
     run_cycles(700);
     parse_percent = 2;
@@ -921,7 +937,7 @@ module tb_gate_sq_arbiter_reduced;
     // WEIGHTED ROUND ROBIN
     // Weights 3, 2 and 1 grants per turn, the urgent SQs posting now and
     // then, and CQ 7 left unserviced by the host for a while
-    wrr  = 1'b1;
+    wrr = 1'b1;
     tick;
     create_queues;
     ctrl = CtrlEnabled;
@@ -933,10 +949,10 @@ module tb_gate_sq_arbiter_reduced;
     run_cycles(200);
 
     // URGENT AND ADMIN AGAINST A LOADED NORMAL POOL
-    admin_posts = 1'b0;
+    admin_posts   = 1'b0;
     parse_percent = 3;
     run_cycles(250);
-    admin_posts = 1'b1;
+    admin_posts   = 1'b1;
     parse_percent = 100;
     run_cycles(150);
 
@@ -974,7 +990,7 @@ module tb_gate_sq_arbiter_reduced;
     ctrl = CtrlOff;
     apply_reset;
     #0.2;
-    wrr  = 1'b0;
+    wrr = 1'b0;
     create_queues;
     ctrl = CtrlEnabled;
     run_cycles(300);
@@ -983,8 +999,9 @@ module tb_gate_sq_arbiter_reduced;
     $display("%0d grants: admin %0d, urgent %0d, high %0d, medium %0d, low %0d, round robin %0d",
              grants, grants_of[0], grants_of[1], grants_of[2], grants_of[3], grants_of[4],
              grants_of[5]);
-    $display("lent %0d, cut by pool %0d, cut by credit %0d, turns skipped %0d, drops %0d, empty %0d",
-             lent, cut_by_pool, cut_by_credit, skipped_turns, dropped_reads, cancelled);
+    $display(
+        "lent %0d, cut by pool %0d, cut by credit %0d, turns skipped %0d, drops %0d, empty %0d",
+        lent, cut_by_pool, cut_by_credit, skipped_turns, dropped_reads, cancelled);
     for (i = 0; i < 6; i = i + 1) check(grants_of[i] > 0, "a class never granted");
     check(lent > 0 && cut_by_pool > 0 && cut_by_credit > 0 && skipped_turns > 0,
           "a pool, credit or turn case never seen");
