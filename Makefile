@@ -143,9 +143,10 @@ formal:
 # SYNTHESIS AND LAYOUT
 # SYN_TOP and SYN_F select a block, for example SYN_TOP=hnv_fifo_ram
 # SYN_F=rtl/hnv_common.f. SYN_PARAMS sets top parameters as name value pairs.
-# The queue state and the completion engine are laid out with fewer queues,
-# from the wrappers of syn/hnv_reduced.f (SYN_TOP=hnv_queue_state_reduced or
-# hnv_cpl_engine_reduced), because SYN_PARAMS cannot carry a struct literal
+# The queue state, the completion engine and the SQ arbiter are laid out with
+# fewer queues, from the wrappers of syn/hnv_reduced.f
+# (SYN_TOP=hnv_queue_state_reduced, hnv_cpl_engine_reduced or
+# hnv_sq_arbiter_reduced), because SYN_PARAMS cannot carry a struct literal
 # into the flow.
 SYN_TOP ?= $(TOP)
 SYN_F ?= $(DESIGN_F)
@@ -198,7 +199,9 @@ pnr:
 # layout, and GATE_NETLIST names the netlist of a single unit. For hnv_top
 # the Icarus bench checks reset alone, and the top-level testbench then runs
 # one short test in Verilator on the same netlist, with its cells replaced by
-# their Liberty functions.
+# their Liberty functions. The wrappers of syn/hnv_reduced.f have testbenches
+# of their own (hnv_queue_state_reduced, hnv_cpl_engine_reduced and
+# hnv_sq_arbiter_reduced) and run with SYN_F=syn/hnv_reduced.f.
 GATE_UNITS ?= $(SYN_TOP)
 GATE_WORK ?= build/syn
 GATE_STAGE ?= 1_2_yosys
