@@ -156,6 +156,7 @@ module tb_gate_sq_arbiter_reduced;
   integer error_percent;
   reg admin_posts;
   reg medium_posts;
+  reg drop_with_size;
   reg [31:0] env_seed;
   reg [31:0] stimulus_seed;
   integer i;
@@ -668,7 +669,8 @@ module tb_gate_sq_arbiter_reduced;
             end
           end
         end
-        if (drop_head != drop_tail && !drop_sent) begin
+        // A drop can be held back to meet a size return in one cycle.
+        if (drop_head != drop_tail && !drop_sent && (!drop_with_size || next_size_valid)) begin
           next_drop_valid = 1'b1;
           next_drop       = {drop_qid[drop_head%Ring][7:0], drop_count[drop_head%Ring][3:0]};
           drop_head       = drop_head + 1;
@@ -803,11 +805,11 @@ module tb_gate_sq_arbiter_reduced;
     end
   endtask
 
-  // Admin CQ and eight I/O CQs of 64 entries, CQ 8 of 16, and every SQ
+  // Admin CQ and eight I/O CQs of 32 entries, CQ 8 of 16, and every SQ
   task automatic create_queues;
     begin
       create_cq(0, 3);
-      for (c = 1; c < 9; c = c + 1) create_cq(c, c == 8 ? 15 : 63);
+      for (c = 1; c < 9; c = c + 1) create_cq(c, c == 8 ? 15 : 31);
       for (q = 0; q < Queues; q = q + 1) create_sq(q);
     end
   endtask
@@ -884,6 +886,7 @@ module tb_gate_sq_arbiter_reduced;
     error_percent   = 0;
     admin_posts     = 1'b1;
     medium_posts    = 1'b1;
+    drop_with_size  = 1'b0;
     slot_blocked    = 3'b000;
     ctrl            = CtrlOff;
     wrr             = 1'b0;
@@ -985,6 +988,19 @@ module tb_gate_sq_arbiter_reduced;
     for (q = 8; q < Queues; q = q + 8) create_sq(q);
     post_percent = 50;
     run_cycles(400);
+
+    // EVERY CQ RUN DRY
+    // The host releases no CQ slot, so the credits run out. An SQ whose CQ
+    // still has a slot by the model keeps being granted, so a return that
+    // the arbiter lost shows as a stall.
+    // Drops wait for a size return here, so the two meet in one cycle.
+    for (c = 1; c < 9; c = c + 1) cq_stuck[c] = 1'b1;
+    error_percent  = 24;
+    drop_with_size = 1'b1;
+    run_cycles(600);
+    for (c = 1; c < 9; c = c + 1) cq_stuck[c] = 1'b0;
+    error_percent = 4;
+    drop_with_size = 1'b0;
 
     // RESET IN MID-TRAFFIC
     ctrl = CtrlOff;
