@@ -455,6 +455,7 @@ module tb_gate_cmd_parser;
     reg [15:0] nlb;
     reg [11:0] prp1_offset;
     reg [11:0] prp2_offset;
+    reg [19:0] back;
     begin
       roll(draw);
       roll(shape);
@@ -473,11 +474,14 @@ module tb_gate_cmd_parser;
       endcase
       roll(draw);
       slba = {62'd0, draw[1:0]} << 32 | {32'd0, draw[31:20], 4'd0, draw[15:0]};
-      if (nsid >= 32'd1 && nsid <= 32'd32 && draw[2])
-        slba = ns_size[nsid[4:0]-5'd1] - {44'd0, draw[19:4] == 16'd0 ? 20'd1 : {4'd0, draw[19:4]}} % 64'd300;
+      if (nsid >= 32'd1 && nsid <= 32'd32 && draw[2]) begin
+        back = draw[19:4] == 16'd0 ? 20'd1 : {4'd0, draw[19:4]};
+        slba = ns_size[nsid[4:0]-5'd1] - {44'd0, back} % 64'd300;
+      end
       roll(draw);
-      prp1_offset = draw[1:0] == 2'd0 ? {draw[11:4], 2'b00, draw[3:2] == 2'd0 ? draw[13:12] : 2'b00} :
-          12'd0;
+      prp1_offset = 12'd0;
+      if (draw[1:0] == 2'd0)
+        prp1_offset = {draw[11:4], 2'b00, draw[3:2] == 2'd0 ? draw[13:12] : 2'b00};
       prp2_offset = draw[17:16] == 2'd0 ? draw[31:20] : (draw[18] ? {9'd0, draw[21:19]} : 12'd0);
       make_sqe(sqid, opcode, nsid, slba, nlb, prp1_offset, prp2_offset);
       roll(draw);

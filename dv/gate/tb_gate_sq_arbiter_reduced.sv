@@ -408,6 +408,7 @@ module tb_gate_sq_arbiter_reduced;
             "grant from a pool without room");
 
       // Count: the burst, cut by the pool and the unreserved CQ slots
+      // No cycle given for a return to reach the credit: the window's lowest bounds it.
       largest  = min2(burst_of(qid), min2(ctx_before[pool], stage_before[pool]));
       smallest = largest;
       if (largest < burst_of(qid)) cut_by_pool = cut_by_pool + 1;
@@ -507,6 +508,7 @@ module tb_gate_sq_arbiter_reduced;
       if (grant_valid === 1'b1 || fetch_busy || ctrl != CtrlEnabled) quiet_since = cycle;
 
       // STALL
+      // No bound given for an idle arbiter: 80 quiet cycles with an eligible SQ fail.
       if (cycle - quiet_since == StallBound)
         for (k = 0; k < Queues; k = k + 1)
         check(!surely_eligible(k, cycle - StallBound + Window, wrr),
@@ -903,7 +905,7 @@ module tb_gate_sq_arbiter_reduced;
 
     // QUEUES
     // SQs 1 to 3 urgent, 4 to 13 high, 14 to 23 medium and 24 to 32 low,
-    // on CQs 1 to 8, with bursts of 1 to 16 SQEs
+    // on CQs 1 to 8, with burst fields 0 to 4, the last capped at eight
     configure_sq(0, 0, 3, 0);
     for (q = 1; q < Queues; q = q + 1)
     configure_sq(q, q < 4 ? 0 : (q < 14 ? 1 : (q < 24 ? 2 : 3)), q % 5, 1 + (q - 1) % 8);
@@ -992,7 +994,7 @@ module tb_gate_sq_arbiter_reduced;
     // EVERY CQ RUN DRY
     // The host releases no CQ slot, so the credits run out. An SQ whose CQ
     // still has a slot by the model keeps being granted, so a return that
-    // the arbiter lost shows as a stall.
+    // the arbiter lost shows as a stall or an SQ passed over.
     // Drops wait for a size return here, so the two meet in one cycle.
     for (c = 1; c < 9; c = c + 1) cq_stuck[c] = 1'b1;
     error_percent  = 24;
