@@ -1296,6 +1296,140 @@
     check_no_breach(breaches_before);
   endtask
 
+  // DELETION WITH A DESCRIPTOR READ HELD
+  // Each round submits one list command, holds its first descriptor read at
+  // the host and deletes SQ 1 through the firmware window while the read is
+  // open. The read was issued before the Delete SQ write, so the command was
+  // past the parser, must complete with its own status and must have its CQE
+  // acknowledged before EvtSqDeleted. The commands behind it may go either way.
+
+  localparam int unsigned DescHeldCycles = 6000;
+
+  task automatic test_delete_sq_desc_held();
+    layout_t layout;
+    tb_cmd listed, cmd;
+    tb_cmd group[$];
+    int unsigned events_before, aborted, normal, held_done;
+    int index;
+    longint unsigned start, return_cycle, delete_taken, event_stamp, last_b;
+    bit seen;
+    knobs_fast();
+    bring_up();
+    host_create_pair(1, 64, 1);
+    held_done = 0;
+
+    for (int unsigned round = 0; round < 4; round++) begin
+      if (round > 0) host_create_pair(1, 64, 1, 0, 0, 1);
+      layout = layout_default();
+      unique case (round)
+        0: listed = build_rw(1, OpcRead, Ns4k, 64'h1_0000, 15, layout);
+        1: begin
+          layout.sgl = 1;
+          layout.sgl_blocks = 4;
+          listed = build_rw(1, OpcWrite, Ns4k, 64'h1_1000, 7, layout);
+        end
+        2: begin
+          layout.list_off = 4096 - 8 * 4;
+          listed = build_rw(1, OpcWrite, Ns4k, 64'h1_2000, 15, layout);
+        end
+        default: begin
+          layout.sgl = 1;
+          layout.sgl_blocks = 3;
+          layout.sgl_buckets = 1;
+          listed = build_rw(1, OpcRead, Ns4k, 64'h1_3000, 11, layout);
+        end
+      endcase
+      listed.abort_ok = 1;
+      return_cycle = cycle + DescHeldCycles;
+      host_desc_rd_release = return_cycle;
+      group.delete();
+      group.push_back(listed);
+      host_place(listed);
+
+      // direct commands and a second list command behind it
+      for (int unsigned i = 0; i < 4; i++) begin
+        cmd = build_rw(1, (i % 2 == 1) ? OpcWrite : OpcRead, i == 3 ? Ns4k : Ns512,
+                       64'h2_0000 + 64'(round) * 64 + 8 * i, i == 3 ? 7 : 0, layout_default());
+        cmd.abort_ok = 1;
+        host_place(cmd);
+        group.push_back(cmd);
+      end
+      host_ring(1);
+
+      start = cycle;
+      while (listed.desc_cycle == 0 && cycle - start < DescHeldCycles / 2) @(posedge vif.clk);
+      if (listed.desc_cycle == 0) begin
+        tb_error($sformatf("round %0d: %s issued no descriptor read", round, listed.describe()));
+        return;
+      end
+      repeat (40) @(posedge vif.clk);
+
+      // Delete SQ while the read is held
+      events_before = fw_event_count(EvtSqDeleted);
+      fw_queue_cmd(QopDeleteSq, 1, 0, '0);
+      fw_delete_stamp[1] = lite_b_cycle;
+      delete_taken = sq_delete_taken[1];
+      if (listed.desc_cycle >= delete_taken)
+        tb_error($sformatf("round %0d: descriptor read at %0d, Delete SQ taken at %0d", round,
+                           listed.desc_cycle, delete_taken));
+      if (cycle + 100 > return_cycle)
+        tb_error($sformatf("round %0d: Delete SQ written %0d cycles before the read returns",
+                           round, return_cycle - cycle));
+      wait_event(EvtSqDeleted, events_before,
+                 return_cycle > cycle ? int'(return_cycle - cycle) : 0, seen);
+      if (seen)
+        tb_error($sformatf("round %0d: EvtSqDeleted at %0d while the descriptor read of %s was held",
+                           round, cycle, listed.describe()));
+      wait_event(EvtSqDeleted, events_before, 400000, seen);
+      if (!seen) tb_error($sformatf("round %0d: no EvtSqDeleted for SQ 1", round));
+      index = last_event(EvtSqDeleted);
+      event_stamp = index >= 0 ? fw_events[index].stamp : cycle;
+      wait_sq_gone(1);
+
+      // outcome of every fetched command
+      aborted = 0;
+      normal = 0;
+      last_b = 0;
+      foreach (group[i]) begin
+        if (group[i].state == CmdSubmitted) continue;
+        if (group[i].state != CmdDone) begin
+          tb_error($sformatf("%s: no CQE after the deletion (state %s)", group[i].describe(),
+                             group[i].state.name()));
+          continue;
+        end
+        if (group[i].cqe_b_cycle > last_b) last_b = group[i].cqe_b_cycle;
+        if (group[i].cqe.status.sct == SctGeneric && group[i].cqe.status.sc == ScAbortSqDeletion)
+          aborted++;
+        else normal++;
+      end
+      if (listed.state == CmdDone) begin
+        if (listed.cqe.status.sct == SctGeneric && listed.cqe.status.sc == ScAbortSqDeletion)
+          tb_error($sformatf("%s: aborted by the deletion, its descriptor read came at %0d",
+                             listed.describe(), listed.desc_cycle));
+        else if (listed.cqe.status.sct == listed.exp_status.sct &&
+                 listed.cqe.status.sc == listed.exp_status.sc)
+          held_done++;
+      end
+      if (last_b >= event_stamp)
+        tb_error($sformatf("round %0d: last CQE B of SQ 1 at %0d, EvtSqDeleted seen at %0d", round,
+                           last_b, event_stamp));
+      $display("%s", $sformatf({"  round %0d: descriptor read at %0d, Delete SQ at %0d, read ",
+                                "returned at %0d, EvtSqDeleted at %0d, %0d completed, %0d aborted"},
+                               round, listed.desc_cycle, delete_taken, return_cycle, event_stamp,
+                               normal, aborted));
+      void'(forget_unfetched(1));
+      model_drop_sq(1);
+      host_desc_rd_release = 0;
+    end
+    $display("  %0d of 4 list commands held at the deletion completed with their own status",
+             held_done);
+    if (held_done != 4) tb_error("a list command held at the deletion did not complete as predicted");
+
+    host_create_pair(1, 64, 1, 0, 0, 1);
+    place_reads(1, 8, 64'h3_0000, 1);
+    host_wait_idle();
+  endtask
+
   // DISPATCH
 
   task automatic run_test_recovery(input string name, output bit found);
@@ -1308,6 +1442,7 @@
       "disable_enable_during_drain": test_disable_enable_during_drain();
       "reset_stale_tag": test_reset_stale_tag();
       "delete_sq_in_flight": test_delete_sq_in_flight();
+      "delete_sq_desc_held": test_delete_sq_desc_held();
       "cqe_write_error_delete": test_cqe_write_error_delete();
       "cqe_error_last_aw": test_cqe_error_last_aw();
       "sqe_fetch_error": test_sqe_fetch_error();
