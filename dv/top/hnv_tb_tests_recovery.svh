@@ -1302,6 +1302,9 @@
   // open. The read was issued before the Delete SQ write, so the command was
   // past the parser, must complete with its own status and must have its CQE
   // acknowledged before EvtSqDeleted. The commands behind it may go either way.
+  // In odd rounds a second list command waits behind the held one. In even
+  // rounds only direct commands follow, so the held command can be the last
+  // one of the SQ while its read is open.
 
   localparam int unsigned DescHeldCycles = 6000;
 
@@ -1346,10 +1349,12 @@
       group.push_back(listed);
       host_place(listed);
 
-      // direct commands and a second list command behind it
+      // commands behind it
       for (int unsigned i = 0; i < 4; i++) begin
-        cmd = build_rw(1, (i % 2 == 1) ? OpcWrite : OpcRead, i == 3 ? Ns4k : Ns512,
-                       64'h2_0000 + 64'(round) * 64 + 8 * i, i == 3 ? 7 : 0, layout_default());
+        bit second;
+        second = i == 3 && round % 2 == 1;
+        cmd = build_rw(1, (i % 2 == 1) ? OpcWrite : OpcRead, second ? Ns4k : Ns512,
+                       64'h2_0000 + 64'(round) * 64 + 8 * i, second ? 7 : 0, layout_default());
         cmd.abort_ok = 1;
         host_place(cmd);
         group.push_back(cmd);
@@ -1378,13 +1383,23 @@
       wait_event(EvtSqDeleted, events_before,
                  return_cycle > cycle ? int'(return_cycle - cycle) : 0, seen);
       if (seen)
-        tb_error($sformatf("round %0d: EvtSqDeleted at %0d while the descriptor read of %s was held",
-                           round, cycle, listed.describe()));
+        tb_error($sformatf({"round %0d: EvtSqDeleted at %0d while the descriptor read of %s ",
+                            "was held"}, round, cycle, listed.describe()));
       wait_event(EvtSqDeleted, events_before, 400000, seen);
       if (!seen) tb_error($sformatf("round %0d: no EvtSqDeleted for SQ 1", round));
       index = last_event(EvtSqDeleted);
       event_stamp = index >= 0 ? fw_events[index].stamp : cycle;
       wait_sq_gone(1);
+
+      // the host takes a CQE by its phase, which can come before the CQE's B
+      foreach (group[i]) begin
+        if (group[i].state == CmdSubmitted) continue;
+        host_wait(group[i], MeetLimit);
+        start = cycle;
+        while (group[i].cqe_b_cycle == 0 && cycle - start < MeetLimit) @(posedge vif.clk);
+        if (group[i].cqe_b_cycle == 0)
+          tb_error($sformatf("%s: no B for its CQE", group[i].describe()));
+      end
 
       // outcome of every fetched command
       aborted = 0;
@@ -1414,16 +1429,17 @@
         tb_error($sformatf("round %0d: last CQE B of SQ 1 at %0d, EvtSqDeleted seen at %0d", round,
                            last_b, event_stamp));
       $display("%s", $sformatf({"  round %0d: descriptor read at %0d, Delete SQ at %0d, read ",
-                                "returned at %0d, EvtSqDeleted at %0d, %0d completed, %0d aborted"},
-                               round, listed.desc_cycle, delete_taken, return_cycle, event_stamp,
-                               normal, aborted));
+                                "returned at %0d, last CQE B at %0d, EvtSqDeleted at %0d, ",
+                                "%0d completed, %0d aborted"}, round, listed.desc_cycle,
+                               delete_taken, return_cycle, last_b, event_stamp, normal, aborted));
       void'(forget_unfetched(1));
       model_drop_sq(1);
       host_desc_rd_release = 0;
     end
     $display("  %0d of 4 list commands held at the deletion completed with their own status",
              held_done);
-    if (held_done != 4) tb_error("a list command held at the deletion did not complete as predicted");
+    if (held_done != 4)
+      tb_error("a list command held at the deletion did not complete as predicted");
 
     host_create_pair(1, 64, 1, 0, 0, 1);
     place_reads(1, 8, 64'h3_0000, 1);
