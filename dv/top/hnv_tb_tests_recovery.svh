@@ -755,6 +755,10 @@
         tb_error($sformatf("%s: fetched but without CQE after the deletion", cmd.describe()));
         continue;
       end
+
+      // a CQE written before the event can still wait for its B
+      for (int unsigned c = 0; c < 4000 && cmd.cqe_b_cycle == 0; c++) @(posedge vif.clk);
+      if (cmd.cqe_b_cycle == 0) tb_error($sformatf("%s: no B for its CQE", cmd.describe()));
       if (cmd.cqe_b_cycle > last_b) last_b = cmd.cqe_b_cycle;
       if (cmd.cqe.status.sc == ScAbortSqDeletion) aborted++;
       else begin
