@@ -19,6 +19,12 @@ module hnv_host_mem
   bit [63:0]   wr_id_busy;
   bit          sqe_ar_busy;
   longint unsigned sqe_ar_open[NumQueuesMax][$];  // AR cycles of the SQE reads open per SQ
+  bit          desc_gap;          // R idle after a descriptor beat, to see RREADY
+  bit          desc_blocked;      // a descriptor beat waits in the skid entry
+  int unsigned desc_since_rise;   // descriptor beats taken since RREADY rose
+  bit          fail_going;        // the beats of a failed SQE read but its last go
+  bit          fail_counting;     // descriptor beats ahead of its last beat are counted
+  int unsigned fail_desc;         // descriptor beats taken since then
 
   // REQUEST CHECKS
 
@@ -328,6 +334,77 @@ module hnv_host_mem
     end
   endfunction
 
+  // STAGED R ORDER
+  // Descriptor beats go one at a time with an idle cycle after each, so that
+  // the beat taken last is known to sit in the skid entry of the block's R
+  // slice when RREADY is low in that idle cycle, behind a beat that the
+  // descriptor prefetch refused. No descriptor beat goes then until RREADY
+  // is high again. A failed SQE read, and every SQE read behind it, waits
+  // until host_fail_release is set and RREADY is high. Its beats then go but
+  // the last, which waits until host_fail_last_after is set and RREADY is
+  // high, and then for that many descriptor beats.
+
+  function automatic tb_burst oldest(int unsigned id);
+    foreach (reads[i]) if (reads[i].id == id) return reads[i];
+    return null;
+  endfunction
+
+  function automatic bit next_r_staged(output hnv_host_r_t beat);
+    tb_burst pick, sqe, desc;
+    bit desc_taken, moving;
+    beat = '0;
+    pick = null;
+    desc_taken = rsp_o.r_valid && rsp_o.r.id == HostIdDesc;
+    if (desc_gap && !req_i.r_ready) begin
+      desc_blocked = 1;
+      host_desc_refusals++;
+      host_desc_run = desc_since_rise;
+      desc_since_rise = 0;
+    end else if (desc_blocked && req_i.r_ready) begin
+      desc_blocked = 0;
+    end
+    desc_gap = desc_taken;
+    moving = !desc_blocked && req_i.r_ready;
+
+    // failed SQE read
+    sqe = oldest(HostIdSqe);
+    if (sqe != null && !sqe.resp[1]) sqe = null;
+    if (sqe == null) begin
+      fail_going = 0;
+      fail_counting = 0;
+    end
+    if (sqe != null && !fail_going && host_fail_release && moving) fail_going = 1;
+    if (sqe != null && fail_going && !fail_counting && sqe.beat == sqe.len &&
+        host_fail_last_after >= 0 && moving) begin
+      fail_counting = 1;
+      fail_desc = 0;
+    end
+    host_fail_state = (sqe == null) ? 0 : !fail_going ? 1 : !fail_counting ? 2 : 3;
+
+    desc = oldest(HostIdDesc);
+    if (desc != null && (desc.due > cycle + 1 || desc_taken || desc_blocked)) desc = null;
+    if (sqe != null && fail_going && sqe.beat < sqe.len) pick = sqe;
+    else if (fail_counting && (fail_desc >= host_fail_last_after || desc_blocked)) pick = sqe;
+    else if (r_current != null && r_current != sqe && r_current.id != HostIdDesc &&
+             r_current.beat != 0)
+      pick = r_current;
+    else if (desc != null) pick = desc;
+    else
+      foreach (reads[i])
+        if (reads[i].id != HostIdDesc && reads[i].due <= cycle + 1 &&
+            reads[i] == oldest(reads[i].id) && !(reads[i].id == HostIdSqe && sqe != null)) begin
+          pick = reads[i];
+          break;
+        end
+    if (pick == null) return 0;
+    r_current = pick;
+    beat.id = pick.id[7:0];
+    beat.data = line_rd(SpHost, beat_addr(pick, pick.beat) & ~64'd31);
+    beat.resp = pick.resp;
+    beat.last = pick.beat == pick.len;
+    return 1;
+  endfunction
+
   // RESPONSES
 
   // The failed read halts its SQ, and the later reads of the SQ are dropped
@@ -386,6 +463,12 @@ module hnv_host_mem
       bresps.delete();
       wbeats.delete();
       r_current = null;
+      desc_gap = 0;
+      desc_blocked = 0;
+      desc_since_rise = 0;
+      fail_going = 0;
+      fail_counting = 0;
+      host_fail_state = 0;
       sqe_ar_busy = 0;
       rd_id_busy = '0;
       wr_id_busy = '0;
@@ -419,7 +502,12 @@ module hnv_host_mem
       if (rsp_o.r_valid && req_i.r_ready && rsp_o.r.id < HostIdSqe) host_data_bytes += BeatBytes;
       drain_w();
       if (rsp_o.r_valid && req_i.r_ready || rsp_o.b_valid && req_i.b_ready) last_host_rsp = cycle;
-      if (rsp_o.r_valid && req_i.r_ready && rsp_o.r.id == HostIdDesc) last_desc_rsp = cycle;
+      if (rsp_o.r_valid && req_i.r_ready && rsp_o.r.id == HostIdDesc) begin
+        last_desc_rsp = cycle;
+        host_desc_beats++;
+        desc_since_rise++;
+        if (fail_counting) fail_desc++;
+      end
       if (rsp_o.r_valid && req_i.r_ready) begin
         if (r_current.id == HostIdSqe && r_current.beat == 0 && rsp_o.r.resp[1])
           sqe_error_seen(r_current);
@@ -449,8 +537,15 @@ module hnv_host_mem
       end
 
       // R for the next cycle
+      if (host_desc_rd_hold)
+        foreach (reads[i]) if (reads[i].id == HostIdDesc && reads[i].beat == 0) reads[i].due = cycle + 2;
+      host_desc_waiting = 0;
+      foreach (reads[i]) if (reads[i].id == HostIdDesc) host_desc_waiting += reads[i].len + 1 - reads[i].beat;
       if (!(rsp_o.r_valid && !req_i.r_ready)) begin
-        send = next_r(reads, r_current, SpHost, host_reorder, host_interleave, host_resp_gap_pct, beat);
+        if (host_r_staged) send = next_r_staged(beat);
+        else
+          send = next_r(reads, r_current, SpHost, host_reorder, host_interleave, host_resp_gap_pct,
+                        beat);
         rsp_o.r_valid <= send;
         if (send) rsp_o.r <= beat;
       end

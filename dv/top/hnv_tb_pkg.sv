@@ -84,6 +84,10 @@ package hnv_tb_pkg;
   int          host_sqe_slow_sq = -1;  // the only SQ whose reads get it, -1 for all
   int unsigned host_desc_rd_lat_extra = 0;  // added to the latency of descriptor reads
   longint unsigned host_desc_rd_release = 0;  // no descriptor read is answered before this cycle
+  bit          host_desc_rd_hold = 0;  // no descriptor read is answered while set
+  bit          host_r_staged = 0;      // R order of the failed last beat in the skid entry
+  bit          host_fail_release = 0;  // a failed SQE read goes but its last beat
+  int          host_fail_last_after = -1;  // descriptor beats ahead of that last beat, -1 waits
   bit [1:0]    buf_err_resp = AxiRespSlverr;  // response of an injected data buffer error
   bit          fw_rcmd_hold = 0;       // firmware leaves the routed-command FIFO alone
   bit          fw_event_hold = 0;      // firmware leaves the event queue alone
@@ -970,6 +974,13 @@ package hnv_tb_pkg;
   bit              sqe_resume_armed[NumQueuesMax];  // Resume SQ written, no SQE read since
   bit              check_resume_order = 0;  // the first read after a resume waits for older ones
   int unsigned     desc_reads_open = 0;  // descriptor reads at the host
+
+  // Figures of the staged R order
+  int unsigned     host_desc_beats = 0;     // descriptor beats taken at the port
+  int unsigned     host_desc_waiting = 0;   // descriptor beats of open reads not yet taken
+  int unsigned     host_desc_refusals = 0;  // descriptor beats that went into the skid entry
+  int unsigned     host_desc_run = 0;       // descriptor beats taken from RREADY high to the last refusal
+  int unsigned     host_fail_state = 0;     // failed SQE read: none, waiting, last beat waiting, going
   longint unsigned last_desc_rsp = 0;    // last R beat of a descriptor read
   int unsigned     be_open_xfers = 0;    // transfers the back-end model holds open
   int unsigned     fw_resume_reads_open; // SQE reads open when the latest resume was written
@@ -1043,6 +1054,7 @@ package hnv_tb_pkg;
   int unsigned bound_halts = 0;
   int unsigned bound_halt_late = 0;
   int unsigned bound_halts_moved = 0;      // cycle 0 moved by a run of low RREADY
+  longint unsigned bound_halt_moves[$];    // cycles from the failed last beat to the moved cycle 0
   int unsigned bound_refetches = 0;
   int unsigned bound_halts_unchecked = 0;  // four other fetch error events not popped
   int unsigned bound_unchecked_reads = 0;

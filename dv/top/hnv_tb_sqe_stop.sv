@@ -228,7 +228,10 @@ module hnv_tb_sqe_stop
       halt_held[q] = held_cycles;
       halt_reads[q] = 0;
       halt_state[q] = HaltOpen;
-      if (halt_zero[q] != halt_last[q]) bound_halts_moved++;
+      if (halt_zero[q] != halt_last[q]) begin
+        bound_halts_moved++;
+        bound_halt_moves.push_back(halt_zero[q] - halt_last[q]);
+      end
       halts_waiting.delete(i);
     end
   endfunction

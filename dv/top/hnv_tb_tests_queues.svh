@@ -1013,6 +1013,210 @@
     check_full_credit(1);
   endtask
 
+  // FAILED LAST BEAT IN THE R SKID ENTRY
+  // Firmware leaves the event queue full of doorbell events, so the result
+  // of a firmware descriptor fetch cannot leave the descriptor prefetch, and
+  // the prefetch soon refuses a list beat at the R slice. The host sends
+  // list beats one at a time and sees each refusal as RREADY low after a
+  // beat. The test then takes one doorbell event at a time, and each event
+  // taken lets the prefetch move on by a fixed number of list beats, which
+  // the first step measures. In the second step the beats of a failed SQE
+  // read go first, all but the last. In the third the host sends one list
+  // beat fewer than the first step took, and then the failed last beat,
+  // which finds the refused list beat ahead of it and waits in the skid
+  // entry. RREADY stays low until the test takes the other doorbell events,
+  // a different number of cycles in each round, and cycle 0 of the halt
+  // moves to the end of that run. AR is held from the failed read's AR to a
+  // few cycles past cycle 0, so the reads of the SQ sized before the halt
+  // start after cycle 0.
+
+  localparam int unsigned SkidRounds = 8;
+  localparam int unsigned SkidQueues = 4;        // SQs 1 to 4 fail in turn
+  localparam int unsigned SkidRoutedSq = 5;
+  localparam int unsigned SkidFetches = 24;      // firmware fetches per round
+  localparam int unsigned SkidFetchBytes = 16384; // one list beat each
+  localparam int unsigned SkidNoQueue = 120;     // doorbells here raise EvtDoorbellReg
+
+  int unsigned skid_doorbell_events;             // doorbell events left in the queue
+
+  task automatic skid_fill_events();
+    bit [31:0] count;
+    longint unsigned stamp;
+    int unsigned rings;
+    rings = 0;
+    fw_read(FwEvtCount, count);
+    while (count < HnvDefaultCfg.event_fifo_entries &&
+           rings < 2 * HnvDefaultCfg.event_fifo_entries) begin
+      ring_sq(SkidNoQueue, 1, 0, stamp);
+      rings++;
+      repeat (4) @(posedge vif.clk);
+      fw_read(FwEvtCount, count);
+    end
+    if (count != HnvDefaultCfg.event_fifo_entries)
+      tb_error($sformatf("FwEvtCount %0d after %0d doorbells to no queue, expected %0d", count,
+                         rings, HnvDefaultCfg.event_fifo_entries));
+    skid_doorbell_events = rings;
+  endtask
+
+  task automatic skid_take_one(input string what);
+    bit [31:0] data;
+    fw_read(FwEvtTake, data);
+    if (skid_doorbell_events > 0) skid_doorbell_events--;
+    if (data[31:24] != EvtDoorbellReg)
+      tb_error($sformatf("%s: FwEvtTake returned %h, expected EvtDoorbellReg", what, data));
+  endtask
+
+  // Takes doorbell events one at a time until the refusal count or the
+  // state of the failed read changes, at most four
+  task automatic skid_step(input bit on_refusal, input string what);
+    int unsigned refusals, state, taken;
+    longint unsigned start;
+    refusals = host_desc_refusals;
+    state = host_fail_state;
+    taken = 0;
+    while (taken < 4 && (on_refusal ? host_desc_refusals == refusals : host_fail_state == state))
+        begin
+      skid_take_one(what);
+      taken++;
+      start = cycle;
+      while ((on_refusal ? host_desc_refusals == refusals : host_fail_state == state) &&
+             cycle - start < 300)
+        @(posedge vif.clk);
+    end
+    if (on_refusal ? host_desc_refusals == refusals : host_fail_state == state)
+      tb_error($sformatf("%s: nothing moved after %0d events taken", what, taken));
+  endtask
+
+  task automatic test_halt_rready_low();
+    int unsigned holds[8] = '{1, 3, 6, 12, 25, 50, 100, 200};
+    int unsigned q, slot, moved_before, unchecked_before, late_before, resumes_before;
+    int unsigned fetched, refusals, beats, step;
+    longint unsigned start, move;
+    string what;
+    tb_cmd cmd, cmds[$], routed[$];
+    tb_fw_plan plan, plans[$];
+    knobs_fast();
+    bring_up();
+    fw_sq_burst = 1;
+    for (q = 1; q <= SkidQueues; q++) host_create_pair(q, 64, q);
+    fw_sq_burst = 3;
+    host_create_pair(SkidRoutedSq, 64, SkidRoutedSq);
+    fw_auto_resume = 1;
+    host_r_staged = 1;
+
+    for (int unsigned round = 0; round < SkidRounds; round++) begin
+      q = 1 + round % SkidQueues;
+      what = $sformatf("round %0d", round);
+      moved_before = bound_halts_moved;
+      unchecked_before = bound_halts_unchecked;
+      late_before = bound_halt_late;
+      resumes_before = fw_event_count(EvtSqResumed);
+
+      // list reads of firmware fetches, held at the host
+      host_desc_rd_hold = 1;
+      routed.delete();
+      plans.delete();
+      for (int unsigned i = 0; i < SkidFetches; i++) begin
+        cmd = build_routed_data(SkidRoutedSq, VendorRead, SkidFetchBytes, 1, layout_default());
+        plan = fw_plan_data(cmd, SkidFetchBytes, 0);
+        fw_submit(cmd, plan, status_of(SctGeneric, ScSuccess), 0);
+        routed.push_back(cmd);
+        plans.push_back(plan);
+      end
+      host_ring(SkidRoutedSq);
+      start = cycle;
+      do begin
+        repeat (50) @(posedge vif.clk);
+        fetched = 0;
+        foreach (routed[i]) if (routed[i].fw_pop_cycle != 0) fetched++;
+      end while (fetched < SkidFetches && cycle - start < MeetLimit);
+      repeat (500) @(posedge vif.clk);
+      fw_event_hold = 1;
+      repeat (50) @(posedge vif.clk);
+      skid_fill_events();
+
+      // list beats until the first refusal, then one event for the step size
+      refusals = host_desc_refusals;
+      beats = host_desc_beats;
+      host_desc_rd_hold = 0;
+      start = cycle;
+      while (host_desc_refusals == refusals && cycle - start < MeetLimit) @(posedge vif.clk);
+      if (host_desc_refusals == refusals) tb_error($sformatf("%s: no list beat was refused", what));
+      beats = host_desc_beats - beats;
+      skid_step(1, what);
+      step = host_desc_run;
+
+      // the failed SQE read waits at the host, and the AR is shut behind it
+      slot = sqs[q].tail;
+      host_errs.push_back('{lo: sqs[q].base + slot * SqeBytes,
+                            hi: sqs[q].base + (slot + 1) * SqeBytes,
+                            resp: round[0] ? AxiRespDecerr : AxiRespSlverr, on_read: 1,
+                            on_write: 0});
+      cmds.delete();
+      for (int unsigned i = 0; i < 8; i++) begin
+        cmds.push_back(meet_cmd(q));
+        host_place(cmds[i]);
+      end
+      host_ring(q);
+      wait_fetched(cmds[0]);
+      host_ar_hold = 1;
+      repeat (20) @(posedge vif.clk);
+      if (host_fail_state != 1) tb_error($sformatf("%s: the failed SQE read is not waiting", what));
+
+      // its beats but the last, then the list beats of one step
+      host_fail_release = 1;
+      skid_step(1, what);
+      if (host_fail_state != 2) tb_error($sformatf("%s: the failed SQE read did not go", what));
+      if (host_desc_waiting < step)
+        tb_error($sformatf("%s: %0d list beats at the host, %0d needed", what, host_desc_waiting,
+                           step));
+
+      // one list beat fewer, then the failed last beat
+      host_fail_last_after = step - 1;
+      skid_step(0, what);
+      start = cycle;
+      while (host_fail_state != 0 && cycle - start < 300) @(posedge vif.clk);
+      if (host_fail_state != 0) tb_error($sformatf("%s: the failed last beat was not taken", what));
+      host_fail_release = 0;
+      host_fail_last_after = -1;
+      repeat (holds[round]) @(posedge vif.clk);
+      while (skid_doorbell_events > 0) skid_take_one(what);
+      fw_event_hold = 0;
+
+      start = cycle;
+      while (bound_halts_moved == moved_before && cycle - start < MeetLimit) @(posedge vif.clk);
+      move = (bound_halts_moved > moved_before) ? bound_halt_moves[$] : 0;
+      repeat (round % 8) @(posedge vif.clk);
+      host_ar_hold = 0;
+
+      start = cycle;
+      while (fw_event_count(EvtSqResumed) == resumes_before && cycle - start < MeetLimit)
+        @(posedge vif.clk);
+      if (fw_event_count(EvtSqResumed) == resumes_before)
+        tb_error($sformatf("%s: no EvtSqResumed for SQ %0d", what, q));
+      wait_sq_idle(q);
+      foreach (routed[i]) fw_check_done(routed[i], plans[i]);
+
+      $display("%s", $sformatf({"  %s: %0d list beats to the first refusal and %0d per event, ",
+                                "SQ %0d slot %0d failed, RREADY low for %0d cycles after its ",
+                                "last beat, %0d reads after cycle 0"}, what, beats, step, q,
+                               slot, move, bound_halt_late - late_before));
+      if (bound_halts_moved != moved_before + 1)
+        tb_error($sformatf("%s: %0d halts with cycle 0 moved, expected 1", what,
+                           bound_halts_moved - moved_before));
+      else if (move <= holds[round])
+        tb_error($sformatf("%s: RREADY low %0d cycles after the failed last beat, held %0d",
+                           what, move, holds[round]));
+      if (bound_halts_unchecked != unchecked_before)
+        tb_error($sformatf("%s: the halt was not checked", what));
+      if (bound_halt_late == late_before)
+        tb_error($sformatf("%s: no SQE read of SQ %0d started after cycle 0", what, q));
+    end
+    host_r_staged = 0;
+    fw_auto_resume = 0;
+    for (q = 1; q <= SkidQueues; q++) check_full_credit(q);
+  endtask
+
   // TAIL DOORBELL WRAPPING PAST THE QUEUE SIZE
 
   task automatic wrap_to_end(input int unsigned q);
@@ -1701,6 +1905,7 @@
       "halt_meets_doorbell": test_halt_meets_doorbell();
       "halt_meets_grant": test_halt_meets_grant();
       "sq_stop_late_reads": test_sq_stop_late_reads();
+      "halt_rready_low": test_halt_rready_low();
       "doorbell_wrap_sizes": test_doorbell_wrap_sizes();
       "cq_full_1024": test_cq_full_1024();
       "doorbells_all_queues": test_doorbells_all_queues();
