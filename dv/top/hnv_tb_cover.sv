@@ -12,9 +12,10 @@ module hnv_tb_cover
   // CQ SLOTS
   // A CQE write fills its CQ when the slot after it is the last free one.
   // Commands count as open from their SQE read until the host takes their
-  // CQE, so SQEs still waiting in an SQ do not count.
+  // CQE, so SQEs still waiting in an SQ do not count. A CQE is unreleased
+  // from its write until a CQ head doorbell passes its slot.
 
-  logic        fills_cq, fills_cq_1024;
+  logic        fills_cq, fills_cq_1024, fills_cq_1024_cqes;
   int unsigned fills_1024_count = 0;
 
   function automatic int unsigned commands_fetched();
@@ -27,22 +28,29 @@ module hnv_tb_cover
 
   always @(posedge clk_i or negedge rst_ni) begin
     int q;
-    int unsigned slot;
+    int unsigned slot, unreleased;
     if (!rst_ni) begin
       fills_cq <= 1'b0;
       fills_cq_1024 <= 1'b0;
+      fills_cq_1024_cqes <= 1'b0;
     end else begin
       fills_cq <= 1'b0;
       fills_cq_1024 <= 1'b0;
+      fills_cq_1024_cqes <= 1'b0;
       if (host_req_i.aw_valid && host_rsp_i.aw_ready && host_req_i.aw.id == HostIdCqe &&
           cq_by_page.exists(host_req_i.aw.addr >> 12)) begin
         q = cq_by_page[host_req_i.aw.addr>>12];
         slot = int'((host_req_i.aw.addr - cqs[q].base) / CqeBytes);
-        if (ring_dist(cq_db_head(q), slot, cqs[q].entries) == cqs[q].entries - 2) begin
+        unreleased = ring_dist(cq_db_head(q), slot, cqs[q].entries) + 1;
+        if (unreleased == cqs[q].entries - 1) begin
           fills_cq <= 1'b1;
           if (commands_fetched() >= 1024) begin
             fills_cq_1024 <= 1'b1;
             fills_1024_count++;
+          end
+          if (unreleased == 1024) begin
+            fills_cq_1024_cqes <= 1'b1;
+            cover_cq_1024_cqes++;
           end
         end
       end
@@ -128,8 +136,9 @@ module hnv_tb_cover
 
   final begin
     $display("back-end tags bound among twins by host data: %0d", be_twin_binds);
-    $display("CQs filled with 1,024 commands fetched: %0d, CQEs in slot 0 on a phase 0 pass: %0d",
-             fills_1024_count, cover_count[CovCqPhaseWrap]);
+    $display("%s", $sformatf({"CQs filled with 1,024 commands fetched: %0d, with 1,024 CQEs: %0d, ",
+                              "CQEs in slot 0 on a phase 0 pass: %0d"}, fills_1024_count,
+                             cover_cq_1024_cqes, cover_count[CovCqPhaseWrap]));
   end
 
   // COVER PROPERTIES
@@ -146,6 +155,7 @@ module hnv_tb_cover
   `HNV_TB_COVER(cq_head_doorbell_wrap, model_hit[CovCqHeadWrap])
   `HNV_TB_COVER(cq_full, fills_cq)
   `HNV_TB_COVER(cq_full_1024_open, fills_cq_1024)
+  `HNV_TB_COVER(cq_full_1024_cqes, fills_cq_1024_cqes)
   `HNV_TB_COVER(cq_phase_wrap, model_hit[CovCqPhaseWrap])
   `HNV_TB_COVER(host_r_interleave, r_interleave)
   `HNV_TB_COVER(host_b_reorder, b_reorder)

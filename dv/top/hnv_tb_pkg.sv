@@ -1291,8 +1291,6 @@ package hnv_tb_pkg;
     CovSglBucketRead,
     CovSqTailWrap,
     CovCqHeadWrap,
-    CovCqFull,
-    CovCqFull1024,
     CovCqPhaseWrap,
     CovStSuccess,
     CovStInvalidOpcode,
@@ -1313,6 +1311,7 @@ package hnv_tb_pkg;
   } cover_e;
 
   int unsigned cover_count[CovPoints];
+  int unsigned cover_cq_1024_cqes = 0;  // CQE writes that left 1,024 unreleased CQEs in a full CQ
 
   function automatic void cover_hit(cover_e point);
     cover_count[point]++;

@@ -1278,7 +1278,7 @@
   task automatic test_cq_full_1024();
     localparam int unsigned Queues = 16;
     localparam int unsigned Extra = 256;
-    int unsigned open_after;
+    int unsigned open_after, filled_before;
     longint unsigned start;
     knobs_fast();
     host_rd_lat_max = 200;
@@ -1299,6 +1299,7 @@
     end
     for (int unsigned q = 1; q <= Queues; q++) host_ring(q);
 
+    filled_before = cover_cq_1024_cqes;
     start = cycle;
     while (cqs[1].arrived < 1024 && cycle - start < 2_000_000) @(posedge vif.clk);
     repeat (20000) @(posedge vif.clk);
@@ -1309,10 +1310,9 @@
     if (cqs[1].arrived != 1024)
       tb_error($sformatf("full CQ of 1,025 entries holds %0d CQEs, expected 1,024",
                          cqs[1].arrived));
-    else begin
-      cover_hit(CovCqFull);
-      cover_hit(CovCqFull1024);
-    end
+    if (cover_cq_1024_cqes != filled_before + 1)
+      tb_error($sformatf("%0d CQE writes left CQ 1 full with 1,024 CQEs, expected 1",
+                         cover_cq_1024_cqes - filled_before));
     if (open_after != Extra)
       tb_error($sformatf("%0d commands without CQE, expected %0d", open_after, Extra));
     host_cq_hold_one[1] = 0;
