@@ -55,17 +55,10 @@ Not yet run
 - Top-level tests on the whole-block netlist other than
   ``top_qd1_prp_list``. That case runs in Verilator from random initial
   values, and only the reset case starts from X.
-- The disable tests run on one fixed seed each. ``top_drain_worst`` forces
-  the case that sets ``T_drain``.
 
 Weaknesses found by reasoning or review
 ---------------------------------------
 
-- No run has had RREADY low in the cycle after the last beat of a failed
-  SQE read, so the check applies the rule that moves cycle 0 of ``N_halt``
-  and ``K_halt`` to the end of such a run, but no test has exercised it.
-  RREADY falls in a few dozen cycles of a random test (37 in
-  ``top_errors_random_a``), and none of them followed a failed SQE read.
 - The check of ``N_halt`` and ``K_halt`` skips a halt while four other
   EvtSqeFetchError events have not been popped. It counts an event from the
   first error beat of its read at the host port to the rise of BVALID of the
@@ -82,18 +75,29 @@ Weaknesses found by reasoning or review
 - No test sends a firmware transfer on a command at the back end. Neither
   the transfer responses of Writes nor the EvtXferDone of transfers to the
   device are checked against the B of their buffer writes.
-- The check of EvtXferDone against the host B of its writes was shown to
-  fail on a copy of the bench with the B times shifted, not on a planted
-  RTL fault.
-- ``test_reset_mid_traffic`` copies the back-end media into the expected
-  media for every live Write, including Writes whose CQE was already
-  checked, so their data is not checked after the reset.
+- The check of EvtXferDone against the host B of its writes has not been
+  shown to catch a planted RTL fault first. The DMA holds firmware and
+  back-end transfers to their host B with the same count, so the planted
+  fault m37 fails the back-end transfer check before it. The check was
+  shown to fail on a copy of the bench with the B times shifted.
 - The check that a Command Aborted due to SQ Deletion follows a Delete SQ
-  write has met no command waiting in the descriptor prefetch at the
-  deletion, so it has not been shown to catch a wrong abort.
-- The bench has no end-of-test check that every host request was answered.
-  A trial of one failed ``top_delete_sq_in_flight``, because it judged
-  before CQE B latencies of up to 2,000 cycles were due, and it was left out.
+  write looks only at commands that a test marks as allowed to abort. The
+  planted fault m41, which aborts commands of a halted SQ, is caught by the
+  CQE status check instead, because no halt test marks any command.
+- Tests that compare a CQE's B cycle with a later event may read it before
+  the B has come, since the host can take a CQE by its phase first.
+  ``top_delete_sq_in_flight`` and ``top_delete_sq_desc_held`` wait for every
+  B. The other tests have not been searched for the same race.
+- The testbench keeps a count of all open SQE reads beside the per-SQ
+  record of open reads, and the count of reads open after a resume depends
+  on it.
+- The drain bound of the end-of-test host port check comes from the
+  latencies the host model set in that run, and some tests drain close to it
+  (471 of 488 cycles in ``top_perf_seq_read_s1``).
+- The gate-level testbench of the SQ arbiter cannot show a settle mask of 0,
+  because its fetcher takes at least five cycles. Those of the descriptor
+  prefetch and the host-to-device DMA missed a planted Bit Bucket fault on
+  a Write and a weak short-SGL fault.
 - The coverage build takes random values in another order than the plain
   build, so its METRIC figures can differ by a few cycles from ``make test``
   on the same seed. CI runs the coverage build.
@@ -168,9 +172,7 @@ belongs to RTL that was taken back and is not in the block.
    Small-transfer intake of list and SGL transfers   one-transfer walk, overlapped walk taken back
    Urgent SQ on a shared CQ                          reported only, bound applies with a free slot
    Netlist tests other than ``top_qd1_prp_list``     not run
-   Disable tests over several seeds                  one seed per test
    Doorbell error event dropped on a full queue      FwStatus bit 5 only
-   Low RREADY after a failed SQE read                rule checked, never met in a run
    Halts skipped for unpopped fetch error events     counted from port signals
    Back-end twins that move no host data             bench fails rather than guess
    Firmware transfers on a back-end tag, buffer B    no test, not checked

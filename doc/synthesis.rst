@@ -278,6 +278,34 @@ PRP2 is the page asked for) from the unit's source.
                          read, lookup answer and issued tail in their stated cycles, CQE done
                          and credit exactly one cycle after each OKAY B, no credit with
                          interrupts off, and not idle while a B is owed
+   ``hnv_cmd_parser``    An admin SQE across the release, the namespace table, each route to
+                         firmware (admin SQ, fused, other opcode, Flush of NSID FFFFFFFFh,
+                         route bit), SC 08h, 0Bh, 02h (PSDT, MDTS at both LBA sizes), 80h
+                         (carry into the high word) and 13h (one page, two pages, list),
+                         360 random SQEs against a reference decode with random tag and
+                         ready gaps, a full routed-command FIFO, a stop with a routed
+                         command waiting, reinit, and a reset that clears the namespaces
+   ``hnv_sq_arbiter``    At 33 queues, random doorbells in round robin and weighted round
+                         robin, each grant's pool, read slot and count against the pools
+                         and the CQ credit, strict admin and urgent classes, turns of HPW
+                         + 1, MPW + 1 and LPW + 1 with a class skipped, ascending QID in
+                         each class, the urgent pool lent in round robin, SQE read errors
+                         with drops meeting size returns, every CQ run dry, a CQ deleted
+                         and created smaller, stop and reinit, and reset
+   ``hnv_desc_fetch``    Pseudo-random commands with PRP lists and SGL segments in host
+                         memory, every list read against the model's prediction, the check
+                         order of the interface (PRP offsets, chained list pages, SGL type,
+                         granularity, segment and count, short SGL, Data Transfer Error on
+                         a failed list read), firmware fetches, field answers, pool answers
+                         against the host entries, random readies, a stop in mid-traffic,
+                         reinit and a request in the first cycle after it
+   ``hnv_dma_h2c``       Pseudo-random segments cut at 512-byte host blocks and 4 KiB
+                         buffer pages, host reads against the model, R data reordered and
+                         interleaved across IDs with SLVERR and DECERR beats, buffer
+                         SLVERR, every W byte and strobe, no buffer write of data from a
+                         failed read, at most 16 buffer writes open, transfer responses in
+                         order per tag after the B of every write with the status of the
+                         error met, a stop in mid-traffic and reinit
    ====================  ====================================================================
 
 Each testbench was shown to fail on scratch copies with one expected value
@@ -402,8 +430,7 @@ SDC's BUFx2 drive on the inputs and 4 fF on the outputs.
    ``hnv_cpl_engine``    ``f340da6``  ``3c75f1f``  pass at 33 queues                   145.2  19.4
    ``hnv_sq_arbiter``    ``90d9cb8``  ``3c75f1f``  pass at 33 queues                   107.8  30.1
    ``hnv_dma_c2h``       ``11daf78``  ``cca15ab``  routed with no DRC, BC hold fails   84.4   -1.9
-   ``hnv_dma_h2c``       ``11daf78``  ``cca15ab``  passed CTS and global route,
-                                                   detail route not run
+   ``hnv_dma_h2c``       ``11daf78``  ``56eda21``  pass                                135.0  6.9
    ``hnv_queue_state``   ``78a082b``  ``cca15ab``  passed CTS and global route at 33
                                                    queues, detail route not run
    ``hnv_desc_fetch``    ``bfd89d2``  ``cca15ab``  passed CTS and global route,
@@ -568,8 +595,9 @@ Unit layouts
 
 ``make pnr SYN_TOP=<unit>``, each in a clean clone of the commit given, with
 ``SYN_F=syn/hnv_reduced.f`` for the two ``_reduced`` wrappers at 33 queues.
-The first eight rows ran with ``NUM_CORES=2`` and the last three with
-``NUM_CORES=3``. Instances are the placed cells and macros after routing,
+The first eight rows ran with ``NUM_CORES=2`` and the last four with
+``NUM_CORES=3``. ``hnv_dma_h2c`` runs at the 60 % utilization that
+``syn/config.mk`` sets for it. Instances are the placed cells and macros after routing,
 fill cells excluded. The router's DRC count is after its last iteration.
 Every row has no global route overflow and no antenna violation, and
 ``scripts/check_pnr.py`` passed. Run time is wall time from the start of
@@ -606,6 +634,8 @@ offset, which no unit but the register file uses.
                                                                     29,720
    ``hnv_sq_arbiter_reduced``  ``3c75f1f``  ``90d9cb8``  17,256     44 % of      18,435  0 (6)       107.8  67.3  851.5    30.1  87 min   6.3 GB
                                                                     4,354
+   ``hnv_dma_h2c``             ``56eda21``  ``11daf78``  52,021     63 % of      50,990  0 (7)       135.0  72.1  567.7    6.9   94 min   16.2 GB
+                                                                    28,705
    ==========================  ===========  ===========  =========  ===========  ======  ==========  =====  ====  =======  ====  =======  =======
 
 The slacks are from ``syn/final_timing.tcl`` on ``6_final.odb`` with the
@@ -634,8 +664,6 @@ now gives each unit.
                                                                          WC hold 66.2, BC setup 597.7 and BC hold
                                                                          -1.9 ps, at the write data of the stage RAM
                                                                          (``fakeregfile_128x64``) from ``fill_data_q``
-   ``hnv_dma_h2c``      ``cca15ab``  utilization 60 %      global route  CTS and global route passed, detail route not
-                                                                         run
    ``hnv_queue_state``  ``cca15ab``  33 queues             global route  CTS and global route passed, detail route not
                                                                          run
    ``hnv_desc_fetch``   ``3c75f1f``  utilization 60 %,     CTS           clock buffers left unplaced between the macros
@@ -709,7 +737,37 @@ Their sources in ``e879bcc`` are those of ``f6e5b87`` (fetcher) and
    ``hnv_cpl_engine_reduced``    routed (layout of ``3c75f1f``)          ``f340da6``  504    no
    ``hnv_queue_state_reduced``   synthesized (43,468 cells)              ``1b671a5``  fails  yes
    ``hnv_queue_state_reduced``   synthesized (44,345 cells)              ``78a082b``  518    no
+   ``hnv_cmd_parser``            synthesized (20,588 cells)              ``6bea80e``  2,787  no
+   ``hnv_sq_arbiter_reduced``    synthesized (14,864 cells)              ``90d9cb8``  5,277  no
+   ``hnv_desc_fetch``            synthesized (36,204 cells, 26 macros)   ``bfd89d2``  4,137  no
+   ``hnv_dma_h2c``               synthesized (42,460 cells, 5 macros)    ``11daf78``  9,688  no
    ============================  ======================================  ===========  =====  ===========
+
+The testbenches of ``hnv_cmd_parser`` and ``hnv_sq_arbiter_reduced`` draw
+their stimulus from xorshift streams of their own and check against a
+reference decode of the parser and a model of the fetcher, parser,
+completions and host around the arbiter. Where no cycle is stated, the
+arbiter testbench compares with a snapshot over an 8-cycle window. They ran
+on the netlists of ``make synth`` on ``56eda21``, in 27 s and 12 s in
+Icarus. The testbenches of ``hnv_desc_fetch`` and ``hnv_dma_h2c`` drive
+pseudo-random traffic from a fixed xorshift start value, with random
+readies, host error beats, a stop in mid-traffic and a reinit, and check
+every output against a model of the unit in the bench. Where the documents
+state no cycle they check order, or idle after eight quiet cycles. Both ran
+on the netlists of ``make synth`` in clones of ``56eda21`` (the
+host-to-device DMA's from its layout run on ``cca15ab``), with the same RTL,
+and took 102 s and 232 s in Icarus. None of the four has run on a routed
+netlist.
+
+The four testbenches were also run in Verilator on scratch copies of the RTL
+with one planted fault each, and with ``SYNTHESIS`` defined for the parser
+and the arbiter so that the RTL's own assertions did not catch it first. All
+11 faults of the parser were caught. Of the arbiter's 12, only a settle mask
+set to 0 survived, because the testbench's fetcher takes at least five
+cycles, so a second pick of the same SQ always meets the fetcher-busy mask.
+Of the 14 faults of the two DMA and descriptor testbenches, two survived, a
+Bit Bucket on a Write (not run again after the stimulus was widened) and a
+short-SGL variant too weak to show.
 
 The routed netlists of the layouts in Unit layouts passed the testbenches
 of ``hnv_recovery`` (cycle 99), ``hnv_seg_walk`` (137), ``hnv_irq_coalesce``

@@ -256,6 +256,15 @@ Every check fails the test at once with a line that names the command.
 * Back end. Every command request matches a fetched command with the same
   opcode, NSID, SLBA, NLB, FUA and LBA size. Commands with equal fields are
   matched oldest first, preferring the same FUA.
+* Nothing left open at the host port. A ledger at the host pins records
+  every AR and AW taken and the R beats, W beats and B each one is owed. An
+  R beat or B that no request asked for fails at once. At the end of every
+  test the host memory model drains, for at most the longest latency it has
+  set for any answer plus four times the expected cycles of each answer
+  still owed, counted from the last AR, AW or W taken. The test then fails
+  if any request is unanswered, a W beat is owed or a request waits at the
+  port. A test that ends in a disable is checked the same way, and one that
+  ends in reset must leave the ledger and the model empty.
 * Every test ends with a "Checked:" line that counts the CQEs, SQHD
   values, read segments, deletion aborts, media lines, SQE reads after a
   resume and MSI-X rises that were checked. A test that submitted commands
@@ -409,11 +418,20 @@ seeds of one test.
                                            and the capacity check
    disable_host, _buffer, _backend,        The same with a slow host (ready 30 %), buffer or back end
    _msix, _desc                            (ready 10 %), MSI-X ready 3 %, or list reads 1,500 cycles late
+   disable_*_s2, disable_*_s3,             Every disable and drain test again on two more seeds
+   drain_worst_s2, drain_worst_s3
    disable_routed_fifo, disable_full_cq    Twelve routed commands queued, or a full CQ of list commands
    disable_full_rcmd                       33 routed Write Zeroes that firmware never pops, so the FIFO is
                                            full and one waits in the parser, then the disable
    disable_enable_during_drain             New admin queues and CC.EN = 1 written during the drain
    delete_sq_in_flight                     Delete SQ with SQEs at every stage, re-create, admin delete
+   delete_sq_desc_held                     Four rounds of a PRP list or SGL command whose descriptor read
+                                           the host holds for 6,000 cycles while SQ 1 is deleted. The
+                                           held command must complete with its own status, and no
+                                           EvtSqDeleted may come while the read is held or before any
+                                           CQE B of the SQ
+   end_in_disable, end_in_reset            The test ends with 8 host data writes waiting 2,000 cycles
+                                           for their B, in a disable with RDY = 1 or in reset
    stale_grant_delete                      A grant of SQ 1 waits behind a held host AR while firmware
                                            deletes SQ 1 and then creates CQ 1, SQ 1 on CQ 3, or both
                                            again. The new SQ 1 is rung past its CQ's free slots before AR
@@ -425,6 +443,11 @@ seeds of one test.
                                            the CQ deleted and created again each time. Fails unless a
                                            checked halt has a CQE AW after its failed B.
    sqe_fetch_error                         SLVERR and DECERR on one of several SQE reads, resume at once
+   halt_rready_low                         Eight failed SQE reads on SQs 1 to 4 whose last beat waits in
+                                           the R skid entry behind a list beat that the descriptor
+                                           prefetch refused while the event queue is full, so that RREADY
+                                           stays low after it for 13 to 212 cycles. Fails unless cycle 0
+                                           of each halt moves and the halt is checked.
    halt_meets_grant                        A failing SQE read whose last beat is swept across the next two
                                            reads of its SQ, one held at the host port and one in the
                                            fetcher, then resume
@@ -525,6 +548,8 @@ points are off while ``rst_ni`` is low.
    ``cq_head_doorbell_wrap``       A legal CQ head doorbell below the one before     513
    ``cq_full``                     A CQE write left its CQ full                      19
    ``cq_full_1024_open``           The same while 1,024 or more commands were open   1
+   ``cq_full_1024_cqes``           A CQE write left 1,024 CQEs unreleased in a full  1
+                                   CQ, from the CQE addresses and head doorbells
    ``cq_phase_wrap``               A CQE went to the last slot of its CQ             513
    ``host_r_interleave``           An R beat of another ID inside a read burst       863,639
    ``host_b_reorder``              A data write B ahead of an older open write       214,102
