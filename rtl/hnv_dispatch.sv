@@ -56,6 +56,7 @@ module hnv_dispatch
   localparam int unsigned CmdCountW = $clog2(CmdDepth + 1);
   localparam int unsigned PendCountW = $clog2(PendDepth + 1);
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  localparam int unsigned FlightW = $clog2(2 * Cfg.xfer_slots + 64);  // walker and both DMAs
 
   // event producers
   localparam int unsigned ProdCmdIssued = 0;
@@ -397,9 +398,33 @@ module hnv_dispatch
   answer_t fail_answer;
   logic    fail_taken;
 
+  // TRANSFERS IN FLIGHT
+  // A refused or stopped transfer is answered here, but the back end matches
+  // a response to the oldest open transfer of its tag. Its answer therefore
+  // waits until every transfer sent to the walker before it has been answered,
+  // so that it cannot stand for one whose host writes still wait for their B.
+  logic               done_taken;
+  logic               flight_inc;
+  logic               flight_dec;
+  logic [FlightW-1:0] flight_q;
+
+  assign flight_inc = xfer_valid_o && xfer_ready_i;
+  assign flight_dec = done_taken;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q <= '0;
+    end else if (reinit) begin
+      flight_q <= '0;
+    end else begin
+      flight_q <= flight_q + FlightW'(flight_inc) - FlightW'(flight_dec);
+    end
+  end
+
   assign pend_checked = pend_head.refused || pend_head.stopped;
   assign pend_accepted = pend_valid && !pend_checked && result_valid && result.ok;
-  assign fail_valid = pend_valid && (pend_checked || (result_valid && !result.ok));
+  assign fail_valid = pend_valid && (pend_checked || (result_valid && !result.ok))
+      && flight_q == '0;
 
   assign xfer_valid_o = pend_accepted;
   assign xfer_o = pend_head.xfer;
@@ -423,7 +448,6 @@ module hnv_dispatch
   logic                done_valid;
   answer_t             done_push;
   answer_t             done_answer;
-  logic                done_taken;
   logic          [2:0] unused_done_count;
   logic                dma_take;
   logic                closed_valid;
@@ -699,6 +723,14 @@ module hnv_dispatch
       be_req_o.xreq_ready |-> be_rsp_i.xreq_valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       be_req_o.crsp_ready |-> be_rsp_i.crsp_valid);
+
+  // answers follow the transfers they may stand for
+  assert property (@(posedge clk_i) disable iff (!rst_ni || reinit)
+      fail_taken |-> flight_q == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || reinit)
+      flight_dec |-> flight_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || reinit)
+      flight_inc && !flight_dec |-> flight_q != '1);
 `endif
 
 endmodule
