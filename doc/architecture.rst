@@ -679,7 +679,12 @@ Controller disable
    * W beats of writes whose AW was taken are sent, and arriving R data is
      dropped.
    * Queued and running transfers and new transfer requests are answered as
-     aborted. Staged SQEs, a routed command not yet in the routed-command
+     aborted. A transfer that the dispatcher answers itself, because it was
+     refused or came during the disable, is answered only after every
+     transfer sent to the walker before it has been answered. The back end
+     matches a response to the oldest open transfer of its tag, so an
+     earlier answer would stand for a transfer whose host writes still wait
+     for their B. Staged SQEs, a routed command not yet in the routed-command
      FIFO and pending CQEs are dropped.
    * ``abort_all`` goes high to the back end, and firmware gets EvtDisable.
    * The recovery unit waits until all units report idle, which means that

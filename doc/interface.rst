@@ -624,7 +624,9 @@ EvtDescNotReady. A firmware transfer refused for the same reason raises
 EvtXferDone with status 3 instead.
 
 Transfer requests that arrive while ``abort_all`` is high are answered as
-aborted without an event.
+aborted without an event. A transfer refused by any rule above, or answered
+as aborted during a disable, is answered only after every transfer the block
+took before it has been answered.
 
 A transfer of the back end is open from the handshake of its request to the
 handshake of its response. A request taken before the command response of its

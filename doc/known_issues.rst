@@ -8,16 +8,16 @@ fail CI while it stays open. A release has no data corruption or hang entry.
 Targets not yet met
 -------------------
 
-- Five of the 16 units have no passing layout with the port drive and load
-  of the SDC (Sign-off by unit in ``doc/synthesis.rst``). ``hnv_dma_c2h``
-  routed on ``cca15ab`` with no DRC or antenna violation and met WC setup
-  (84.4 ps) and hold, but missed BC hold by 1.9 ps from ``fill_data_q`` to
-  the write data of its stage RAM macro. An earlier layout on older RTL
-  missed BC hold by 33.6 ps at the same macro pins. ``hnv_dma_h2c``,
-  ``hnv_queue_state`` (at 33 queues), ``hnv_desc_fetch`` and
-  ``hnv_ctx_table`` passed CTS and global routing on ``cca15ab`` and were
-  not detail routed. Earlier detail routes of the last two were stopped by
-  the machine's memory.
+- Three of the 16 units have no passing layout on the RTL that ships with
+  the port drive and load of the SDC (Sign-off by unit in
+  ``doc/synthesis.rst``). ``hnv_dma_c2h`` missed BC hold in two complete
+  layouts, the best by 1.9 ps on ``cca15ab`` (routed with no DRC or antenna
+  violation, WC setup 84.4 ps), from ``fill_data_q`` to the write data of
+  its stage RAM macro. The earlier layout on older RTL missed by 33.6 ps at
+  the same macro pins. ``hnv_desc_fetch`` and ``hnv_ctx_table`` passed CTS
+  and global routing on ``cca15ab`` and were not detail routed, because each
+  needs the machine to itself for one to three hours. Earlier detail routes
+  of both were stopped by the machine's memory.
 - ``hnv_queue_state`` synthesizes to 88,617 cells and ``hnv_cpl_engine`` to
   85,169 in the whole block, above the 45,000 or so cells whose detail
   routing fits the memory of these machines (12.6 GB at 44,000 instances).
@@ -51,7 +51,7 @@ Targets not yet met
 Not yet run
 -----------
 
-- Detail routes of the four units above that stopped after global routing.
+- Detail routes of the two units above that stopped after global routing.
 - Top-level tests on the whole-block netlist other than
   ``top_qd1_prp_list``. That case runs in Verilator from random initial
   values, and only the reset case starts from X.
@@ -88,6 +88,13 @@ Weaknesses found by reasoning or review
   the B has come, since the host can take a CQE by its phase first.
   ``top_delete_sq_in_flight`` and ``top_delete_sq_desc_held`` wait for every
   B. The other tests have not been searched for the same race.
+- Firmware transfers of one tag in both directions keep tag order only
+  within each direction, so their EvtXferDone events can come in another
+  order than their FwXferCtrl writes. No test sends both directions on one
+  tag, and the documents do not state the order.
+- A refused transfer in normal operation is answered only after every
+  transfer taken before it has been answered, so its answer waits on the
+  slowest transfer in flight. No bound is stated for that wait.
 - The testbench keeps a count of all open SQE reads beside the per-SQ
   record of open reads, and the count of reads open after a resume depends
   on it.
@@ -167,7 +174,7 @@ belongs to RTL that was taken back and is not in the block.
    ================================================  ===================================================
    Item                                              Reason
    ================================================  ===================================================
-   Layouts of five units with the SDC drive, load   c2h BC hold -1.9 ps, four not detail routed
+   Layouts of three units with the SDC drive, load   c2h BC hold -1.9 ps, two not detail routed
    Queue state and completion engine size            88,617 and 85,169 cells after two attempts each
    Small-transfer intake of list and SGL transfers   one-transfer walk, overlapped walk taken back
    Urgent SQ on a shared CQ                          reported only, bound applies with a free slot

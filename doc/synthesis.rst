@@ -431,8 +431,7 @@ SDC's BUFx2 drive on the inputs and 4 fF on the outputs.
    ``hnv_sq_arbiter``    ``90d9cb8``  ``3c75f1f``  pass at 33 queues                   107.8  30.1
    ``hnv_dma_c2h``       ``11daf78``  ``cca15ab``  routed with no DRC, BC hold fails   84.4   -1.9
    ``hnv_dma_h2c``       ``11daf78``  ``56eda21``  pass                                135.0  6.9
-   ``hnv_queue_state``   ``78a082b``  ``cca15ab``  passed CTS and global route at 33
-                                                   queues, detail route not run
+   ``hnv_queue_state``   ``78a082b``  ``56eda21``  pass at 33 queues                   266.8  23.2
    ``hnv_desc_fetch``    ``bfd89d2``  ``cca15ab``  passed CTS and global route,
                                                    detail route not run
    ``hnv_ctx_table``     ``8c468db``  ``cca15ab``  passed CTS and global route,
@@ -595,9 +594,11 @@ Unit layouts
 
 ``make pnr SYN_TOP=<unit>``, each in a clean clone of the commit given, with
 ``SYN_F=syn/hnv_reduced.f`` for the two ``_reduced`` wrappers at 33 queues.
-The first eight rows ran with ``NUM_CORES=2`` and the last four with
+The first eight rows ran with ``NUM_CORES=2`` and the last five with
 ``NUM_CORES=3``. ``hnv_dma_h2c`` runs at the 60 % utilization that
-``syn/config.mk`` sets for it. Instances are the placed cells and macros after routing,
+``syn/config.mk`` sets for it. The run time of the queue state leaves out
+the 69 minutes its detail route waited for the machine after global
+routing. Instances are the placed cells and macros after routing,
 fill cells excluded. The router's DRC count is after its last iteration.
 Every row has no global route overflow and no antenna violation, and
 ``scripts/check_pnr.py`` passed. Run time is wall time from the start of
@@ -608,35 +609,37 @@ offset, which no unit but the register file uses.
 
 .. table::
 
-   ==========================  ===========  ===========  =========  ===========  ======  ==========  =====  ====  =======  ====  =======  =======
-   Unit                        Layout on    RTL of       Instances  Utilization  Nets    Router DRC  Setup  Hold  Setup    Hold  Run      Peak
-                                                                    of core      routed  (iter.)     WC     WC    BC       BC    time     memory
-   ==========================  ===========  ===========  =========  ===========  ======  ==========  =====  ====  =======  ====  =======  =======
-   ``hnv_recovery``            ``81cfbd2``  ``42a5fad``  992        53 % of      1,095   0 (4)       922.7  77.2  1,236.4  34.4  3 min    1.2 GB
-                                                                    192
-   ``hnv_host_port``           ``81cfbd2``  ``c9854c9``  10,245     46 % of      10,900  0 (6)       529.0  65.4  698.1    38.1  22 min   3.8 GB
-                                                                    2,893
-   ``hnv_regs``                ``83d4840``  ``18ce4ec``  14,238     44 % of      14,299  0 (4)       399.5  39.1  634.9    36.9  34 min   4.5 GB
-                                                                    4,009
-   ``hnv_dispatch``            ``81cfbd2``  ``3acf012``  17,547     42 % of      16,954  0 (4)       225.3  66.0  563.4    38.4  42 min   5.5 GB
-                                                                    5,654
-   ``hnv_irq_coalesce``        ``81cfbd2``  ``11daf78``  9,888      43 % of      9,327   0 (5)       368.7  49.3  1,068.3  20.8  35 min   3.7 GB
-                                                                    3,567
-   ``hnv_cmd_parser``          ``83d4840``  ``6bea80e``  24,398     44 % of      23,798  0 (5)       668.9  57.8  759.7    37.7  48 min   7.7 GB
-                                                                    7,615
-   ``hnv_fw_queue``            ``81cfbd2``  ``11daf78``  18,003     43 % of      17,909  0 (5)       315.2  40.7  772.4    12.2  42 min   5.8 GB
-                                                                    8,108
-   ``hnv_seg_walk``            ``81cfbd2``  ``0d49bd9``  14,511     41 % of      14,020  0 (6)       577.0  51.8  716.3    15.0  32 min   5.9 GB
-                                                                    11,231
-   ``hnv_sq_fetch``            ``7df652d``  ``7df652d``  26,452     42 % of      25,243  0 (7)       378.0  14.7  626.8    31.2  101 min  8.8 GB
-                                                                    15,033
-   ``hnv_cpl_engine_reduced``  ``3c75f1f``  ``f340da6``  46,926     42 % of      46,927  0 (7)       145.2  55.1  684.2    19.4  184 min  17.1 GB
-                                                                    29,720
-   ``hnv_sq_arbiter_reduced``  ``3c75f1f``  ``90d9cb8``  17,256     44 % of      18,435  0 (6)       107.8  67.3  851.5    30.1  87 min   6.3 GB
-                                                                    4,354
-   ``hnv_dma_h2c``             ``56eda21``  ``11daf78``  52,021     63 % of      50,990  0 (7)       135.0  72.1  567.7    6.9   94 min   16.2 GB
-                                                                    28,705
-   ==========================  ===========  ===========  =========  ===========  ======  ==========  =====  ====  =======  ====  =======  =======
+   ===========================  ===========  ===========  =========  ===========  ======  ==========  =====  ====  =======  ====  =======  =======
+   Unit                         Layout on    RTL of       Instances  Utilization  Nets    Router DRC  Setup  Hold  Setup    Hold  Run      Peak
+                                                                     of core      routed  (iter.)     WC     WC    BC       BC    time     memory
+   ===========================  ===========  ===========  =========  ===========  ======  ==========  =====  ====  =======  ====  =======  =======
+   ``hnv_recovery``             ``81cfbd2``  ``42a5fad``  992        53 % of      1,095   0 (4)       922.7  77.2  1,236.4  34.4  3 min    1.2 GB
+                                                                     192
+   ``hnv_host_port``            ``81cfbd2``  ``c9854c9``  10,245     46 % of      10,900  0 (6)       529.0  65.4  698.1    38.1  22 min   3.8 GB
+                                                                     2,893
+   ``hnv_regs``                 ``83d4840``  ``18ce4ec``  14,238     44 % of      14,299  0 (4)       399.5  39.1  634.9    36.9  34 min   4.5 GB
+                                                                     4,009
+   ``hnv_dispatch``             ``81cfbd2``  ``3acf012``  17,547     42 % of      16,954  0 (4)       225.3  66.0  563.4    38.4  42 min   5.5 GB
+                                                                     5,654
+   ``hnv_irq_coalesce``         ``81cfbd2``  ``11daf78``  9,888      43 % of      9,327   0 (5)       368.7  49.3  1,068.3  20.8  35 min   3.7 GB
+                                                                     3,567
+   ``hnv_cmd_parser``           ``83d4840``  ``6bea80e``  24,398     44 % of      23,798  0 (5)       668.9  57.8  759.7    37.7  48 min   7.7 GB
+                                                                     7,615
+   ``hnv_fw_queue``             ``81cfbd2``  ``11daf78``  18,003     43 % of      17,909  0 (5)       315.2  40.7  772.4    12.2  42 min   5.8 GB
+                                                                     8,108
+   ``hnv_seg_walk``             ``81cfbd2``  ``0d49bd9``  14,511     41 % of      14,020  0 (6)       577.0  51.8  716.3    15.0  32 min   5.9 GB
+                                                                     11,231
+   ``hnv_sq_fetch``             ``7df652d``  ``7df652d``  26,452     42 % of      25,243  0 (7)       378.0  14.7  626.8    31.2  101 min  8.8 GB
+                                                                     15,033
+   ``hnv_cpl_engine_reduced``   ``3c75f1f``  ``f340da6``  46,926     42 % of      46,927  0 (7)       145.2  55.1  684.2    19.4  184 min  17.1 GB
+                                                                     29,720
+   ``hnv_sq_arbiter_reduced``   ``3c75f1f``  ``90d9cb8``  17,256     44 % of      18,435  0 (6)       107.8  67.3  851.5    30.1  87 min   6.3 GB
+                                                                     4,354
+   ``hnv_dma_h2c``              ``56eda21``  ``11daf78``  52,021     63 % of      50,990  0 (7)       135.0  72.1  567.7    6.9   94 min   16.2 GB
+                                                                     28,705
+   ``hnv_queue_state_reduced``  ``56eda21``  ``78a082b``  46,389     42 % of      44,506  0 (7)       266.8  56.5  540.4    23.2  86 min   15.0 GB
+                                                                     15,587
+   ===========================  ===========  ===========  =========  ===========  ======  ==========  =====  ====  =======  ====  =======  =======
 
 The slacks are from ``syn/final_timing.tcl`` on ``6_final.odb`` with the
 extracted ``6_final.spef``. The routed netlist of every unit in the table
@@ -664,8 +667,6 @@ now gives each unit.
                                                                          WC hold 66.2, BC setup 597.7 and BC hold
                                                                          -1.9 ps, at the write data of the stage RAM
                                                                          (``fakeregfile_128x64``) from ``fill_data_q``
-   ``hnv_queue_state``  ``cca15ab``  33 queues             global route  CTS and global route passed, detail route not
-                                                                         run
    ``hnv_desc_fetch``   ``3c75f1f``  utilization 60 %,     CTS           clock buffers left unplaced between the macros
                                      macro halo 4 by 4 um
    ``hnv_desc_fetch``   ``cca15ab``  utilization 50 %,     global route  CTS and global route passed, detail route not
@@ -683,10 +684,10 @@ macros. The flow's hold repair ran in both with its default margin. A third
 run with a larger hold margin for this unit has not been tried.
 
 Detail routing memory follows the instance count (5.9 GB at 14,500
-instances, 8.8 GB at 25,800, 14.6 GB at 46,500 and 17.1 GB at 46,900), so
-the four units still to be detail routed need the machine to themselves, one
-at a time, for one to three hours each. Their global routes on ``cca15ab``
-were not carried on for lack of time. Earlier detail routes of the context
+instances, 8.8 GB at 25,800, 15.0 GB at 46,400, 17.1 GB at 46,900 and 16.2
+GB at 52,000), so the two units still to be detail routed need the machine
+to themselves, one at a time, for one to three hours each. Their global
+routes on ``cca15ab`` were not carried on for lack of time. Earlier detail routes of the context
 table and the descriptor prefetch on ``859451e`` and ``e695b70`` were
 stopped, by us or by the kernel's out-of-memory killer, while two or three
 detail routes shared the 24 GB of the machine.
@@ -741,6 +742,8 @@ Their sources in ``e879bcc`` are those of ``f6e5b87`` (fetcher) and
    ``hnv_sq_arbiter_reduced``    synthesized (14,864 cells)              ``90d9cb8``  5,277  no
    ``hnv_desc_fetch``            synthesized (36,204 cells, 26 macros)   ``bfd89d2``  4,137  no
    ``hnv_dma_h2c``               synthesized (42,460 cells, 5 macros)    ``11daf78``  9,688  no
+   ``hnv_dma_h2c``               routed (layout of ``56eda21``)          ``11daf78``  9,688  no
+   ``hnv_queue_state_reduced``   routed (layout of ``56eda21``)          ``78a082b``  518    no
    ============================  ======================================  ===========  =====  ===========
 
 The testbenches of ``hnv_cmd_parser`` and ``hnv_sq_arbiter_reduced`` draw
@@ -756,8 +759,9 @@ every output against a model of the unit in the bench. Where the documents
 state no cycle they check order, or idle after eight quiet cycles. Both ran
 on the netlists of ``make synth`` in clones of ``56eda21`` (the
 host-to-device DMA's from its layout run on ``cca15ab``), with the same RTL,
-and took 102 s and 232 s in Icarus. None of the four has run on a routed
-netlist.
+and took 102 s and 232 s in Icarus. Of the four, only the host-to-device DMA
+testbench has run on a routed netlist, in 241 s in Icarus. The queue state
+testbench at 33 queues passed on its routed netlist at cycle 518 in 18 s.
 
 The four testbenches were also run in Verilator on scratch copies of the RTL
 with one planted fault each, and with ``SYNTHESIS`` defined for the parser
@@ -902,16 +906,16 @@ against 90 s for the RTL alone. The test passed both ways at cycle 2,910.
 Not run
 -------
 
-- Layouts of ``hnv_dma_c2h``, ``hnv_dma_h2c``, ``hnv_cpl_engine_reduced``
-  and ``hnv_queue_state_reduced`` with the drive and load of the SDC, and a
-  detail route of ``hnv_ctx_table``, ``hnv_desc_fetch`` and
-  ``hnv_sq_arbiter`` alone on the machine (see Layouts that did not pass).
-  The full-size ``hnv_cpl_engine`` and ``hnv_queue_state`` were not laid
-  out (see Layout plan).
+- A detail route of ``hnv_desc_fetch`` and ``hnv_ctx_table`` alone on the
+  machine, and a third layout of ``hnv_dma_c2h`` with a larger hold margin
+  (see Layouts that did not pass). The full-size ``hnv_cpl_engine`` and
+  ``hnv_queue_state`` were not laid out (see Layout plan).
 - Top-level tests on a netlist other than ``top_qd1_prp_list``.
-- A gate-level testbench of ``hnv_cmd_parser``, ``hnv_desc_fetch``,
-  ``hnv_dma_h2c``, ``hnv_queue_state`` and ``hnv_sq_arbiter``.
-- The completion engine testbench on a routed netlist and at full size.
+- A gate-level testbench of the full-size ``hnv_queue_state`` and
+  ``hnv_sq_arbiter``.
+- The testbenches of ``hnv_cmd_parser``, ``hnv_sq_arbiter_reduced`` and
+  ``hnv_desc_fetch`` on a routed netlist, and the completion engine
+  testbench at full size.
 - The ``hnv_ctx_table`` testbench on a routed netlist.
 - Simulation with back-annotated delays.
 - A reduced-size ``hnv_top``, which we decided against (see Layout plan).
