@@ -176,10 +176,15 @@ or survived with a waiver. Rows of other units are reported only.
 Results
 -------
 
-The table holds 31 rows, 15 of control and 16 of data.
+The table holds 36 rows, 18 of control and 18 of data. Rows m37 to m41 were
+placed by hand, one on each ordering rule that a top-level check had only
+been shown to catch on a changed copy of the testbench (a transfer answer
+after its host B, a CQE after its data B, an MSI-X after a counted CQE,
+SQHD behind the returned SQE reads, and a deletion abort after its Delete
+SQ). Each lists only the top-level test that kills it.
 
 Every row was last run by ``make mutants`` in a ``.ci/run`` on a clean clone
-of ``2f05eff``, whose RTL is the RTL that ships. The run killed 30 rows, and
+of ``8872675``, whose RTL is the RTL that ships. The run killed 35 rows, and
 m28 survived under its waiver. No row ended as no build, timeout, line gone
 or failed. The proof of m28 passed on ``f374850``, whose arbiter and fetcher
 are those of ``2f05eff`` (see Survivors).
@@ -220,6 +225,11 @@ are those of ``2f05eff`` (see Survivors).
    m33   queue_state   data     ``hnv_queue_state.sv``     killed             ``queue_state_random_1``
    m35   irq_coalesce  control  ``hnv_irq_coalesce.sv``    killed             ``coal_config_under_credits``
    m36   cmd_parser    data     ``hnv_cmd_parser.sv``      killed             ``cmd_parser_random_1``
+   m37   dma_c2h       data     ``hnv_dma_xfer.sv``        killed             ``top_xfer_order``
+   m38   ctx_table     control  ``hnv_ctx_update.sv``      killed             ``top_cpl_cmd_response_before_last_transfer_response``
+   m39   irq_coalesce  control  ``hnv_irq_coalesce.sv``    killed             ``top_strict_reads_ahead``
+   m40   queue_state   control  ``hnv_queue_ptrs.sv``      killed             ``top_resume_before_reads_return``
+   m41   queue_state   data     ``hnv_queue_state.sv``     killed             ``top_resume_before_reads_return``
    ====  ============  =======  =========================  =================  =====================================
 
 Five rows are removed, because edits rewrote their lines. The text of each is

@@ -723,22 +723,23 @@ Results
 -------
 
 The simulation figures come from one ``.ci/run`` on a clean clone of
-``c564798``, whose RTL is the RTL of this release, and are printed by the
-coverage build that CI runs. Latencies are in cycles.
+``8872675``, whose RTL and testbenches are those of this release, and are
+printed by the coverage build that CI runs. Latencies are in cycles.
 
 .. table::
 
    ===================================  =======  ==========================  =========================================
    Figure                               Target   Result                      Test
    ===================================  =======  ==========================  =========================================
-   Tests passed                         all      201 of 201                  every test of the ``tests.txt`` files
+   Tests passed                         all      246 of 246                  every test of the ``tests.txt`` files
    QD1 4 KiB read, cycles added         <= 120   118 on each seed            ``top_latency_s1`` to ``_s5``
    Urgent SQE doorbell to fetch         <= 256   23 (18 to 23)               ``top_urgent_latency_s1`` to ``_s5``
    4 KiB random reads, M/s              >= 3.0   3.72 (3.72 to 3.74)         ``top_perf_reads_s1`` to ``_s3``
    128 KiB sequential reads, GB/s       >= 13.5  15.36 on each seed          ``top_perf_seq_read_s1`` to ``_s3``
    128 KiB sequential writes, GB/s      >= 13.5  15.32 on each seed          ``top_perf_seq_write_s1`` to ``_s3``
-   ``N_stop``                           <= 2     1                           ten disable tests
-   ``T_drain``                          <= 82    62                          ``top_drain_worst``, the other nine 1 to 18
+   ``N_stop``                           <= 2     1                           34 tests with a disable
+   ``T_drain``                          <= 82    62                          ``top_drain_worst`` on three seeds, the
+                                                                                 other 31 tests 1 to 19
    Added wait behind a 1 MiB Read       <= 420   368                         ``top_hol_blocking``
    CQ head doorbell to SQE fetch of     <= 387   21                          ``top_credit_flag_last``
    the last SQ waiting for credit
@@ -749,24 +750,28 @@ coverage build that CI runs. Latencies are in cycles.
    loaded normal SQs
    Transfers of 4 to 100 bytes, data    <= 4     4.00                        ``top_small_xfers_read`` and ``_write``
    in PRP1, cycles per transfer
-   RTL lines hit                        90 %     99.6 % (4,113 of 4,128)     all
-   RTL branch arms hit                  90 %     99.5 % (4,746 of 4,768)     all
-   Cover points hit                     all      41 of 41                    all
+   RTL lines hit                        90 %     99.6 % (4,133 of 4,148)     all
+   RTL branch arms hit                  90 %     99.5 % (4,771 of 4,793)     all
+   Cover points hit                     all      42 of 42                    all
    ===================================  =======  ==========================  =========================================
 
-Every test passed, with four lines excluded, each with its reason. The
-figures are those of the earlier run on ``6796ce7`` except the urgent SQE
-on a shared CQ, whose three seeds gave 1,761, 3,196 and 3,477 again in
-another order. The ten disable tests are ``top_disable``, its five port
-variants, ``top_disable_full_cq``, ``top_disable_routed_fifo``,
-``top_disable_late_b`` and ``top_drain_worst``. The bounds on SQE reads
-after a delete or a halt are met in ``top_sq_stop_late_reads`` with
-``N_delete`` 4 of 7, ``K_delete`` 2 of 2, ``N_halt`` 5 of 5 and ``K_halt``
-2 of 2.
+Every test passed, with four lines excluded, each with its reason. The 34
+tests with a disable that print the two disable figures are
+``top_disable``, its five port variants, ``top_disable_full_cq``,
+``top_disable_full_rcmd``, ``top_disable_routed_fifo``,
+``top_disable_late_b`` and ``top_drain_worst``, each on three seeds, and
+``top_rcmd_header_reset``. The bounds on SQE reads after a delete or a halt are met in
+``top_sq_stop_late_reads`` with ``N_delete`` 4 of 7, ``K_delete`` 2 of 2,
+``N_halt`` 5 of 5 and ``K_halt`` 2 of 2, and in ``top_halt_rready_low``,
+where cycle 0 of all eight halts moved to the end of a run of low RREADY,
+with ``N_halt`` 4 and ``K_halt`` 2 over 16 reads.
 
 The acceptance run of 200,000 commands passed in 16 of 16 jobs of 12,500
-commands with ``make acceptance JOBS=4`` on ``cca15ab``, whose RTL is the RTL
-of this release, and took 86 minutes beside layouts on the same machine.
+commands with ``make acceptance JOBS=4`` on ``cca15ab`` and took 86 minutes
+beside layouts on the same machine. Its RTL is that of this release except
+the dispatcher, which since ``1a15e2c`` holds the transfer answers it makes
+itself behind earlier transfers. The acceptance run has not been repeated
+on that change.
 
 DMA throughput in data beats per cycle on the 256-bit path, from the unit
 testbenches of ``make test`` on ``772dcc9``. The DMA units have not changed
@@ -887,28 +892,14 @@ The plain build of every top-level test ran with the checks as committed in
 tests not in the table, only ``top_arb_burst`` (6 admin windows checked at
 0) and ``top_random_many_a`` (12 admin windows checked at 0, and 5 measured
 only with a worst of 3) meet an admin or urgent doorbell in WRR mode, and
-none meets a failed CQE write. Every test passed except
-``top_disable_msix``, whose MSI-X sink finds vector 3 not requested within
-``T_due`` at cycle 58,866. It fails in the same way on ``449eb26``, before
-these checks.
+none meets a failed CQE write. Every test passed in the coverage build of
+the CI run on ``8872675``.
 
 Not run
 -------
 
-* The whole of ``make test`` and ``make coverage`` with the check of SQE
-  reads after a delete or halt. It ran in the ten tests above and in
-  ``top_credit_fetch_error``, ``top_errors_directed``,
-  ``top_errors_random_b``, ``top_cqe_write_error_delete``,
-  ``top_reset_mid_traffic``, ``top_reset_first_cycle``,
-  ``top_disable_enable_during_drain``, ``top_fw_window_regs``,
-  ``top_fw_events``, ``top_disable_admin_held``, ``top_disable``,
-  ``top_reset_stale_tag``, ``top_random_many_a`` and ``top_host_errors``,
-  all of which passed.
-* The disable tests on more than one seed each.
-* ``make coverage`` with the checks of admin and urgent reads ahead and of
-  halted CQs.
 * A checked halt in which a data write is granted ahead of the last CQE AW,
   since no data write may owe W beats in a checked halt.
-* ``make acceptance`` on the RTL with the queue status flags and the
-  host-to-device request table in a macro. Its last run is on ``52efc84``.
-  ``top_acceptance_a`` and ``_b`` (2,000 commands each) run in CI.
+* ``make acceptance`` on the dispatcher of ``1a15e2c``. Its last run is on
+  ``cca15ab``. ``top_acceptance_a`` and ``_b`` (2,000 commands each) run in
+  CI.
