@@ -186,8 +186,8 @@ SQ). Each lists only the top-level test that kills it.
 Every row was last run by ``make mutants`` in a ``.ci/run`` on a clean clone
 of ``8872675``, whose RTL is the RTL that ships. The run killed 35 rows, and
 m28 survived under its waiver. No row ended as no build, timeout, line gone
-or failed. The proof of m28 passed on ``f374850``, whose arbiter and fetcher
-are those of ``2f05eff`` (see Survivors).
+or failed. The proof of m28 passed on ``c494ded``, whose RTL is that of
+``8872675`` (see Survivors).
 
 .. table::
 
@@ -278,8 +278,8 @@ arbiter) and the top-level tests ``top_qd1_read``, ``top_random_many_a``,
 ``top_arb_burst`` and ``top_hol_blocking``.
 
 ``scripts/mutants.py prove m28`` runs the two tasks of
-``formal/mutants/sq_arbiter.sby``. Both passed on ``f374850`` in 10 minutes
-on one core.
+``formal/mutants/sq_arbiter.sby``. Both passed on ``c494ded`` in 10 minutes
+on one core, beside a layout.
 
 .. list-table::
    :header-rows: 1

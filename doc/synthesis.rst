@@ -421,7 +421,7 @@ SDC's BUFx2 drive on the inputs and 4 fF on the outputs.
    ``hnv_recovery``      ``42a5fad``  ``81cfbd2``  pass                                922.7  34.4
    ``hnv_host_port``     ``c9854c9``  ``81cfbd2``  pass                                529.0  38.1
    ``hnv_regs``          ``18ce4ec``  ``83d4840``  pass                                399.5  36.9
-   ``hnv_dispatch``      ``3acf012``  ``81cfbd2``  pass                                225.3  38.4
+   ``hnv_dispatch``      ``1a15e2c``  ``8872675``  pass                                190.1  36.4
    ``hnv_irq_coalesce``  ``11daf78``  ``81cfbd2``  pass                                368.7  20.8
    ``hnv_cmd_parser``    ``6bea80e``  ``83d4840``  pass                                668.9  37.7
    ``hnv_fw_queue``      ``11daf78``  ``81cfbd2``  pass                                315.2  12.2
@@ -441,7 +441,8 @@ SDC's BUFx2 drive on the inputs and 4 fF on the outputs.
 Whole-block synthesis
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` on ``7df652d`` (the RTL that ships) with ``NUM_CORES=2`` took
+``make synth`` on ``7df652d``, whose RTL is the RTL that ships except the
+dispatcher change of ``1a15e2c``, with ``NUM_CORES=2`` took
 59 minutes and a largest process of 1.5 GB, beside five layouts at a load of
 15 to 20 on the 8 cores.
 
@@ -594,7 +595,7 @@ Unit layouts
 
 ``make pnr SYN_TOP=<unit>``, each in a clean clone of the commit given, with
 ``SYN_F=syn/hnv_reduced.f`` for the two ``_reduced`` wrappers at 33 queues.
-The first eight rows ran with ``NUM_CORES=2`` and the last five with
+The first seven rows ran with ``NUM_CORES=2`` and the last six with
 ``NUM_CORES=3``. ``hnv_dma_h2c`` runs at the 60 % utilization that
 ``syn/config.mk`` sets for it. The run time of the queue state leaves out
 the 69 minutes its detail route waited for the machine after global
@@ -605,7 +606,8 @@ Every row has no global route overflow and no antenna violation, and
 synthesis on a machine with a load of 9 to 15 on its 8 cores, so it is
 several times the tools' own time. The RTL of every unit in the table is the
 RTL that ships. The later commits changed the package only by the FwEvtTake
-offset, which no unit but the register file uses.
+offset, which no unit but the register file uses. The dispatcher was laid
+out again on ``8872675`` because ``1a15e2c`` changed it.
 
 .. table::
 
@@ -619,8 +621,6 @@ offset, which no unit but the register file uses.
                                                                      2,893
    ``hnv_regs``                 ``83d4840``  ``18ce4ec``  14,238     44 % of      14,299  0 (4)       399.5  39.1  634.9    36.9  34 min   4.5 GB
                                                                      4,009
-   ``hnv_dispatch``             ``81cfbd2``  ``3acf012``  17,547     42 % of      16,954  0 (4)       225.3  66.0  563.4    38.4  42 min   5.5 GB
-                                                                     5,654
    ``hnv_irq_coalesce``         ``81cfbd2``  ``11daf78``  9,888      43 % of      9,327   0 (5)       368.7  49.3  1,068.3  20.8  35 min   3.7 GB
                                                                      3,567
    ``hnv_cmd_parser``           ``83d4840``  ``6bea80e``  24,398     44 % of      23,798  0 (5)       668.9  57.8  759.7    37.7  48 min   7.7 GB
@@ -639,6 +639,8 @@ offset, which no unit but the register file uses.
                                                                      28,705
    ``hnv_queue_state_reduced``  ``56eda21``  ``78a082b``  46,389     42 % of      44,506  0 (7)       266.8  56.5  540.4    23.2  86 min   15.0 GB
                                                                      15,587
+   ``hnv_dispatch``             ``8872675``  ``1a15e2c``  17,720     42 % of      17,129  0 (4)       190.1  36.4  540.8    36.7  28 min   5.8 GB
+                                                                     5,719
    ===========================  ===========  ===========  =========  ===========  ======  ==========  =====  ====  =======  ====  =======  =======
 
 The slacks are from ``syn/final_timing.tcl`` on ``6_final.odb`` with the
@@ -725,7 +727,8 @@ Their sources in ``e879bcc`` are those of ``f6e5b87`` (fetcher) and
    ``hnv_irq_coalesce``          routed                                  ``ae3ce7b``  318    no
    ``hnv_recovery``              routed                                  ``703f70f``  99     no
    ``hnv_seg_walk``              routed (eight ``fakeram7_256x32``)      ``a85605a``  137    no
-   ``hnv_dispatch``              routed                                  ``2c8793c``  107    no
+   ``hnv_dispatch``              routed                                  ``2c8793c``  107    yes
+   ``hnv_dispatch``              routed (layout of ``8872675``)          ``1a15e2c``  107    no
    ``hnv_sq_fetch``              synthesized (22,589 cells, one macro)   ``e879bcc``  119    no
    ``hnv_ctx_table``             synthesized (31,654 cells, 36 macros)   ``e879bcc``  122    yes
    ``hnv_ctx_table``             synthesized (31,783 cells, 36 macros)   ``bfd89d2``  fails  yes

@@ -95,39 +95,40 @@ comes from `make synth` alone.
 
 The methods are in `doc/verification.rst` and `doc/synthesis.rst`, and open
 items in `doc/known_issues.rst`. The simulation figures come from one
-`.ci/run` on a clean clone of `2f05eff`, whose RTL is the RTL of this
-release, and are printed by the coverage build that CI runs.
+`.ci/run` on a clean clone of `8872675`, whose RTL and testbenches are those
+of this release, and are printed by the coverage build that CI runs. That run
+passed all 246 tests.
 
 | Figure | Target | Result | Measured by | Commit |
 | --- | --- | --- | --- | --- |
-| QD1 4 KiB read, cycles added, worst of five seeds | at most 120 | 118 | `make coverage`, `top_latency_s1` to `_s5` | `2f05eff` |
-| Urgent SQE doorbell to fetch under full WRR load, urgent SQ's CQ with an unreserved slot, worst of five seeds | at most 256 cycles | 23 cycles | `make coverage`, `top_urgent_latency_s1` to `_s5` | `2f05eff` |
-| Same with the urgent SQ's CQ shared with loaded normal SQs, worst of three seeds | at most 256 cycles | 3,477 cycles, not met (see known issues) | `make coverage`, `top_urgent_shared_cq_s1` to `_s3` | `2f05eff` |
-| 4 KiB random reads, 64 queues at QD 32, back end 60 us, worst of three seeds | 3.0 M/s | 3.72 M/s | `make coverage`, `top_perf_reads_s1` to `_s3` | `2f05eff` |
-| 128 KiB sequential reads, host latency 1 us, worst of three seeds | 13.5 GB/s | 15.36 GB/s | `make coverage`, `top_perf_seq_read_s1` to `_s3` | `2f05eff` |
-| 128 KiB sequential writes, host latency 1 us, worst of three seeds | 13.5 GB/s | 15.32 GB/s | `make coverage`, `top_perf_seq_write_s1` to `_s3` | `2f05eff` |
-| Disable, last request start after the CC.EN = 0 B (`N_stop`) | at most 2 cycles | 1 cycle, worst of twelve disable tests | `make coverage` | `2f05eff` |
-| Disable, last response owed to last CSTS poll with RDY = 1 (`T_drain`) | at most 82 cycles | 62 cycles, `top_drain_worst` | `make coverage` | `2f05eff` |
-| Added wait of a 4 KiB Read behind a 1 MiB Read of 512-byte transfers | at most 420 cycles | 368 cycles | `make coverage`, `top_hol_blocking` | `2f05eff` |
-| CQ head doorbell to SQE fetch of the last SQ waiting for credit | at most 387 cycles | 21 cycles | `make coverage`, `top_credit_flag_last` | `2f05eff` |
-| Same with 128 CQs regaining credit together, worst SQ | at most 1,038 cycles | 529 cycles | `make coverage`, `top_credit_flag_late` | `2f05eff` |
-| SQE read start after a Delete SQ B (`N_delete`), and reads started (`K_delete`) | at most 7 cycles, 2 reads | 4 cycles, 2 reads | `make coverage`, `top_sq_stop_late_reads` | `2f05eff` |
-| SQE read start after a failed SQE read (`N_halt`), and reads started (`K_halt`) | at most 5 cycles, 2 reads | 5 cycles, 2 reads | `make coverage`, `top_sq_stop_late_reads` | `2f05eff` |
-| SQE reads of other SQs started from an admin or urgent SQ's tail doorbell to its own SQE read, where every condition of the rule holds | at most 4 | 4 in `top_strict_reads_ahead` (110 windows), 2 in the urgent windows of `top_urgent_latency_s1` to `_s5`, worst of five seeds | `make coverage`, `top_strict_reads_ahead`, `top_urgent_latency_s1` to `_s5` | `2f05eff` |
-| Last CQE AW of a halted CQ after its failed B, where every condition of the rule holds | at most 4 cycles | 3 cycles over 24 halts | `make coverage`, `top_cqe_error_last_aw` | `2f05eff` |
-| Back-end transfers of 4 to 100 bytes with data in PRP1, cycles per transfer | at most 4 | 4.00 | `make coverage`, `top_small_xfers_read` and `_write` | `2f05eff` |
-| RTL lines hit | 90 % | 99.6 % (4,114 of 4,129) | `make coverage` | `2f05eff` |
-| RTL branch arms hit | 90 % | 99.5 % (4,748 of 4,770) | `make coverage` | `2f05eff` |
-| Cover points of the test plan hit | all | 41 of 41 | `make coverage` | `2f05eff` |
-| Mutants killed | 30, at most two waived | 30 of 31 killed, m28 waived as proved equivalent | `make mutants` | `2f05eff` |
+| QD1 4 KiB read, cycles added, worst of five seeds | at most 120 | 118 | `make coverage`, `top_latency_s1` to `_s5` | `8872675` |
+| Urgent SQE doorbell to fetch under full WRR load, urgent SQ's CQ with an unreserved slot, worst of five seeds | at most 256 cycles | 23 cycles | `make coverage`, `top_urgent_latency_s1` to `_s5` | `8872675` |
+| Same with the urgent SQ's CQ shared with loaded normal SQs, worst of three seeds | at most 256 cycles | 3,477 cycles, not met (see known issues) | `make coverage`, `top_urgent_shared_cq_s1` to `_s3` | `8872675` |
+| 4 KiB random reads, 64 queues at QD 32, back end 60 us, worst of three seeds | 3.0 M/s | 3.72 M/s | `make coverage`, `top_perf_reads_s1` to `_s3` | `8872675` |
+| 128 KiB sequential reads, host latency 1 us, worst of three seeds | 13.5 GB/s | 15.36 GB/s | `make coverage`, `top_perf_seq_read_s1` to `_s3` | `8872675` |
+| 128 KiB sequential writes, host latency 1 us, worst of three seeds | 13.5 GB/s | 15.32 GB/s | `make coverage`, `top_perf_seq_write_s1` to `_s3` | `8872675` |
+| Disable, last request start after the CC.EN = 0 B (`N_stop`) | at most 2 cycles | 1 cycle, worst of 34 tests with a disable | `make coverage` | `8872675` |
+| Disable, last response owed to last CSTS poll with RDY = 1 (`T_drain`) | at most 82 cycles | 62 cycles, `top_drain_worst` and its `_s2` and `_s3` seeds | `make coverage` | `8872675` |
+| Added wait of a 4 KiB Read behind a 1 MiB Read of 512-byte transfers | at most 420 cycles | 368 cycles | `make coverage`, `top_hol_blocking` | `8872675` |
+| CQ head doorbell to SQE fetch of the last SQ waiting for credit | at most 387 cycles | 21 cycles | `make coverage`, `top_credit_flag_last` | `8872675` |
+| Same with 128 CQs regaining credit together, worst SQ | at most 1,038 cycles | 529 cycles | `make coverage`, `top_credit_flag_late` | `8872675` |
+| SQE read start after a Delete SQ B (`N_delete`), and reads started (`K_delete`) | at most 7 cycles, 2 reads | 4 cycles, 2 reads | `make coverage`, `top_sq_stop_late_reads` | `8872675` |
+| SQE read start after a failed SQE read (`N_halt`), and reads started (`K_halt`) | at most 5 cycles, 2 reads | 5 cycles, 2 reads | `make coverage`, `top_sq_stop_late_reads` | `8872675` |
+| SQE reads of other SQs started from an admin or urgent SQ's tail doorbell to its own SQE read, where every condition of the rule holds | at most 4 | 4 in `top_strict_reads_ahead` (110 windows), 2 in the urgent windows of `top_urgent_latency_s1` to `_s5`, worst of five seeds | `make coverage`, `top_strict_reads_ahead`, `top_urgent_latency_s1` to `_s5` | `8872675` |
+| Last CQE AW of a halted CQ after its failed B, where every condition of the rule holds | at most 4 cycles | 3 cycles over 24 halts | `make coverage`, `top_cqe_error_last_aw` | `8872675` |
+| Back-end transfers of 4 to 100 bytes with data in PRP1, cycles per transfer | at most 4 | 4.00 | `make coverage`, `top_small_xfers_read` and `_write` | `8872675` |
+| RTL lines hit | 90 % | 99.6 % (4,133 of 4,148) | `make coverage` | `8872675` |
+| RTL branch arms hit | 90 % | 99.5 % (4,771 of 4,793) | `make coverage` | `8872675` |
+| Cover points of the test plan hit | all | 42 of 42 | `make coverage` | `8872675` |
+| Mutants killed | 30, at most two waived | 35 of 36 killed, m28 waived as proved equivalent | `make mutants` | `8872675` |
 | Acceptance, random commands with every check passing | 200,000 | 200,000 in 16 of 16 jobs | `make acceptance JOBS=4` | `cca15ab` |
 | Whole-block setup slack | 0 or more | +104.1 ps WC, +570.7 ps BC | `make synth` | `7df652d` |
-| Unit layouts with every net routed, no DRC, no negative slack at WC and BC | every unit | 11 of 16 on the RTL that ships, with the port drive and load of the SDC (see Layout by unit) | `make pnr SYN_TOP=<unit>` | per unit |
+| Unit layouts with every net routed, no DRC, no negative slack at WC and BC | every unit | 13 of 16 on the RTL that ships, with the port drive and load of the SDC (see Layout by unit) | `make pnr SYN_TOP=<unit>` | per unit |
 | Whole-block netlist from X, control outputs known after reset | pass | pass, at cycle 46 as on the RTL | `make gate`, `tb_gate_top` | `cca15ab` |
 | One top-level test on the whole-block netlist | pass | pass, `top_qd1_prp_list` in Verilator | `make gate` | `cca15ab` |
 
-CI took 16 minutes for the whole `.ci/run` on the 8-core machine beside one
-layout (on `2f05eff`).
+CI took 21 minutes for the whole `.ci/run` with `JOBS=6` on the 8-core
+machine beside one layout (on `8872675`).
 
 ## Layout by unit
 
@@ -142,7 +143,7 @@ slack at WC and BC with the extracted parasitics. Details are in
 | `hnv_recovery` | `42a5fad` | `81cfbd2` | pass |
 | `hnv_host_port` | `c9854c9` | `81cfbd2` | pass |
 | `hnv_regs` | `18ce4ec` | `83d4840` | pass |
-| `hnv_dispatch` | `3acf012` | `81cfbd2` | pass |
+| `hnv_dispatch` | `1a15e2c` | `8872675` | pass |
 | `hnv_irq_coalesce` | `11daf78` | `81cfbd2` | pass |
 | `hnv_cmd_parser` | `6bea80e` | `83d4840` | pass |
 | `hnv_fw_queue` | `11daf78` | `81cfbd2` | pass |
@@ -151,19 +152,21 @@ slack at WC and BC with the extracted parasitics. Details are in
 | `hnv_cpl_engine` | `f340da6` | `3c75f1f` | pass at 33 queues |
 | `hnv_sq_arbiter` | `90d9cb8` | `3c75f1f` | pass at 33 queues |
 | `hnv_dma_c2h` | `11daf78` | `cca15ab` | routed with no DRC, BC hold slack -1.9 ps (see known issues) |
-| `hnv_dma_h2c` | `11daf78` | `cca15ab` | passed CTS and global route, detail route not run |
-| `hnv_queue_state` | `78a082b` | `cca15ab` | passed CTS and global route at 33 queues, detail route not run |
+| `hnv_dma_h2c` | `11daf78` | `56eda21` | pass |
+| `hnv_queue_state` | `78a082b` | `56eda21` | pass at 33 queues |
 | `hnv_desc_fetch` | `bfd89d2` | `cca15ab` | passed CTS and global route, detail route not run |
 | `hnv_ctx_table` | `8c468db` | `cca15ab` | passed CTS and global route, detail route not run |
 
 ## Not run
 
-- Detail routes of `hnv_dma_h2c`, `hnv_queue_state` (at 33 queues),
-  `hnv_desc_fetch` and `hnv_ctx_table`. Each needs about 15 GB and the
-  machine to itself, and their global routes on `cca15ab` were not carried
-  on for lack of time.
-- Gate-level tests of `hnv_cmd_parser`, `hnv_desc_fetch`, `hnv_dma_h2c` and
-  `hnv_sq_arbiter`, top-level tests on
-  a netlist other than `top_qd1_prp_list`, and simulation with
-  back-annotated delays.
-- The disable tests on more than one seed.
+- Detail routes of `hnv_desc_fetch` and `hnv_ctx_table`. Each needs about
+  15 GB and the machine to itself, and their global routes on `cca15ab`
+  were not carried on for lack of time. A third layout of `hnv_dma_c2h`,
+  after two that missed BC hold.
+- Top-level tests on a netlist other than `top_qd1_prp_list`, and
+  simulation with back-annotated delays.
+- The acceptance run, the whole-block `make synth` and the whole-block
+  netlist tests on the dispatcher RTL of `1a15e2c`, which holds its own
+  transfer answers behind earlier transfers. They ran on `cca15ab` and
+  `7df652d`, whose other RTL is that of the release. The dispatcher alone
+  was laid out on the new RTL.
