@@ -491,6 +491,67 @@ Its fix in ``87b52b1`` also makes row 39 unreachable.
      - ``queue_state_collide``, ``sq_fetch_random_1``,
        ``ctx_table_random_1`` and reasoning
 
+Dispatcher answers behind transfers in flight
+---------------------------------------------
+
+The disable tests on new seeds found aborted transfer responses that came
+before the host B of the transfer they stood for, so the dispatcher was made
+to hold the answers it makes itself until every transfer it sent to the
+walker has been answered (``1a15e2c``). The change was reviewed after its RTL
+had landed, by reading the dispatcher, the walker, both DMA units and the
+register target, with no simulation. Row 42 is older than the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 28 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 41
+     - A back-end transfer of tag 5 is in flight and firmware sends a
+       zero-length transfer of tag 9, which is refused. The DMA answer of
+       tag 5 leaves the done FIFO and the count reaches 0, the refused answer
+       is pushed as EvtXferDone one cycle later, and firmware reads it while
+       the back end still holds ``xrsp_ready`` low. The first wording of the
+       rule said the refused transfer is answered after every earlier one,
+       which does not hold across the two consumers.
+     - minor
+     - The interface now states the order per consumer. Responses of one
+       tag reach the back end in request order, EvtXferDone events follow
+       the answers of every transfer taken before them, and the order
+       between a transfer response and an EvtXferDone is free.
+     - ``top_disable_msix_s2`` and ``top_disable_buffer_s3``, which fail
+       on ``f94f3b9``, for the back-end order. The cross-consumer case is
+       reasoning only.
+   * - 42
+     - A 1 MiB firmware transfer on a PRP list waits in the walker queue at
+       CC.EN = 0, and firmware writes the drain acknowledge before its
+       EvtXferDone. The walker does not use ``stop`` and walks the queued
+       transfer in full (about 2,800 cycles) while the DMA drops its
+       segments, and recovery waits for the walker. RDY falls long after
+       ``T_drain`` from the acknowledge.
+     - major
+     - The drain acknowledge procedure now has firmware wait for the
+       EvtXferDone of every firmware transfer it sent, so that answer is the
+       last response owed. A walker that ends its transfers under ``stop``
+       was not built.
+     - No test yet, listed in ``doc/known_issues.rst``
+   * - 43
+     - Checked and found sound. Several tags with a refused entry at the
+       head of the pending FIFO, a refused transfer behind a long one of
+       another tag (a wait, not a hang), firmware transfers counted in and
+       out through the done FIFO, a disable with transfers queued, running
+       and new, reinit with a count change (reinit wins, every unit idle), a
+       new transfer and a DMA answer in one cycle, the 7-bit count against
+       at most about 44 transfers in flight, and no answer in flight that
+       waits on the held one.
+     - none
+     - None needed
+     - Reasoning only, and the 39 disable and drain tests
+
 Model check
 -----------
 

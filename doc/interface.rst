@@ -625,8 +625,12 @@ EvtXferDone with status 3 instead.
 
 Transfer requests that arrive while ``abort_all`` is high are answered as
 aborted without an event. A transfer refused by any rule above, or answered
-as aborted during a disable, is answered only after every transfer the block
-took before it has been answered.
+as aborted during a disable, is answered only after the answers of every
+transfer the block took before it have been queued. The back end therefore
+receives the transfer responses of one tag in the order of its requests,
+and firmware receives the EvtXferDone of a refused transfer after those of
+the transfers taken before it. The order between a transfer response and an
+EvtXferDone is free.
 
 A transfer of the back end is open from the handshake of its request to the
 handshake of its response. A request taken before the command response of its
@@ -850,9 +854,10 @@ Firmware completion
 
 Disable and drain acknowledge
    On EvtDisable firmware stops the back end (``abort_all`` is already high),
-   waits for the command responses of all commands the back end accepted,
-   drops its routed commands without completing them, and then writes FwCtrl
-   with bit 8 set. An acknowledge written before EvtDisable is lost.
+   waits for the command responses of all commands the back end accepted
+   and for the EvtXferDone of every firmware transfer it sent, drops its
+   routed commands without completing them, and then writes FwCtrl with bit
+   8 set. An acknowledge written before EvtDisable is lost.
    EvtDrainDone follows, and CSTS.RDY falls.
 
 Controller status

@@ -92,6 +92,12 @@ Weaknesses found by reasoning or review
   within each direction, so their EvtXferDone events can come in another
   order than their FwXferCtrl writes. No test sends both directions on one
   tag, and the documents do not state the order.
+- The segment walker does not use ``stop`` and walks every transfer queued
+  at a disable in full, which for a 1 MiB firmware transfer on a PRP list
+  takes about 2,800 cycles. ``T_drain`` holds only because firmware waits
+  for the EvtXferDone of its transfers before the drain acknowledge, as the
+  firmware procedure now states. No test sends the acknowledge early or
+  measures ``T_drain`` with such a transfer queued.
 - A refused transfer in normal operation is answered only after every
   transfer taken before it has been answered, so its answer waits on the
   slowest transfer in flight. No bound is stated for that wait.
@@ -198,4 +204,5 @@ belongs to RTL that was taken back and is not in the block.
    Completion for a CQ that does not exist           outcome not specified
    Firmware fetch twice or after completion          outcome not specified, not refused
    Lint of the reduced-size wrappers                 index width warnings, not in make lint
+   Firmware transfer queued at a disable             firmware waits for EvtXferDone, no test
    ================================================  ===================================================
