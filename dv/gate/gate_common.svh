@@ -75,6 +75,19 @@
     end
   endtask
 
+  // PSEUDO-RANDOM STEP
+  // Xorshift32, for testbenches that draw their stimulus themselves.
+  function automatic [31:0] xorshift(input [31:0] state);
+    reg [31:0] x;
+    begin
+      x        = state;
+      x        = x ^ (x << 13);
+      x        = x ^ (x >> 17);
+      x        = x ^ (x << 5);
+      xorshift = x;
+    end
+  endfunction
+
   // PACKED PORT WORDS
   // Layouts of hnv_xfer_t and hnv_ctx_fields_t, most significant field first.
   function automatic [84:0] xfer_word(input [9:0] tag, input [19:0] offset, input [20:0] length,

@@ -118,17 +118,6 @@ module tb_gate_cmd_parser;
   // The sequence and the sinks draw from streams of their own, so the
   // stimulus does not depend on the order in which a simulator runs the
   // processes of one edge.
-  function automatic [31:0] xorshift(input [31:0] state);
-    reg [31:0] x;
-    begin
-      x        = state;
-      x        = x ^ (x << 13);
-      x        = x ^ (x >> 17);
-      x        = x ^ (x << 5);
-      xorshift = x;
-    end
-  endfunction
-
   task automatic roll(output [31:0] result);
     begin
       stimulus_seed = xorshift(stimulus_seed);

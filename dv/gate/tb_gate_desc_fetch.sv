@@ -137,9 +137,7 @@ module tb_gate_desc_fetch;
 
   function integer rand_below(input integer range);
     begin
-      rng = rng ^ (rng << 13);
-      rng = rng ^ (rng >> 17);
-      rng = rng ^ (rng << 5);
+      rng = xorshift(rng);
       rand_below = (range > 0) ? rng % range : 0;
     end
   endfunction

@@ -201,17 +201,6 @@ module tb_gate_sq_arbiter_reduced;
   // The environment and the sequence draw from streams of their own, and
   // the sequence acts 200 ps after the falling edge, so no simulator order
   // of one edge's processes changes the stimulus.
-  function automatic [31:0] xorshift(input [31:0] state);
-    reg [31:0] x;
-    begin
-      x        = state;
-      x        = x ^ (x << 13);
-      x        = x ^ (x >> 17);
-      x        = x ^ (x << 5);
-      xorshift = x;
-    end
-  endfunction
-
   task automatic env_roll(output [31:0] result);
     begin
       env_seed = xorshift(env_seed);

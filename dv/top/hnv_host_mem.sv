@@ -543,9 +543,12 @@ module hnv_host_mem
 
       // R for the next cycle
       if (host_desc_rd_hold)
-        foreach (reads[i]) if (reads[i].id == HostIdDesc && reads[i].beat == 0) reads[i].due = cycle + 2;
+        foreach (reads[i])
+          if (reads[i].id == HostIdDesc && reads[i].beat == 0) reads[i].due = cycle + 2;
       host_desc_waiting = 0;
-      foreach (reads[i]) if (reads[i].id == HostIdDesc) host_desc_waiting += reads[i].len + 1 - reads[i].beat;
+      if (host_r_staged)
+        foreach (reads[i])
+          if (reads[i].id == HostIdDesc) host_desc_waiting += reads[i].len + 1 - reads[i].beat;
       if (!(rsp_o.r_valid && !req_i.r_ready)) begin
         if (host_r_staged) send = next_r_staged(beat);
         else

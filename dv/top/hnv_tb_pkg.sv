@@ -984,7 +984,7 @@ package hnv_tb_pkg;
 
   // Figures of the staged R order
   int unsigned     host_desc_beats = 0;     // descriptor beats taken at the port
-  int unsigned     host_desc_waiting = 0;   // descriptor beats of open reads not yet taken
+  int unsigned     host_desc_waiting = 0;   // descriptor beats of open reads not yet taken, staged only
   int unsigned     host_desc_refusals = 0;  // descriptor beats that went into the skid entry
   int unsigned     host_desc_run = 0;       // descriptor beats taken from RREADY high to the last refusal
   int unsigned     host_fail_state = 0;     // failed SQE read: none, waiting, last beat waiting, going
