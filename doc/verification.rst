@@ -723,8 +723,11 @@ Results
 -------
 
 The simulation figures come from one ``.ci/run`` on a clean clone of
-``8872675``, whose RTL and testbenches are those of this release, and are
-printed by the coverage build that CI runs. Latencies are in cycles.
+``8872675``, whose RTL is that of this release, and are printed by the
+coverage build that CI runs. A later run on ``eeec07d``, whose testbenches
+differ only in a shared random step of the gate-level benches and a figure
+the host model counts for one test, passed the same 246 tests with the same
+coverage. Latencies are in cycles.
 
 .. table::
 

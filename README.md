@@ -95,9 +95,11 @@ comes from `make synth` alone.
 
 The methods are in `doc/verification.rst` and `doc/synthesis.rst`, and open
 items in `doc/known_issues.rst`. The simulation figures come from one
-`.ci/run` on a clean clone of `8872675`, whose RTL and testbenches are those
-of this release, and are printed by the coverage build that CI runs. That run
-passed all 246 tests.
+`.ci/run` on a clean clone of `8872675`, whose RTL is that of this release,
+and are printed by the coverage build that CI runs. That run passed all 246
+tests. The testbenches changed later only in a shared random step of the
+gate-level benches and a figure the host model counts for one test, and a
+`.ci/run` on `eeec07d` gave the same tests, coverage and mutant results.
 
 | Figure | Target | Result | Measured by | Commit |
 | --- | --- | --- | --- | --- |
