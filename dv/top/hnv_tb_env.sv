@@ -205,6 +205,7 @@ package hnv_tb_env_pkg;
     `include "hnv_tb_tests_queues.svh"
     `include "hnv_tb_tests_checks.svh"
     `include "hnv_tb_tests_target.svh"
+    `include "hnv_tb_tests_drain.svh"
 
     task automatic run(input string name);
       vif.rst_n <= 1'b0;

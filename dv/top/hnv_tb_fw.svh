@@ -6,6 +6,8 @@
 
   int unsigned     fw_sq_burst = 3;  // log2 of SQEs per grant for created SQs
   longint unsigned fw_ack_cycle;     // B of the latest drain acknowledge
+  int unsigned     fw_xfers_sent;    // FwXferCtrl writes since the last reset
+  int unsigned     fw_xfers_done;    // EvtXferDone events taken since then
   int unsigned     fw_hpw = 3;       // arbitration weights, 0's based
   int unsigned     fw_mpw = 1;
   int unsigned     fw_lpw = 0;
@@ -27,6 +29,8 @@
 
   int       fw_hold_opcode = -1;
   fw_held_t fw_held[$];
+
+  localparam int unsigned FwDrainXferLimit = 200000;  // cycles to wait for EvtXferDone at a drain
 
   // Plans run in their own processes, so each register group takes a lock
   semaphore fw_cpl_lock = new(1);
@@ -275,6 +279,10 @@
       foreach (plan.xfers[i]) fw_xfer(plan, plan.xfers[i]);
     end
 
+    if (plan.dropped) begin
+      plan.done = 1;
+      return;
+    end
     fw_complete(plan.tag, plan.status, plan.dw0);
     if (plan.second_cpl) begin
       repeat (100) @(posedge vif.clk);
@@ -396,12 +404,37 @@
     fw_resume_stamp[q] = lite_b_cycle;
   endtask
 
+  function automatic void fw_note_event(input hnv_event_t event_word);
+    fw_events.push_back('{event_word: event_word, stamp: cycle});
+    if (event_word.code == EvtXferDone) fw_xfers_done++;
+    tb_info($sformatf("firmware event %s arg %h", event_word.code.name(), event_word.arg));
+  endfunction
+
+  // The drain acknowledge waits for the EvtXferDone of every transfer sent.
+  // Events taken meanwhile are only recorded, because the commands they
+  // would act on are dropped by the drain.
+  task automatic fw_drain_xfers();
+    bit [31:0] data;
+    longint unsigned start;
+    start = cycle;
+    while (fw_xfers_done < fw_xfers_sent && vif.rst_n) begin
+      if (cycle - start > FwDrainXferLimit) begin
+        tb_error($sformatf("drain: %0d of %0d firmware transfers without EvtXferDone after %0d %s",
+                           fw_xfers_sent - fw_xfers_done, fw_xfers_sent, cycle - start,
+                           "cycles"));
+        return;
+      end
+      fw_read(FwEvtTake, data);
+      if (data[31:24] != 0) fw_note_event(data);
+      else @(posedge vif.clk);
+    end
+  endtask
+
   task automatic fw_handle_event(input hnv_event_t event_word);
     bit found;
     int unsigned tag, sqid;
     hnv_sqe_t sqe;
-    fw_events.push_back('{event_word: event_word, stamp: cycle});
-    tb_info($sformatf("firmware event %s arg %h", event_word.code.name(), event_word.arg));
+    fw_note_event(event_word);
     case (event_word.code)
       EvtSqDeleted, EvtCqDeleted: begin
         if (event_word.code == EvtSqDeleted) begin
@@ -426,6 +459,7 @@
       EvtDisable: begin
         // the back end answers every command it took, then no tag is held here
         while (be_open_commands != 0 && vif.rst_n) @(posedge vif.clk);
+        fw_drain_xfers();
         repeat (fw_drain_ack_delay) @(posedge vif.clk);
         // a held FIFO is left for the block to flush
         if (!fw_rcmd_hold) do fw_pop_rcmd(found, tag, sqid, sqe); while (found && vif.rst_n);
@@ -446,6 +480,8 @@
     hnv_sqe_t sqe;
     fw_deletes.delete();
     fw_held.delete();
+    fw_xfers_sent = 0;
+    fw_xfers_done = 0;
 
     // Nothing from before the reset is held here or in the back-end model
     wait (vif.rst_n);

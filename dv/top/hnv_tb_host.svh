@@ -119,8 +119,12 @@
       tb_error($sformatf("register read %h: response %0d, expected %0d", addr, resp, exp_resp));
   endtask
 
+  // A write cut off by a reset sends no transfer
   task automatic fw_write(input bit [11:0] offset, input bit [31:0] data);
+    int unsigned my_epoch;
+    my_epoch = epoch;
     reg_write(32'(RegFwBase) + offset, data);
+    if (offset == FwXferCtrl && epoch == my_epoch) fw_xfers_sent++;
   endtask
 
   task automatic fw_read(input bit [11:0] offset, output bit [31:0] data);

@@ -873,6 +873,7 @@ package hnv_tb_pkg;
     bit              second_cpl;   // complete twice
     bit              cpl_early;    // complete without waiting for the fetch answer
     bit              pipelined;    // send every transfer before waiting for the first answer
+    bit              dropped;      // left without a completion, as a drain requires
     bit              done;
     hnv_sqe_t        seen_sqe;
     int unsigned     seen_sqid;
@@ -887,6 +888,7 @@ package hnv_tb_pkg;
       second_cpl = 0;
       cpl_early = 0;
       pipelined = 0;
+      dropped = 0;
       done = 0;
     endfunction
   endclass

@@ -995,6 +995,7 @@
         if (!found) run_test_queues(name, found);
         if (!found) run_test_checks(name, found);
         if (!found) run_test_target(name, found);
+        if (!found) run_test_drain(name, found);
         if (!found) tb_error($sformatf("unknown test %s", name));
       end
     endcase

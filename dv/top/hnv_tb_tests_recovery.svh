@@ -7,6 +7,8 @@
   localparam int unsigned LateHostReads = 4;
   localparam int unsigned LateHostWrites = 3;
 
+  longint unsigned disable_rdy_low_ar;  // AR handshake of the CSTS poll that read RDY = 0
+
   localparam int unsigned NormalContexts = HnvDefaultCfg.num_ctx - HnvDefaultCfg.admin_ctx;
   localparam int unsigned StagingNormal =
       HnvDefaultCfg.sqe_stage_entries - HnvDefaultCfg.admin_stage;
@@ -257,6 +259,7 @@
       if (data[0]) last_ready_ar = stamp;
       polls++;
     end while (data[0] && polls < 100000);
+    disable_rdy_low_ar = stamp;
     if (data[0]) begin
       // nothing after a hung drain means anything, so the test stops here
       tb_error("CSTS.RDY did not fall after CC.EN = 0");
