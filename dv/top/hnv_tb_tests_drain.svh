@@ -44,6 +44,7 @@
     longint unsigned first_len, moved_base, moved, trigger, last_answer, last_rsp;
     int unsigned sent_before, events_before, answers, waited;
     bit [7:0] opcode;
+    string last_kind;
 
     knobs_fast();
     host_rd_lat_min = 20;
@@ -120,10 +121,11 @@
       tb_error($sformatf("last EvtXferDone taken in cycle %0d, drain acknowledge B in cycle %0d",
                          last_answer, fw_ack_cycle));
 
-    // T_drain counts from the acknowledge, and a poll must come after it
+    // T_drain needs a CSTS poll after the last response owed
     last_rsp = last_owed_response();
+    last_kind = (last_rsp == fw_ack_cycle) ? "drain acknowledge" : "port response";
     $display("  last response owed in cycle %0d (%s), RDY = 0 read with its AR %0d cycles later",
-             last_rsp, last_rsp == fw_ack_cycle ? "drain acknowledge" : "a port response",
+             last_rsp, last_kind,
              disable_rdy_low_ar > last_rsp ? disable_rdy_low_ar - last_rsp : 0);
     if (disable_rdy_low_ar <= last_rsp)
       tb_error("no CSTS poll after the last response owed, so T_drain was not checked");
