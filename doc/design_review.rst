@@ -538,7 +538,13 @@ register target, with no simulation. Row 42 is older than the change.
        EvtXferDone of every firmware transfer it sent, so that answer is the
        last response owed. A walker that ends its transfers under ``stop``
        was not built.
-     - No test yet, listed in ``doc/known_issues.rst``
+     - ``top_disable_fw_xfer_read``, ``_write`` and ``_queued`` on three
+       seeds each, in which firmware waits for every EvtXferDone before the
+       acknowledge. With that wait taken out of a scratch copy of the
+       firmware model, ``_read`` and ``_queued`` failed the ``T_drain``
+       check (RDY = 1 on polls 2,165 and 2,288 cycles after the
+       acknowledge). An early acknowledge has no specified outcome and no
+       test of its own, as listed in ``doc/known_issues.rst``
    * - 43
      - Checked and found sound. Several tags with a refused entry at the
        head of the pending FIFO, a refused transfer behind a long one of

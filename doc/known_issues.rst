@@ -96,8 +96,12 @@ Weaknesses found by reasoning or review
   at a disable in full, which for a 1 MiB firmware transfer on a PRP list
   takes about 2,800 cycles. ``T_drain`` holds only because firmware waits
   for the EvtXferDone of its transfers before the drain acknowledge, as the
-  firmware procedure now states. No test sends the acknowledge early or
-  measures ``T_drain`` with such a transfer queued.
+  firmware procedure now states. ``top_disable_fw_xfer_read``, ``_write``
+  and ``_queued`` measure ``T_drain`` with such a transfer running or
+  queued. The interface gives no outcome for an acknowledge written after
+  EvtDisable but before the EvtXferDone of a transfer already sent, so no
+  test writes one. The block then keeps CSTS.RDY at 1 until the walker has
+  finished that transfer, well past ``T_drain``.
 - A refused transfer in normal operation is answered only after every
   transfer taken before it has been answered, so its answer waits on the
   slowest transfer in flight. No bound is stated for that wait.

@@ -323,57 +323,59 @@ Throughput and share figures are taken over a window in steady state.
 
 .. table::
 
-   ==========================  =============================================================
-   Metric line                 Definition
-   ==========================  =============================================================
-   ``qd1_read_cycles``         QD1 4 KiB Read, from the cycle in which AW and W of the SQ
-                               tail doorbell are both taken to the MSI-X handshake, less
-                               the 128 beats on host W, with host memory, data buffer and
-                               back end answering in the next cycle. Worst of eight reads
-                               after a warm-up read.
-   ``urgent_fetch_cycles``     Urgent SQE in WRR mode, from its doorbell handshake to the
-                               AR handshake of its SQE read. Queues 1 to 127 hold 24
-                               Flushes each that the back end holds for 20,000 cycles, and
-                               the normal commands hold the 1,000 normal contexts. Worst of
-                               eight.
-   ``read_4k_mcmds_per_s``     4 KiB random Reads, 64 queues at depth 32, back end 60 us,
-                               host latency up to 2 us, counted at CQE consumption over
-                               60,000 cycles after 40,000 of warm-up
-   ``seq_read_gbytes_per_s``,  128 KiB sequential Reads, and separately Writes, on four
-   ``seq_write_gbytes_per_s``  queues at depth 4, host latency 1 us, 16 KiB transfers.
-                               Bytes at the host port over 60,000 cycles after 30,000 of
-                               warm-up.
-   ``disable_stop_cycles``     From the B of the CC.EN = 0 write to the last request start
-                               at the host, buffer, back-end command or MSI-X port
-   ``disable_drain_cycles``    From the last response owed (host R or B, buffer R or B,
-                               back-end command response, MSI-X handshake, B of the
-                               firmware drain acknowledge) to the AR handshake of the last
-                               CSTS poll that read RDY = 1, with CSTS polled back to back
-   ``hol_wait_cycles``         ``W_hol`` of each 4 KiB Read transfer offered during a 1 MiB
-                               Read cut into 512-byte transfers, less the largest such time
-                               at idle. Bound 16 x 16 + 148 + 16 = 420 cycles.
-   ``wrr_all_busy``,           SQE reads per class over 150,000 cycles in which host reads
-   ``wrr_medium_empty``,       answer after 1,000 cycles. Each class must get
-   ``rr_shares``               N x (W + 1) / P of the N reads with an error below W + 1,
-                               and SQEs equal to its reads times 2^burst.
-   ``wrr_strict``              Doorbell-to-fetch cycles of an urgent and an admin SQE rung
-                               under that load. At most the three grants already picked
-                               may come first.
-   ``strict_reads_ahead``      SQE reads of other SQs that start from the tail doorbell
-                               handshake of an admin or urgent SQ to its own SQE read, worst
-                               over the checked windows and then over the windows measured
-                               only. Bound 4.
-   ``halted_cqe_aw_cycles``    Cycles from a failed CQE B to the latest CQE AW of its CQ
-                               started after it, worst over the checked halts and then over
-                               the halts measured only. Bound 4.
-   ``arb_burst``               SQEs and SQE reads of each burst case, against the posted
-                               count, the burst and the page end
-   ``coalesce_msix``,          MSI-X requests per vector after every CQE against the
-   ``shared_vector_msix``      model's prediction. A timer request must come between
-                               (TIME - 1) and TIME units, plus 64 cycles, after the first
-                               CQE B that follows the previous request. The MSI-X sink
-                               applies the tighter bounds above.
-   ==========================  =============================================================
+   =================================  =============================================================
+   Metric line                        Definition
+   =================================  =============================================================
+   ``qd1_read_cycles``                QD1 4 KiB Read, from the cycle in which AW and W of the SQ
+                                      tail doorbell are both taken to the MSI-X handshake, less
+                                      the 128 beats on host W, with host memory, data buffer and
+                                      back end answering in the next cycle. Worst of eight reads
+                                      after a warm-up read.
+   ``urgent_fetch_cycles``            Urgent SQE in WRR mode, from its doorbell handshake to the
+                                      AR handshake of its SQE read. Queues 1 to 127 hold 24
+                                      Flushes each that the back end holds for 20,000 cycles, and
+                                      the normal commands hold the 1,000 normal contexts. Worst of
+                                      eight.
+   ``read_4k_mcmds_per_s``            4 KiB random Reads, 64 queues at depth 32, back end 60 us,
+                                      host latency up to 2 us, counted at CQE consumption over
+                                      60,000 cycles after 40,000 of warm-up
+   ``seq_read_gbytes_per_s``,         128 KiB sequential Reads, and separately Writes, on four
+   ``seq_write_gbytes_per_s``         queues at depth 4, host latency 1 us, 16 KiB transfers.
+                                      Bytes at the host port over 60,000 cycles after 30,000 of
+                                      warm-up.
+   ``disable_stop_cycles``            From the B of the CC.EN = 0 write to the last request start
+                                      at the host, buffer, back-end command or MSI-X port
+   ``disable_drain_cycles``           From the last response owed (host R or B, buffer R or B,
+                                      back-end command response, MSI-X handshake, B of the
+                                      firmware drain acknowledge) to the AR handshake of the last
+                                      CSTS poll that read RDY = 1, with CSTS polled back to back
+   ``disable_fw_xfer_answer_cycles``  From the B of the CC.EN = 0 write to the last EvtXferDone
+                                      taken by firmware, in the ``disable_fw_xfer`` tests
+   ``hol_wait_cycles``                ``W_hol`` of each 4 KiB Read transfer offered during a 1 MiB
+                                      Read cut into 512-byte transfers, less the largest such time
+                                      at idle. Bound 16 x 16 + 148 + 16 = 420 cycles.
+   ``wrr_all_busy``,                  SQE reads per class over 150,000 cycles in which host reads
+   ``wrr_medium_empty``,              answer after 1,000 cycles. Each class must get
+   ``rr_shares``                      N x (W + 1) / P of the N reads with an error below W + 1,
+                                      and SQEs equal to its reads times 2^burst.
+   ``wrr_strict``                     Doorbell-to-fetch cycles of an urgent and an admin SQE rung
+                                      under that load. At most the three grants already picked
+                                      may come first.
+   ``strict_reads_ahead``             SQE reads of other SQs that start from the tail doorbell
+                                      handshake of an admin or urgent SQ to its own SQE read, worst
+                                      over the checked windows and then over the windows measured
+                                      only. Bound 4.
+   ``halted_cqe_aw_cycles``           Cycles from a failed CQE B to the latest CQE AW of its CQ
+                                      started after it, worst over the checked halts and then over
+                                      the halts measured only. Bound 4.
+   ``arb_burst``                      SQEs and SQE reads of each burst case, against the posted
+                                      count, the burst and the page end
+   ``coalesce_msix``,                 MSI-X requests per vector after every CQE against the
+   ``shared_vector_msix``             model's prediction. A timer request must come between
+                                      (TIME - 1) and TIME units, plus 64 cycles, after the first
+                                      CQE B that follows the previous request. The MSI-X sink
+                                      applies the tighter bounds above.
+   =================================  =============================================================
 
 Tests
 ~~~~~
@@ -424,6 +426,11 @@ seeds of one test.
    disable_full_rcmd                       33 routed Write Zeroes that firmware never pops, so the FIFO is
                                            full and one waits in the parser, then the disable
    disable_enable_during_drain             New admin queues and CC.EN = 1 written during the drain
+   disable_fw_xfer_read, _write, _queued   A routed 1 MiB Read or Write on a three-page PRP list with
+                                           three firmware transfers sent, disabled while the first moves
+                                           data or, in ``_queued``, while the large one waits behind it at
+                                           the walker. Firmware acknowledges the drain after all three
+                                           EvtXferDone events, each test on three seeds
    delete_sq_in_flight                     Delete SQ with SQEs at every stage, re-create, admin delete
    delete_sq_desc_held                     Four rounds of a PRP list or SGL command whose descriptor read
                                            the host holds for 6,000 cycles while SQ 1 is deleted. The
