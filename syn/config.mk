@@ -78,3 +78,9 @@ endif
 ifeq ($(SYN_TOP),hnv_ctx_table)
 export CORE_UTILIZATION = 45
 endif
+
+# Hold is repaired to a 10 ps margin here because, with no margin, the write
+# data pins of the stage RAM macros came out just short at BC once routed.
+ifeq ($(SYN_TOP),hnv_dma_c2h)
+export HOLD_SLACK_MARGIN = 10
+endif
