@@ -16,7 +16,7 @@ MODELS = GATE / "models"
 TIMEOUT = 1800
 TOP_TEST = "qd1_prp_list"
 TOP_TIMEOUT = 3600
-FAILURE = re.compile(r"%Error|%Fatal|FAIL|Assertion failed")
+FAILURE = re.compile(r"%Error|%Fatal|FAIL|\bERROR\b|Assertion failed")
 
 
 def fail(message):

@@ -15,7 +15,7 @@ ROOT = Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "test"
 WAIVERS = "rtl/lint_waivers.vlt"
 KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
-FAILURE = re.compile(r"%Error|%Fatal|FAIL|Assertion failed")
+FAILURE = re.compile(r"%Error|%Fatal|FAIL|\bERROR\b|Assertion failed")
 VERILATOR = ["verilator", "--binary", "--timing", "--assert",
              "--x-initial", "unique", "--x-assign", "unique", WAIVERS]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
