@@ -69,23 +69,30 @@ def discover(errors):
                 errors.append(f"{relative}: {required} is missing")
         if not (directory / "tests.txt").is_file():
             continue
+        count = len(tests)
         for line in read_lines(directory / "tests.txt"):
             words = line.split()
             if len(words) < 2:
                 errors.append(f"{relative}/tests.txt: needs a top and a name: {line}")
                 continue
             tests.append(Test(directory, words[0], words[1], words[2:]))
+        if len(tests) == count:
+            errors.append(f"{relative}/tests.txt lists no test")
     names = [test.name for test in tests]
     for name in sorted({n for n in names if names.count(n) > 1}):
         errors.append(f"test name {name} is used twice")
     return tests
 
 
-def read_known_issues():
+def read_known_issues(errors):
     known = {}
     if KNOWN_ISSUES.is_file():
         for line in read_lines(KNOWN_ISSUES):
             name, _, reason = line.partition(" ")
+            if not reason.strip():
+                errors.append(f"known issue {name} gives no reason")
+            if name in known:
+                errors.append(f"known issue {name} is listed twice")
             known[name] = reason.strip()
     return known
 
@@ -376,11 +383,13 @@ def main():
         print(f"{len(tests) - len(failed)} passed, {len(failed) + len(errors)} failed")
         return 1 if failed or errors else 0
     tests = discover(errors)
+    names = {test.name for test in tests}
     if arguments.only:
-        names = {test.name for test in tests}
-        errors = [f"no test named {name}" for name in arguments.only if name not in names]
+        errors += [f"no test named {name}" for name in arguments.only if name not in names]
         tests = [test for test in tests if test.name in arguments.only]
-    known = read_known_issues()
+    known = read_known_issues(errors)
+    for name in sorted(set(known) - names):
+        errors.append(f"known issue {name} names no test")
 
     # Data left by an earlier run must not stand in for a test that does not
     # build or writes none
@@ -425,8 +434,8 @@ def main():
     passed = failed = known_failed = 0
     for test in tests:
         if test.passed and test.name in known:
-            passed += 1
-            print(f"PASS   {test.name} (listed as a known issue, now passes)")
+            failed += 1
+            print(f"FAIL   {test.name}: passes but is listed as a known issue")
         elif test.passed:
             passed += 1
             print(f"PASS   {test.name}")
@@ -441,9 +450,6 @@ def main():
     for error in errors:
         failed += 1
         print(f"FAIL   {error}")
-    if not arguments.only:
-        for name in sorted(set(known) - {test.name for test in tests}):
-            print(f"NOTE   known issue {name} names no test")
     if known_failed:
         print(f"{known_failed} known issue{'s' if known_failed > 1 else ''}")
     print(f"{passed} passed, {failed} failed")
