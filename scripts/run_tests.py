@@ -21,6 +21,7 @@ VERILATOR = ["verilator", "--binary", "--timing", "--assert",
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 COVERAGE_EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
 COVER_POINTS = ROOT / "dv" / "top" / "hnv_tb_cover.sv"
+DESIGN_LIST = ROOT / "rtl" / "hnv.f"
 COVERAGE_TARGET = 90.0
 INFO_RECORDS = ("TN:", "SF:", "FN:", "FNDA:", "FNF:", "FNH:", "DA:", "BRDA:", "BRF:", "BRH:",
                 "LF:", "LH:", "end_of_record")
@@ -28,13 +29,14 @@ coverage = False
 
 
 def set_root(root, with_coverage):
-    global ROOT, BUILD, KNOWN_ISSUES, COVERAGE_EXCLUSIONS, COVER_POINTS, coverage
+    global ROOT, BUILD, KNOWN_ISSUES, COVERAGE_EXCLUSIONS, COVER_POINTS, DESIGN_LIST, coverage
     ROOT = root.resolve()
     coverage = with_coverage
     BUILD = ROOT / "build" / ("coverage" if coverage else "test")
     KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
     COVERAGE_EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
     COVER_POINTS = ROOT / "dv" / "top" / "hnv_tb_cover.sv"
+    DESIGN_LIST = ROOT / "rtl" / "hnv.f"
 
 
 class Test:
@@ -226,6 +228,19 @@ def planned_cover_points(errors):
     return names
 
 
+def design_files(path, errors):
+    if not path.is_file():
+        errors.append(f"{path.relative_to(ROOT)} is missing")
+        return []
+    files = []
+    for entry in read_lines(path):
+        if entry.startswith("-f "):
+            files += design_files(ROOT / entry[3:].strip(), errors)
+        elif entry.endswith(".sv"):
+            files.append(entry)
+    return files
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -262,6 +277,16 @@ def coverage_report(tests, errors):
         errors.append(f"{info.name} holds no line record of a file under rtl/")
     if not branches:
         errors.append(f"{info.name} holds no branch record of a file under rtl/")
+
+    # A design file with procedural code but no line record was built into no
+    # bench, or under another path, and would drop out of the count unseen.
+    covered = {key[0] for key in lines}
+    for source in design_files(DESIGN_LIST, errors):
+        path = ROOT / source
+        if not path.is_file():
+            errors.append(f"{source} of {DESIGN_LIST.relative_to(ROOT)} is missing")
+        elif source not in covered and re.search(r"^\s*always", path.read_text(), re.M):
+            errors.append(f"{source} has no line record in {info.name}")
     for key, reason in sorted(exclusions.items()):
         if key not in lines:
             errors.append(f"coverage exclusion {key[0]}:{key[1]} names no coverage point")
