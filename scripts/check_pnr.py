@@ -19,6 +19,10 @@ CHECKS = [
 CORNER_SLACK = re.compile(r"^final_timing: (\w+) (setup|hold) slack (-?[\d.]+)$", re.M)
 CORNER_CHECKS = [(corner, check) for corner in ("WC", "BC") for check in ("setup", "hold")]
 
+# Error lines of OpenROAD, Yosys and Tcl. A step that failed on a rerun leaves
+# the reports of the earlier run in place, and only its log tells.
+ERROR = re.compile(r"^(\[ERROR [A-Z]+-\d+\]|ERROR: |Error: )", re.M)
+
 
 def main():
     log_dir = Path(sys.argv[1])
@@ -37,6 +41,13 @@ def main():
         failed = True
     else:
         print(f"PASS   Liberty read at every corner: no STA-1140 in {len(logs)} logs")
+
+    stopped = [path.name for path in logs if ERROR.search(path.read_text(errors="replace"))]
+    if not logs or stopped:
+        print(f"FAIL   every step ended without error: errors in {', '.join(stopped) or 'no log'}")
+        failed = True
+    else:
+        print(f"PASS   every step ended without error: no error line in {len(logs)} logs")
 
     timing_log = log_dir / "6_timing.log"
     text = timing_log.read_text(errors="replace") if timing_log.is_file() else ""
