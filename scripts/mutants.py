@@ -261,7 +261,7 @@ def joined_units(header):
     for line in header:
         if line.startswith("# joined:"):
             return set(line.split(":", 1)[1].split())
-    return set()
+    return None
 
 
 def write_table(rows, header):
@@ -466,7 +466,19 @@ def run(ids, jobs, per_row, timeout):
         return 1
     selected = [row for row in rows if not ids or row["id"] in ids]
     joined = joined_units(header)
+    if joined is None:
+        print(f"run: {TABLE.relative_to(ROOT)} has no '# joined:' line", file=sys.stderr)
+        return 1
     waived = [row for row in rows if row["waiver"] not in ("", "-")]
+
+    # TABLE CHECKS
+    problems = [f"'# joined:' names {unit}, which has no row"
+                for unit in sorted(joined - {row["unit"] for row in rows})]
+    if not ids:
+        kinds = {kind: sum(row["kind"] == kind for row in rows) for kind in ("control", "data")}
+        if len(rows) < COUNT or min(kinds.values()) < COUNT // 2:
+            problems.append(f"{len(rows)} rows, {kinds['control']} control and {kinds['data']} "
+                            f"data, fewer than {COUNT} with half of each kind")
 
     # A kill means nothing if the test fails without the fault, so the
     # unchanged design runs every test first.
@@ -476,6 +488,11 @@ def run(ids, jobs, per_row, timeout):
     for test in sorted(broken):
         print(f"run: {test} does not pass without a fault: {baseline.get(test, ('', 'no result'))[1]}")
     runnable = [row for row in selected if not broken.intersection(row["tests"].split(","))]
+
+    # A unit joins CI in the landing where its tests first pass
+    for unit in sorted({row["unit"] for row in selected} - joined):
+        if all(row in runnable for row in selected if row["unit"] == unit):
+            problems.append(f"the tests of {unit} pass, but {unit} is not on the '# joined:' line")
 
     workers = max(1, jobs // per_row)
     with ThreadPoolExecutor(workers) as pool:
@@ -506,7 +523,9 @@ def run(ids, jobs, per_row, timeout):
     if len(waived) > MAX_WAIVERS:
         print(f"run: {len(waived)} rows are waived, at most {MAX_WAIVERS} may be")
         failed += 1
-    return 1 if failed else 0
+    for problem in problems:
+        print(f"run: {problem}")
+    return 1 if failed or problems else 0
 
 
 # PROOF
@@ -547,9 +566,14 @@ def prove(row_id, timeout):
             os.killpg(proof.pid, signal.SIGKILL)
             proof.wait()
         log = (workdir / "logfile.txt").read_text() if (workdir / "logfile.txt").is_file() else ""
-        passed = "DONE (PASS, rc=0)" in log
+
+        # A task whose read lost every assertion passes with nothing proved
+        model = workdir / "model" / "design_prep.il"
+        asserts = model.read_text().count("cell $assert ") if model.is_file() else 0
+        passed = "DONE (PASS, rc=0)" in log and asserts > 0
         failed += not passed
-        print(f"{'PASS' if passed else 'FAIL'}   {row_id} {task} (see {workdir.relative_to(ROOT)})")
+        print(f"{'PASS' if passed else 'FAIL'}   {row_id} {task}, {asserts} assertions "
+              f"(see {workdir.relative_to(ROOT)})")
     return 1 if failed else 0
 
 
