@@ -118,6 +118,8 @@ model:
 # FORMAL
 # sby takes the paths in [files] from its working directory, so every proof
 # runs inside formal/. Anything but PASS fails, an undecided proof included.
+# A PASS also needs an assertion in the prepared model, because sby passes a
+# model that has none.
 PROOFS := $(wildcard formal/*.sby)
 FORMAL_TOOLS := sby yosys yosys-abc bitwuzla
 
@@ -130,12 +132,16 @@ formal:
 	for proof in $(PROOFS); do \
 	  name=$$(basename $$proof .sby); \
 	  start=$$(date +%s); \
-	  if (cd formal && TMPDIR=/tmp timeout 600 sby -f -d ../build/formal/$$name $$name.sby \
-	      > ../build/formal/$$name.log 2>&1) && \
-	     grep -q 'DONE (PASS, rc=0)' build/formal/$$name.log; then \
-	    echo "PASS   $$proof ($$(( $$(date +%s) - start )) s)"; \
-	  else \
+	  status=0; \
+	  (cd formal && TMPDIR=/tmp timeout 600 sby -f -d ../build/formal/$$name $$name.sby \
+	    > ../build/formal/$$name.log 2>&1) || status=$$?; \
+	  asserts=$$(grep -s -c '^ *cell [$$]assert ' build/formal/$$name/model/design_prep.il || true); \
+	  if [ $$status -ne 0 ] || ! grep -q 'DONE (PASS, rc=0)' build/formal/$$name.log; then \
 	    echo "FAIL   $$proof (see build/formal/$$name.log)"; failed=1; \
+	  elif [ "$${asserts:-0}" -eq 0 ]; then \
+	    echo "FAIL   $$proof has no assertion left to prove (see build/formal/$$name)"; failed=1; \
+	  else \
+	    echo "PASS   $$proof, $$asserts assertions ($$(( $$(date +%s) - start )) s)"; \
 	  fi; \
 	done; \
 	exit $$failed
@@ -168,7 +174,9 @@ synth:
 	grep -q '^synth_timing: done' $$log || { echo "synth: timing did not finish, see $$log" >&2; exit 1; }; \
 	! grep -q 'STA-1140' $$log || { echo "synth: a Liberty file was refused, see $$log" >&2; exit 1; }; \
 	grep '^synth_timing: .* slack' $$log; \
-	! grep -q '^synth_timing: .* setup slack -' $$log || { echo "synth: negative setup slack" >&2; exit 1; }
+	awk '/^synth_timing: .* setup slack/ { seen = 1; if ($$NF !~ /^[0-9]+(\.[0-9]+)?$$/) bad = 1 } \
+	  END { exit !(seen && !bad) }' $$log || \
+	  { echo "synth: setup slack missing, negative or not a number (INF when no path is timed)" >&2; exit 1; }
 
 # Cells, flops and macros per unit of hnv_top, stopped before technology
 # mapping, so the cells are generic gates. Flops are mapped and exact.
