@@ -572,8 +572,8 @@ def prove(row_id, timeout):
         asserts = model.read_text().count("cell $assert ") if model.is_file() else 0
         passed = "DONE (PASS, rc=0)" in log and asserts > 0
         failed += not passed
-        print(f"{'PASS' if passed else 'FAIL'}   {row_id} {task}, {asserts} assertions "
-              f"(see {workdir.relative_to(ROOT)})")
+        print(f"{'PASS' if passed else 'FAIL'}   {row_id} {task}, {asserts} "
+              f"assertion{'' if asserts == 1 else 's'} (see {workdir.relative_to(ROOT)})")
     return 1 if failed else 0
 
 
