@@ -15,12 +15,13 @@ ROOT = Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "test"
 WAIVERS = "rtl/lint_waivers.vlt"
 KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
-FAILURE = re.compile(r"%Error|%Fatal|FAIL|Assertion failed")
+FAILURE = re.compile(r"%Error|%Fatal|FAIL|\bERROR\b|Assertion failed")
 VERILATOR = ["verilator", "--binary", "--timing", "--assert",
              "--x-initial", "unique", "--x-assign", "unique", WAIVERS]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 COVERAGE_EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
 COVER_POINTS = ROOT / "dv" / "top" / "hnv_tb_cover.sv"
+DESIGN_LIST = ROOT / "rtl" / "hnv.f"
 COVERAGE_TARGET = 90.0
 INFO_RECORDS = ("TN:", "SF:", "FN:", "FNDA:", "FNF:", "FNH:", "DA:", "BRDA:", "BRF:", "BRH:",
                 "LF:", "LH:", "end_of_record")
@@ -28,13 +29,14 @@ coverage = False
 
 
 def set_root(root, with_coverage):
-    global ROOT, BUILD, KNOWN_ISSUES, COVERAGE_EXCLUSIONS, COVER_POINTS, coverage
+    global ROOT, BUILD, KNOWN_ISSUES, COVERAGE_EXCLUSIONS, COVER_POINTS, DESIGN_LIST, coverage
     ROOT = root.resolve()
     coverage = with_coverage
     BUILD = ROOT / "build" / ("coverage" if coverage else "test")
     KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
     COVERAGE_EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
     COVER_POINTS = ROOT / "dv" / "top" / "hnv_tb_cover.sv"
+    DESIGN_LIST = ROOT / "rtl" / "hnv.f"
 
 
 class Test:
@@ -69,23 +71,30 @@ def discover(errors):
                 errors.append(f"{relative}: {required} is missing")
         if not (directory / "tests.txt").is_file():
             continue
+        count = len(tests)
         for line in read_lines(directory / "tests.txt"):
             words = line.split()
             if len(words) < 2:
                 errors.append(f"{relative}/tests.txt: needs a top and a name: {line}")
                 continue
             tests.append(Test(directory, words[0], words[1], words[2:]))
+        if len(tests) == count:
+            errors.append(f"{relative}/tests.txt lists no test")
     names = [test.name for test in tests]
     for name in sorted({n for n in names if names.count(n) > 1}):
         errors.append(f"test name {name} is used twice")
     return tests
 
 
-def read_known_issues():
+def read_known_issues(errors):
     known = {}
     if KNOWN_ISSUES.is_file():
         for line in read_lines(KNOWN_ISSUES):
             name, _, reason = line.partition(" ")
+            if not reason.strip():
+                errors.append(f"known issue {name} gives no reason")
+            if name in known:
+                errors.append(f"known issue {name} is listed twice")
             known[name] = reason.strip()
     return known
 
@@ -219,6 +228,19 @@ def planned_cover_points(errors):
     return names
 
 
+def design_files(path, errors):
+    if not path.is_file():
+        errors.append(f"{path.relative_to(ROOT)} is missing")
+        return []
+    files = []
+    for entry in read_lines(path):
+        if entry.startswith("-f "):
+            files += design_files(ROOT / entry[3:].strip(), errors)
+        elif entry.endswith(".sv"):
+            files.append(entry)
+    return files
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -255,6 +277,16 @@ def coverage_report(tests, errors):
         errors.append(f"{info.name} holds no line record of a file under rtl/")
     if not branches:
         errors.append(f"{info.name} holds no branch record of a file under rtl/")
+
+    # A design file with procedural code but no line record was built into no
+    # bench, or under another path, and would drop out of the count unseen.
+    covered = {key[0] for key in lines}
+    for source in design_files(DESIGN_LIST, errors):
+        path = ROOT / source
+        if not path.is_file():
+            errors.append(f"{source} of {DESIGN_LIST.relative_to(ROOT)} is missing")
+        elif source not in covered and re.search(r"^\s*always", path.read_text(), re.M):
+            errors.append(f"{source} has no line record in {info.name}")
     for key, reason in sorted(exclusions.items()):
         if key not in lines:
             errors.append(f"coverage exclusion {key[0]}:{key[1]} names no coverage point")
@@ -376,11 +408,13 @@ def main():
         print(f"{len(tests) - len(failed)} passed, {len(failed) + len(errors)} failed")
         return 1 if failed or errors else 0
     tests = discover(errors)
+    names = {test.name for test in tests}
     if arguments.only:
-        names = {test.name for test in tests}
-        errors = [f"no test named {name}" for name in arguments.only if name not in names]
+        errors += [f"no test named {name}" for name in arguments.only if name not in names]
         tests = [test for test in tests if test.name in arguments.only]
-    known = read_known_issues()
+    known = read_known_issues(errors)
+    for name in sorted(set(known) - names):
+        errors.append(f"known issue {name} names no test")
 
     # Data left by an earlier run must not stand in for a test that does not
     # build or writes none
@@ -425,8 +459,8 @@ def main():
     passed = failed = known_failed = 0
     for test in tests:
         if test.passed and test.name in known:
-            passed += 1
-            print(f"PASS   {test.name} (listed as a known issue, now passes)")
+            failed += 1
+            print(f"FAIL   {test.name}: passes but is listed as a known issue")
         elif test.passed:
             passed += 1
             print(f"PASS   {test.name}")
@@ -441,9 +475,6 @@ def main():
     for error in errors:
         failed += 1
         print(f"FAIL   {error}")
-    if not arguments.only:
-        for name in sorted(set(known) - {test.name for test in tests}):
-            print(f"NOTE   known issue {name} names no test")
     if known_failed:
         print(f"{known_failed} known issue{'s' if known_failed > 1 else ''}")
     print(f"{passed} passed, {failed} failed")
