@@ -171,7 +171,10 @@ top-level test. ``scripts/mutants.py run m07 m15`` runs selected rows.
      - a row's test fails without the fault
 
 The target fails if a row of a joined unit has any result other than killed,
-or survived with a waiver. Rows of other units are reported only.
+or survived with a waiver. Rows of other units are reported only. A run of
+the whole table also fails when the table has fewer than 30 rows or fewer
+than 15 of either kind, when the ``# joined:`` line is missing or names a
+unit without rows, and when a unit whose tests pass is not on that line.
 
 Results
 -------

@@ -16,8 +16,9 @@ Flow
 
 ``make synth`` runs the flow's synthesis and then times ``1_synth.odb`` with
 OpenSTA at both corners (``syn/synth_timing.tcl``, written to
-``1_timing.log``). It fails on negative setup slack at either corner, on a
-refused Liberty file, or when the timing script does not finish.
+``1_timing.log``). It fails unless the setup slack of each corner is a
+number of 0 or more (an INF slack means no path was timed), on a refused
+Liberty file, or when the timing script does not finish.
 
 - Before placement only data pins are timed. The script sets a false path
   from ``rst_ni``, because the reset is not buffered until placement.
@@ -29,7 +30,9 @@ refused Liberty file, or when the timing script does not finish.
 ``make unit-stat`` reads the whole block with each unit kept as a module and
 stops before technology mapping. Its cells are generic Yosys gates, which do
 not map one to one onto ASAP7 cells. Its flops are mapped, so their count and
-area are exact. It takes about a tenth of the time of ``make synth``.
+area are exact. It takes about a tenth of the time of ``make synth``, and it
+stops when a unit's cell types do not add up to its cell count or a flop is
+left unmapped.
 
 ``make pnr`` runs the flow to the final report, times the routed design at
 each corner with the extracted parasitics (``syn/final_timing.tcl``, written
@@ -43,6 +46,8 @@ any of these is missing or out of range:
    ========================================  ==============================================  ===========
    Liberty read at every corner              every ``*.log`` of the run                      no
                                                                                              ``STA-1140``
+   Every step ended without error            every ``*.log`` of the run                      no error
+                                                                                             line
    Setup and hold slack at WC and BC,        ``6_timing.log``                                all four 0
    extracted parasitics                                                                      or more
    Setup slack, worst of WC and BC           ``finish__timing__setup__ws``                   0 or more

@@ -45,6 +45,16 @@ counts can differ by a few cycles from ``make test`` on the same seed. A test
 listed in ``dv/known_issues.txt`` is run and reported but does not fail the
 target.
 
+A test fails when any line of its log holds ``ERROR`` as a word, ``%Error``,
+``%Fatal``, ``FAIL`` or ``Assertion failed``, wherever it stands against
+``TEST PASSED``. A ``tests.txt`` that lists no test, a missing file list and
+a test name used twice fail the run, ``make test-one`` included. Every entry
+of ``dv/known_issues.txt`` must name an existing test that fails and give a
+reason, so an entry whose test now passes fails the run as well. A proof of
+``make formal`` passes only when sby reports PASS and its prepared model
+(``model/design_prep.il``) holds at least one assertion, and the same rule
+applies to the waiver proofs of ``scripts/mutants.py prove``.
+
 Top-level testbench
 -------------------
 
@@ -591,7 +601,9 @@ in ``hnv_irq_coalesce``. The target fails when:
 * a tool is missing, a ``verilator_coverage`` step fails, or a line of the
   merged data or of the lcov report cannot be parsed,
 * an exclusion is malformed or listed twice, or names a line or arm that is
-  hit or does not exist.
+  hit or does not exist,
+* a file of ``rtl/hnv.f`` that contains an ``always`` block has no line
+  record in the merged data.
 
 Each test's data file is deleted before the test starts. A listed test that
 fails still has its data merged, because its stimulus ran to the end.
