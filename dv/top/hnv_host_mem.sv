@@ -132,9 +132,10 @@ module hnv_host_mem
                          ax.len, lo, hi));
   endfunction
 
-  function automatic void note_latency(tb_burst burst);
-    if (burst.due > cycle && burst.due - cycle > host_lat_max)
-      host_lat_max = int'(burst.due - cycle);
+  function automatic void check_latency(string kind, tb_burst burst);
+    if (burst.due > cycle + HostLatencyLimit)
+      tb_error($sformatf("host %s id %0d at %h answered %0d cycles late, past the limit of %0d",
+                         kind, burst.id, burst.addr, burst.due - cycle, HostLatencyLimit));
   endfunction
 
   function automatic void accept_ar(hnv_host_ax_t ax);
@@ -182,13 +183,14 @@ module hnv_host_mem
       if (!dropped) sqe_resume_armed[burst.cq] = 0;
       sqe_ar_open[burst.cq].push_back(cycle);
     end
-    if (ax.id == HostIdSqe) sqe_reads_open++;
     if (ax.id == HostIdDesc) begin
       burst.due += host_desc_rd_lat_extra;
-      if (burst.due < host_desc_rd_release) burst.due = host_desc_rd_release;
       desc_reads_open++;
     end
-    note_latency(burst);
+    check_latency("read", burst);
+
+    // A held descriptor read waits for its release, which its test passes before the end
+    if (ax.id == HostIdDesc && burst.due < host_desc_rd_release) burst.due = host_desc_rd_release;
     reads.push_back(burst);
   endfunction
 
@@ -333,7 +335,7 @@ module hnv_host_mem
         void'(writes.pop_front());
         burst.due = cycle + (burst.is_cqe ? urange(host_cqe_b_lat_min, host_cqe_b_lat_max) :
                                             urange(host_b_lat_min, host_b_lat_max));
-        note_latency(burst);
+        check_latency("write", burst);
         bresps.push_back(burst);
       end
     end
@@ -437,7 +439,7 @@ module hnv_host_mem
       if (burst.cmd != null) host_writes_open--;
     end
     if (burst.is_cqe) begin
-      if (burst.cmd != null) burst.cmd.cqe_b_cycle = cycle;
+      if (burst.cmd != null) burst.cmd.note_cqe_b(cycle);
       if (burst.resp != AxiRespOkay && cqe_error_stamp[burst.cq] == 0) begin
         cqe_error_stamp[burst.cq] = cycle;
         cqe_error_tail[burst.cq] = cqs[burst.cq].dut_tail;
@@ -477,7 +479,6 @@ module hnv_host_mem
       sqe_ar_busy = 0;
       rd_id_busy = '0;
       wr_id_busy = '0;
-      sqe_reads_open = 0;
       foreach (sqe_ar_open[q]) sqe_ar_open[q].delete();
       desc_reads_open = 0;
       host_w_owed = 0;
@@ -523,7 +524,6 @@ module hnv_host_mem
           if (r_current.id == HostIdDesc && desc_reads_open > 0) desc_reads_open--;
           if (r_current.id == HostIdSqe) begin
             sqe_data_seen(r_current);
-            if (sqe_reads_open > 0) sqe_reads_open--;
             if (r_current.sq_known && sqe_ar_open[r_current.cq].size() == 0)
               tb_error($sformatf("SQE read of SQ %0d returned with none open", r_current.cq));
             else if (r_current.sq_known) void'(sqe_ar_open[r_current.cq].pop_front());

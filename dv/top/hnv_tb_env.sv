@@ -114,8 +114,8 @@ package hnv_tb_env_pkg;
     // answered and every W beat sent, so the check runs as after a drain.
 
     task automatic host_port_check(input string name);
-      longint unsigned start, bound, drained;
-      int unsigned owed, gap;
+      longint unsigned start, drained;
+      int unsigned owed;
       bit [31:0] control, status;
       string state;
       if (!vif.rst_n) begin
@@ -137,18 +137,15 @@ package hnv_tb_env_pkg;
             (status[0] ? "in a disable" : "disabled");
       end
 
-      // The bound is the longest wait the model has set for any answer, then
-      // four times the expected cycles of each beat and B still owed at its
-      // gap rate, counted from the last AR, AW or W taken. In
-      // top_delete_sq_in_flight, whose slow SQE reads wait up to 3,183
-      // cycles, with 12 answers owed and no gaps, it is 3,183 + 4 x 12 =
-      // 3,231 cycles.
-      gap = (host_resp_gap_pct > 90) ? 90 : host_resp_gap_pct;
+      // The model answers without gaps and takes every request and W beat at
+      // once, so the bound leaves the block no stall. No document bounds a
+      // stall of RREADY, BREADY or owed W beats outside a disable.
+      host_resp_gap_pct = 0;
+      host_ready_pct = 100;
       owed = host_port_owed + host_model_held;
-      bound = host_lat_max + 4 * owed * 100 / (100 - gap);
       start = cycle;
       while ((host_port_owed != 0 || host_model_held != 0) && vif.rst_n &&
-             cycle - (host_port_last_take > start ? host_port_last_take : start) < bound)
+             cycle - (host_port_last_take > start ? host_port_last_take : start) < HostDrainBound)
         @(posedge vif.clk);
       drained = cycle - start;
       if (!vif.rst_n) tb_error("reset during the host port drain");
@@ -159,7 +156,7 @@ package hnv_tb_env_pkg;
         tb_error($sformatf("host model still holds %0d bursts", host_model_held));
       $display("%s", $sformatf({"%s: host port checked with the block %s, drained in %0d of ",
                                 "%0d cycles, %0d answers owed at the start, %0d not asked for"},
-                               name, state, drained, bound, owed, host_port_stray));
+                               name, state, drained, HostDrainBound, owed, host_port_stray));
     endtask
 
     // TEST END

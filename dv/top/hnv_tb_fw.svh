@@ -390,7 +390,7 @@
   task automatic fw_resume_sq(input int unsigned q);
     hnv_fw_queue_cfg_reg_t cfg;
     cfg = '0;
-    fw_resume_reads_open = sqe_reads_open;
+    fw_resume_reads_open = sqe_reads_open_sq(q);
     sqe_resume_armed[q] = 1;
     fw_queue_cmd(QopResumeSq, q, 0, cfg);
     fw_resume_stamp[q] = lite_b_cycle;

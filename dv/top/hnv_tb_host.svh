@@ -308,6 +308,15 @@
     end
   endtask
 
+  // The B of a CQE that the host has taken is owed at the host port, so it
+  // must come within the drain bound
+  task automatic host_cqe_b(input tb_cmd cmd, output longint unsigned stamp);
+    longint unsigned start;
+    start = cycle;
+    while (!cmd.cqe_b_seen() && vif.rst_n && cycle - start < HostDrainBound) @(posedge vif.clk);
+    stamp = cmd.cqe_b_cycle();
+  endtask
+
   task automatic host_wait_idle(input int unsigned limit = 400000);
     longint unsigned start, last_done;
     int unsigned done_seen;

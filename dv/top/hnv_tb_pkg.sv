@@ -100,6 +100,20 @@ package hnv_tb_pkg;
   int unsigned watchdog_cycles = 400000;
   bit          check_dnr = 1;          // CQE DNR against the prediction
 
+  // HOST ANSWER LIMITS
+  // The host model fails a test whose knobs draw a latency past the limit.
+  // Every answer owed at the host port is then due within the limit of the
+  // last AR, AW or W handshake, and R delivers one beat a cycle from there.
+  // The R queue (80 reads of 16 beats) is longer than the B queue (64 data
+  // and 64 CQE writes). The last two cycles are the model's output register
+  // and the ledger.
+
+  localparam int unsigned HostLatencyLimit = 3200;  // slow SQE reads of delete_sq_in_flight
+  localparam int unsigned HostDescReadsOut = 8;     // list reads on ID 65
+  localparam int unsigned HostRBeatsOwedMax =
+      (HnvDefaultCfg.host_reads_out + HnvDefaultCfg.sqe_reads_out + HostDescReadsOut) * 16;
+  localparam int unsigned HostDrainBound = HostLatencyLimit + HostRBeatsOwedMax + 2;  // 4,482
+
   // SPARSE MEMORIES
   // One associative array of 32-byte lines holds every memory of the bench.
   // Lines never written read as a hash of their address, and both media
@@ -324,7 +338,6 @@ package hnv_tb_pkg;
     bit              admin_cdw_valid;
     bit              abort_ok;        // may complete as aborted by an SQ deletion
     longint unsigned sqe_data_cycle;  // last R beat of its SQE read
-    longint unsigned cqe_b_cycle;     // B of its CQE write
     longint unsigned desc_cycle;      // AR of its first descriptor read
     longint unsigned be_cycle;        // back-end command handshake
     longint unsigned fw_pop_cycle;    // firmware popped it from the routed FIFO
@@ -332,12 +345,32 @@ package hnv_tb_pkg;
     longint unsigned be_crsp_cycle;   // its back-end command response
     bit              fw_moves_data;   // firmware transfers move its data
 
+    // The host can take a CQE by its phase before its B. The stamp is read
+    // only through cqe_b_cycle(), which fails the test until the B has come.
+    local longint unsigned cqe_b_stamp;  // B of its CQE write, 0 until then
+
     function new();
       exp_status = '0;
       exp_dw0 = '0;
       state = CmdBuilt;
       be_sct = '0;
       be_sc = '0;
+    endfunction
+
+    function void note_cqe_b(longint unsigned stamp);
+      cqe_b_stamp = stamp;
+    endfunction
+
+    function bit cqe_b_seen();
+      return cqe_b_stamp != 0;
+    endfunction
+
+    function longint unsigned cqe_b_cycle();
+      if (cqe_b_stamp == 0) begin
+        tb_error($sformatf("%s: CQE B read before it came", describe()));
+        return '1;
+      end
+      return cqe_b_stamp;
     endfunction
 
     function string describe();
@@ -970,13 +1003,11 @@ package hnv_tb_pkg;
   int unsigned     host_w_owed = 0;      // writes whose AW was taken and W is not all in
   int unsigned     host_cqe_b_owed = 0;  // CQE writes whose B has not arrived
   int unsigned     host_model_held = 0;  // bursts the host model holds, read, write or B
-  int unsigned     host_lat_max = 0;     // longest wait the host model has set for an answer
   int unsigned     host_port_owed = 0;   // R beats, W beats and B owed at the host pins
   longint unsigned host_port_last_take = 0;  // latest AR, AW or W handshake at the host pins
   int unsigned     host_port_stray = 0;  // R beats and B at the host pins that nothing asked for
   int unsigned     host_port_reset_dropped = 0;  // requests open at the host pins when a reset came
   bit              host_port_report = 0; // the host ledger reports what is open, then clears it
-  int unsigned     sqe_reads_open = 0;   // SQE reads at the host
   longint unsigned sqe_ar_open[NumQueuesMax][$];  // AR cycles of the SQE reads open per SQ
   bit              sqe_resume_armed[NumQueuesMax];  // Resume SQ written, no SQE read since
   bit              check_resume_order = 0;  // the first read after a resume waits for older ones
@@ -990,7 +1021,7 @@ package hnv_tb_pkg;
   int unsigned     host_fail_state = 0;     // failed SQE read: none, waiting, last beat waiting, going
   longint unsigned last_desc_rsp = 0;    // last R beat of a descriptor read
   int unsigned     be_open_xfers = 0;    // transfers the back-end model holds open
-  int unsigned     fw_resume_reads_open; // SQE reads open when the latest resume was written
+  int unsigned     fw_resume_reads_open; // reads of the SQ open at its latest resume
 
   function automatic int unsigned sqe_reads_open_sq(int unsigned q);
     return sqe_ar_open[q].size();

@@ -846,6 +846,7 @@
       else if (cmd_live[k].is_write && cmd_live[k].state == CmdCqeWritten) decided++;
     $display("  at the reset: %0d writes undecided, %0d with their CQE checked", undecided,
              decided);
+    if (decided == 0) tb_error("the reset found no write with its CQE checked");
     media_follow_undecided_writes();
     apply_reset(10);
     media_follow_undecided_writes();

@@ -172,7 +172,7 @@
     tb_cmd probe, timed;
     tb_cmd flushes[$];
     longint unsigned tick_lo, tick_hi, expiry_lo, expiry_hi, start_hi, request, limit, due_cycle;
-    longint unsigned response_to_b, released, phase_tick;
+    longint unsigned response_to_b, released, phase_tick, probe_b, timed_b;
     int unsigned count_was, others_was, run, credits, units;
     knobs_fast();
     released = cycle + 16;
@@ -187,19 +187,20 @@
     run_one(probe);
     for (int unsigned c = 0; c < 2 * CyclesPer100us && msix_count[1] == count_was; c++)
       @(posedge vif.clk);
-    if (msix_count[1] == count_was || probe.cqe_b_cycle == 0) begin
+    if (msix_count[1] == count_was) begin
       tb_error("timer of one unit raised no MSI-X on vector 1");
       return;
     end
+    host_cqe_b(probe, probe_b);
+    if (!probe.cqe_b_seen()) return;
     request = msix_last[1];
     tick_hi = request - 1;
-    tick_lo = request - TimerScanBound - credits_between(probe.cqe_b_cycle + 1, request);
-    if (tick_lo <= probe.cqe_b_cycle) tick_lo = probe.cqe_b_cycle + 1;
-    if (request > probe.cqe_b_cycle + TimerCreditSlack + CyclesPer100us + TimerScanBound +
-                  credits_between(probe.cqe_b_cycle, request))
-      tb_error($sformatf("timer of one unit fired %0d cycles after the CQE B",
-                         request - probe.cqe_b_cycle));
-    response_to_b = probe.cqe_b_cycle - probe.be_crsp_cycle;
+    tick_lo = request - TimerScanBound - credits_between(probe_b + 1, request);
+    if (tick_lo <= probe_b) tick_lo = probe_b + 1;
+    if (request > probe_b + TimerCreditSlack + CyclesPer100us + TimerScanBound +
+                  credits_between(probe_b, request))
+      tb_error($sformatf("timer of one unit fired %0d cycles after the CQE B", request - probe_b));
+    response_to_b = probe_b - probe.be_crsp_cycle;
 
     // the prescaler counts from the release of reset, a cycle either way
     phase_tick = released + (tick_hi - released + CyclesPer100us / 2) / CyclesPer100us *
@@ -219,8 +220,9 @@
     timed = build_flush(1, Ns4k);
     count_was = msix_count[1];
     run_one(timed);
-    for (int unsigned c = 0; c < 1000 && timed.cqe_b_cycle == 0; c++) @(posedge vif.clk);
-    start_hi = timed.cqe_b_cycle + TimerCreditSlack;
+    host_cqe_b(timed, timed_b);
+    if (!timed.cqe_b_seen()) return;
+    start_hi = timed_b + TimerCreditSlack;
     expiry_lo = tick_lo;
     expiry_hi = tick_hi;
     while (expiry_hi <= start_hi) begin

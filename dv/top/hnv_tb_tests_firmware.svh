@@ -752,9 +752,13 @@
   task automatic coalesce_step(input int unsigned q, input int unsigned base,
                                input string what);
     int unsigned vector;
+    tb_cmd cmd;
+    longint unsigned stamp;
     vector = cqs[sqs[q].cqid].vector;
-    rw_one(q, OpcRead, Ns512, 64'(q) * 4096 + 64'(credited[vector] % 64) * 8, 0,
-           layout_default());
+    cmd = build_rw(q, OpcRead, Ns512, 64'(q) * 4096 + 64'(credited[vector] % 64) * 8, 0,
+                   layout_default());
+    run_one(cmd);
+    host_cqe_b(cmd, stamp);
     if (cqs[sqs[q].cqid].ien) credited[vector]++;
     expect_msix(vector, base + coalesce_requests(vector, credited[vector]), what);
   endtask
@@ -778,7 +782,7 @@
   task automatic coalesce_timer(input int unsigned q, input int unsigned time_100us,
                                 input int unsigned count);
     int unsigned vector, count_was, covered;
-    longint unsigned first_b, low, high;
+    longint unsigned first_b, low, high, stamp;
     tb_cmd cmds[$];
     vector = cqs[sqs[q].cqid].vector;
     coalesce_rearm(q, 7, time_100us);
@@ -793,17 +797,12 @@
     host_ring(q);
     foreach (cmds[i]) host_wait(cmds[i]);
 
-    // the host sees a CQE a cycle or more before its B
-    foreach (cmds[i])
-      for (int wait_cycles = 0; wait_cycles < 1000 && cmds[i].cqe_b_cycle == 0; wait_cycles++)
-        @(posedge vif.clk);
-    foreach (cmds[i])
-      if (cmds[i].cqe_b_cycle == 0) begin
-        tb_error($sformatf("%s: no CQE B seen", cmds[i].describe()));
-        return;
-      end
-    first_b = cmds[0].cqe_b_cycle;
-    foreach (cmds[i]) if (cmds[i].cqe_b_cycle < first_b) first_b = cmds[i].cqe_b_cycle;
+    first_b = '1;
+    foreach (cmds[i]) begin
+      host_cqe_b(cmds[i], stamp);
+      if (!cmds[i].cqe_b_seen()) return;
+      if (stamp < first_b) first_b = stamp;
+    end
     low = first_b + longint'(time_100us - 1) * CyclesPer100us;
     high = first_b + longint'(time_100us) * CyclesPer100us + TimerSlack;
     while (msix_count[vector] == count_was && cycle < high) @(posedge vif.clk);
@@ -826,6 +825,7 @@
   task automatic test_coalesce();
     tb_cmd cmds[$];
     int unsigned base;
+    longint unsigned stamp;
     knobs_fast();
     bring_up();
     for (int v = 0; v < NumQueuesMax; v++) credited[v] = 0;
@@ -851,7 +851,10 @@
       host_place(cmds[i]);
     end
     host_ring(1);
-    foreach (cmds[i]) host_wait(cmds[i]);
+    foreach (cmds[i]) begin
+      host_wait(cmds[i]);
+      host_cqe_b(cmds[i], stamp);
+    end
     repeat (MsixSettle) @(posedge vif.clk);
     if (vec_credit[1].size() > 3)
       tb_error($sformatf("%0d CQEs on vector 1 wait with THR 3", vec_credit[1].size()));

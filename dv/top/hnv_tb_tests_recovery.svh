@@ -698,7 +698,7 @@
     tb_cmd group[$];
     int unsigned aborted, normal, dropped, events_before;
     int stamp_index;
-    longint unsigned event_stamp, delete_stamp, last_b;
+    longint unsigned event_stamp, delete_stamp, last_b, stamp;
     bit seen;
     knobs_fast();
     host_rd_lat_max = 200;
@@ -731,8 +731,8 @@
     events_before = fw_event_count(EvtSqDeleted);
     // firmware deletes the SQ through its window, with no admin command
     // that would queue behind the slow SQE reads
-    $display("  at the deletion: %0d SQE reads open, %0d CQE B owed, back end holds %0d",
-             sqe_reads_open, host_cqe_b_owed, be_open_commands);
+    $display("  at the deletion: %0d SQE reads of SQ 1 open, %0d CQE B owed, back end holds %0d",
+             sqe_reads_open_sq(1), host_cqe_b_owed, be_open_commands);
     fw_queue_cmd(QopDeleteSq, 1, 0, '0);
     fw_delete_stamp[1] = lite_b_cycle;
     wait_event(EvtSqDeleted, events_before, 400000, seen);
@@ -757,9 +757,8 @@
       end
 
       // a CQE written before the event can still wait for its B
-      for (int unsigned c = 0; c < 4000 && cmd.cqe_b_cycle == 0; c++) @(posedge vif.clk);
-      if (cmd.cqe_b_cycle == 0) tb_error($sformatf("%s: no B for its CQE", cmd.describe()));
-      if (cmd.cqe_b_cycle > last_b) last_b = cmd.cqe_b_cycle;
+      host_cqe_b(cmd, stamp);
+      if (cmd.cqe_b_seen() && stamp > last_b) last_b = stamp;
       if (cmd.cqe.status.sc == ScAbortSqDeletion) aborted++;
       else begin
         normal++;
@@ -1013,9 +1012,10 @@
                            fw_events[index].event_word.arg, expected_slot));
       wait_event(EvtSqResumed, resumed_before, 20000, seen);
       if (!seen) tb_error("no EvtSqResumed after the resume");
-      $display("  round %0d: failed read at slot %0d, %0d SQE reads open at the resume", round,
-               expected_slot, fw_resume_reads_open);
-      if (fw_resume_reads_open == 0) tb_error("the resume was written with no SQE read open");
+      $display("  round %0d: failed read at slot %0d, %0d SQE reads of SQ 1 open at the resume",
+               round, expected_slot, fw_resume_reads_open);
+      if (fw_resume_reads_open == 0)
+        tb_error("the resume was written with no SQE read of SQ 1 open");
       host_wait_idle();
     end
     fw_auto_resume = 0;
@@ -1366,7 +1366,7 @@
     tb_cmd group[$];
     int unsigned events_before, aborted, normal, held_done;
     int index;
-    longint unsigned start, return_cycle, delete_taken, event_stamp, last_b;
+    longint unsigned start, return_cycle, delete_taken, event_stamp, last_b, stamp;
     bit seen;
     knobs_fast();
     bring_up();
@@ -1443,14 +1443,10 @@
       event_stamp = index >= 0 ? fw_events[index].stamp : cycle;
       wait_sq_gone(1);
 
-      // the host takes a CQE by its phase, which can come before the CQE's B
       foreach (group[i]) begin
         if (group[i].state == CmdSubmitted) continue;
         host_wait(group[i], MeetLimit);
-        start = cycle;
-        while (group[i].cqe_b_cycle == 0 && cycle - start < MeetLimit) @(posedge vif.clk);
-        if (group[i].cqe_b_cycle == 0)
-          tb_error($sformatf("%s: no B for its CQE", group[i].describe()));
+        if (group[i].state == CmdDone) host_cqe_b(group[i], stamp);
       end
 
       // outcome of every fetched command
@@ -1464,7 +1460,8 @@
                              group[i].state.name()));
           continue;
         end
-        if (group[i].cqe_b_cycle > last_b) last_b = group[i].cqe_b_cycle;
+        if (group[i].cqe_b_seen() && group[i].cqe_b_cycle() > last_b)
+          last_b = group[i].cqe_b_cycle();
         if (group[i].cqe.status.sct == SctGeneric && group[i].cqe.status.sc == ScAbortSqDeletion)
           aborted++;
         else normal++;
