@@ -132,15 +132,17 @@ module hnv_host_mem
                          ax.len, lo, hi));
   endfunction
 
-  function automatic void check_latency(string kind, tb_burst burst);
-    if (burst.due > cycle + HostLatencyLimit)
-      tb_error($sformatf("host %s id %0d at %h answered %0d cycles late, past the limit of %0d",
-                         kind, burst.id, burst.addr, burst.due - cycle, HostLatencyLimit));
+  // Checked on the knobs, not the draw, so a setting past the limit always fails
+  function automatic void check_latency(string kind, tb_burst burst, int unsigned longest);
+    if (longest > HostLatencyLimit)
+      tb_error($sformatf("host %s id %0d at %h may be answered after %0d cycles, limit %0d", kind,
+                         burst.id, burst.addr, longest, HostLatencyLimit));
   endfunction
 
   function automatic void accept_ar(hnv_host_ax_t ax);
     tb_burst burst;
     longint unsigned last;
+    int unsigned longest;
     bit dropped;
     check_shape("read", ax);
     dropped = 0;
@@ -158,6 +160,7 @@ module hnv_host_mem
     burst.len = ax.len;
     burst.beat = 0;
     burst.due = cycle + urange(host_rd_lat_min, host_rd_lat_max);
+    longest = host_rd_lat_max;
     last = (ax.addr & ~64'd31) + 32 * ax.len + 32;
     burst.resp = err_lookup(0, 0, ax.addr, last);
     if (ax.id == HostIdSqe && sq_by_page.exists(ax.addr >> 12)) begin
@@ -165,8 +168,10 @@ module hnv_host_mem
       burst.slot = int'((ax.addr - sqs[burst.cq].base) / SqeBytes);
       burst.sq_known = 1;
       burst.sq_dropped = dropped;
-      if (host_sqe_slow_sq < 0 || host_sqe_slow_sq == int'(burst.cq))
+      if (host_sqe_slow_sq < 0 || host_sqe_slow_sq == int'(burst.cq)) begin
         burst.due += host_sqe_rd_lat_extra;
+        longest += host_sqe_rd_lat_extra;
+      end
       if (check_resume_order && !dropped && sqe_resume_armed[burst.cq] &&
           sqe_reads_open_sq(burst.cq) != 0)
         tb_error($sformatf("SQE read of SQ %0d after its resume with %0d older reads open",
@@ -185,9 +190,10 @@ module hnv_host_mem
     end
     if (ax.id == HostIdDesc) begin
       burst.due += host_desc_rd_lat_extra;
+      longest += host_desc_rd_lat_extra;
       desc_reads_open++;
     end
-    check_latency("read", burst);
+    check_latency("read", burst, longest);
 
     // A held descriptor read waits for its release, which its test passes before the end
     if (ax.id == HostIdDesc && burst.due < host_desc_rd_release) burst.due = host_desc_rd_release;
@@ -335,7 +341,7 @@ module hnv_host_mem
         void'(writes.pop_front());
         burst.due = cycle + (burst.is_cqe ? urange(host_cqe_b_lat_min, host_cqe_b_lat_max) :
                                             urange(host_b_lat_min, host_b_lat_max));
-        check_latency("write", burst);
+        check_latency("write", burst, burst.is_cqe ? host_cqe_b_lat_max : host_b_lat_max);
         bresps.push_back(burst);
       end
     end
