@@ -101,7 +101,7 @@ package hnv_tb_pkg;
   bit          check_dnr = 1;          // CQE DNR against the prediction
 
   // HOST ANSWER LIMITS
-  // The host model fails a test whose knobs draw a latency past the limit.
+  // The host model fails a test whose knobs allow a latency past the limit.
   // Every answer owed at the host port is then due within the limit of the
   // last AR, AW or W handshake, and R delivers one beat a cycle from there.
   // The R queue (80 reads of 16 beats) is longer than the B queue (64 data
