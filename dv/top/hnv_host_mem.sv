@@ -132,14 +132,17 @@ module hnv_host_mem
                          ax.len, lo, hi));
   endfunction
 
-  function automatic void note_latency(tb_burst burst);
-    if (burst.due > cycle && burst.due - cycle > host_lat_max)
-      host_lat_max = int'(burst.due - cycle);
+  // Checked on the knobs, not the draw, so a setting past the limit always fails
+  function automatic void check_latency(string kind, tb_burst burst, int unsigned longest);
+    if (longest > HostLatencyLimit)
+      tb_error($sformatf("host %s id %0d at %h may be answered after %0d cycles, limit %0d", kind,
+                         burst.id, burst.addr, longest, HostLatencyLimit));
   endfunction
 
   function automatic void accept_ar(hnv_host_ax_t ax);
     tb_burst burst;
     longint unsigned last;
+    int unsigned longest;
     bit dropped;
     check_shape("read", ax);
     dropped = 0;
@@ -157,6 +160,7 @@ module hnv_host_mem
     burst.len = ax.len;
     burst.beat = 0;
     burst.due = cycle + urange(host_rd_lat_min, host_rd_lat_max);
+    longest = host_rd_lat_max;
     last = (ax.addr & ~64'd31) + 32 * ax.len + 32;
     burst.resp = err_lookup(0, 0, ax.addr, last);
     if (ax.id == HostIdSqe && sq_by_page.exists(ax.addr >> 12)) begin
@@ -164,8 +168,10 @@ module hnv_host_mem
       burst.slot = int'((ax.addr - sqs[burst.cq].base) / SqeBytes);
       burst.sq_known = 1;
       burst.sq_dropped = dropped;
-      if (host_sqe_slow_sq < 0 || host_sqe_slow_sq == int'(burst.cq))
+      if (host_sqe_slow_sq < 0 || host_sqe_slow_sq == int'(burst.cq)) begin
         burst.due += host_sqe_rd_lat_extra;
+        longest += host_sqe_rd_lat_extra;
+      end
       if (check_resume_order && !dropped && sqe_resume_armed[burst.cq] &&
           sqe_reads_open_sq(burst.cq) != 0)
         tb_error($sformatf("SQE read of SQ %0d after its resume with %0d older reads open",
@@ -182,13 +188,15 @@ module hnv_host_mem
       if (!dropped) sqe_resume_armed[burst.cq] = 0;
       sqe_ar_open[burst.cq].push_back(cycle);
     end
-    if (ax.id == HostIdSqe) sqe_reads_open++;
     if (ax.id == HostIdDesc) begin
       burst.due += host_desc_rd_lat_extra;
-      if (burst.due < host_desc_rd_release) burst.due = host_desc_rd_release;
+      longest += host_desc_rd_lat_extra;
       desc_reads_open++;
     end
-    note_latency(burst);
+    check_latency("read", burst, longest);
+
+    // A held descriptor read waits for its release, which its test passes before the end
+    if (ax.id == HostIdDesc && burst.due < host_desc_rd_release) burst.due = host_desc_rd_release;
     reads.push_back(burst);
   endfunction
 
@@ -333,7 +341,7 @@ module hnv_host_mem
         void'(writes.pop_front());
         burst.due = cycle + (burst.is_cqe ? urange(host_cqe_b_lat_min, host_cqe_b_lat_max) :
                                             urange(host_b_lat_min, host_b_lat_max));
-        note_latency(burst);
+        check_latency("write", burst, burst.is_cqe ? host_cqe_b_lat_max : host_b_lat_max);
         bresps.push_back(burst);
       end
     end
@@ -437,7 +445,7 @@ module hnv_host_mem
       if (burst.cmd != null) host_writes_open--;
     end
     if (burst.is_cqe) begin
-      if (burst.cmd != null) burst.cmd.cqe_b_cycle = cycle;
+      if (burst.cmd != null) burst.cmd.note_cqe_b(cycle);
       if (burst.resp != AxiRespOkay && cqe_error_stamp[burst.cq] == 0) begin
         cqe_error_stamp[burst.cq] = cycle;
         cqe_error_tail[burst.cq] = cqs[burst.cq].dut_tail;
@@ -477,7 +485,6 @@ module hnv_host_mem
       sqe_ar_busy = 0;
       rd_id_busy = '0;
       wr_id_busy = '0;
-      sqe_reads_open = 0;
       foreach (sqe_ar_open[q]) sqe_ar_open[q].delete();
       desc_reads_open = 0;
       host_w_owed = 0;
@@ -523,7 +530,6 @@ module hnv_host_mem
           if (r_current.id == HostIdDesc && desc_reads_open > 0) desc_reads_open--;
           if (r_current.id == HostIdSqe) begin
             sqe_data_seen(r_current);
-            if (sqe_reads_open > 0) sqe_reads_open--;
             if (r_current.sq_known && sqe_ar_open[r_current.cq].size() == 0)
               tb_error($sformatf("SQE read of SQ %0d returned with none open", r_current.cq));
             else if (r_current.sq_known) void'(sqe_ar_open[r_current.cq].pop_front());
