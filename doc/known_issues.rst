@@ -84,10 +84,6 @@ Weaknesses found by reasoning or review
   write looks only at commands that a test marks as allowed to abort. The
   planted fault m41, which aborts commands of a halted SQ, is caught by the
   CQE status check instead, because no halt test marks any command.
-- Tests that compare a CQE's B cycle with a later event may read it before
-  the B has come, since the host can take a CQE by its phase first.
-  ``top_delete_sq_in_flight`` and ``top_delete_sq_desc_held`` wait for every
-  B. The other tests have not been searched for the same race.
 - Firmware transfers of one tag in both directions keep tag order only
   within each direction, so their EvtXferDone events can come in another
   order than their FwXferCtrl writes. No test sends both directions on one
@@ -105,12 +101,11 @@ Weaknesses found by reasoning or review
 - A refused transfer in normal operation is answered only after every
   transfer taken before it has been answered, so its answer waits on the
   slowest transfer in flight. No bound is stated for that wait.
-- The testbench keeps a count of all open SQE reads beside the per-SQ
-  record of open reads, and the count of reads open after a resume depends
-  on it.
-- The drain bound of the end-of-test host port check comes from the
-  latencies the host model set in that run, and some tests drain close to it
-  (471 of 488 cycles in ``top_perf_seq_read_s1``).
+- No document bounds how long the block may hold RREADY or BREADY low, or
+  leave the W beats of a taken AW unsent, outside a disable. The host drain
+  bound of the testbench assumes no such stall (Host drain bound in
+  ``doc/verification.rst``), and its 3,200-cycle host latency limit is a
+  testbench figure.
 - The gate-level testbench of the SQ arbiter cannot show a settle mask of 0,
   because its fetcher takes at least five cycles. Those of the descriptor
   prefetch and the host-to-device DMA missed a planted Bit Bucket fault on

@@ -269,12 +269,17 @@ Every check fails the test at once with a line that names the command.
 * Nothing left open at the host port. A ledger at the host pins records
   every AR and AW taken and the R beats, W beats and B each one is owed. An
   R beat or B that no request asked for fails at once. At the end of every
-  test the host memory model drains, for at most the longest latency it has
-  set for any answer plus four times the expected cycles of each answer
-  still owed, counted from the last AR, AW or W taken. The test then fails
-  if any request is unanswered, a W beat is owed or a request waits at the
-  port. A test that ends in a disable is checked the same way, and one that
-  ends in reset must leave the ledger and the model empty.
+  test the host memory model stops its response gaps and ready drops and
+  drains for at most 4,482 cycles (Host drain bound below), counted from
+  the last AR, AW or W taken. The test then fails if any request is
+  unanswered, a W beat is owed or a request waits at the port. A test that
+  ends in a disable is checked the same way, and one that ends in reset must
+  leave the ledger and the model empty.
+* CQE B cycles. Every test reads the B cycle of a CQE through one helper,
+  which waits for the B for at most the drain bound and fails the test if it
+  has not come, because the host can take a CQE by its phase before its B.
+* Open SQE reads are recorded per SQ. ``top_sqe_fetch_error`` requires a
+  read of the failed SQ to be open at its resume.
 * Every test ends with a "Checked:" line that counts the CQEs, SQHD
   values, read segments, deletion aborts, media lines, SQE reads after a
   resume and MSI-X rises that were checked. A test that submitted commands
@@ -283,6 +288,29 @@ Every check fails the test at once with a line that names the command.
   commands are open) end a hung test with a dump of every queue. An admin
   command whose CQE is not consumed 200,000 cycles after its submission ends
   the test the same way.
+
+The host drain bound is derived from stated limits before any run:
+
+* L = 3,200 cycles is the longest latency the host model may be set to for
+  one answer (the first R beat after the AR handshake, or the B after the
+  last W beat). The model fails a test whose knobs allow more. It is the
+  setting of the slow SQE reads of ``top_delete_sq_in_flight`` (200 + 3,000)
+  and lies above the 2 us (960 cycles) of the requirements. A descriptor
+  read that a test holds is answered at its release, which every such test
+  passes before it ends.
+* R = 1,280 is the most R beats the block can owe: 64 data reads, 8 SQE
+  reads and 8 descriptor reads of at most 16 beats each. At most 128 B are
+  owed (64 data writes and the 64 entries of the CQE-B FIFO), which is fewer.
+* 2 cycles cover the model's output register and the ledger.
+
+Every answer owed is due within L, and R then carries one beat a cycle, so
+the bound is L + R + 2 = 4,482 cycles. It assumes that the block takes every
+R beat and B when offered and sends the W beats of a taken AW without a gap.
+The interface states this only during a disable (Controller disable), so a
+block that stalled its host port longer outside a disable would fail this
+check without breaking a stated rule. The longest drain of the top-level
+tests (``make test-one`` of all of them) was 2,718 cycles
+(``top_end_in_disable``).
 
 The recovery tests add these checks:
 
@@ -421,7 +449,9 @@ seeds of one test.
                                            a quarter of the commands failing and SQE reads resumed
    xfer_order                              A transfer into a bit bucket while the one before still reads
    acceptance                              2,000 commands of the acceptance mix
-   reset_only, reset_mid_traffic           Reset after bring-up and in random traffic, then bring-up
+   reset_only, reset_mid_traffic           Reset after bring-up and in random traffic, then bring-up.
+                                           ``reset_mid_traffic`` fails unless the reset finds a Write
+                                           whose CQE was checked and not yet consumed
    reset_first_cycle                       Accesses and a transfer offered through reset and just after
    reset_stale_tag                         ``rst_ni`` while tags are held, a stale transfer, CC.EN = 1
                                            before tags clear
