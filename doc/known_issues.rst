@@ -103,7 +103,7 @@ Weaknesses found by reasoning or review
   slowest transfer in flight. No bound is stated for that wait.
 - No document bounds how long the block may hold RREADY or BREADY low, or
   leave the W beats of a taken AW unsent, outside a disable. The host drain
-  bound of the testbench assumes no such stall (Host drain bound in
+  bound of the testbench assumes no such stall (Checkers in
   ``doc/verification.rst``), and its 3,200-cycle host latency limit is a
   testbench figure.
 - The gate-level testbench of the SQ arbiter cannot show a settle mask of 0,

@@ -270,7 +270,7 @@ Every check fails the test at once with a line that names the command.
   every AR and AW taken and the R beats, W beats and B each one is owed. An
   R beat or B that no request asked for fails at once. At the end of every
   test the host memory model stops its response gaps and ready drops and
-  drains for at most 4,482 cycles (Host drain bound below), counted from
+  drains for at most 4,482 cycles (derived below), counted from
   the last AR, AW or W taken. The test then fails if any request is
   unanswered, a W beat is owed or a request waits at the port. A test that
   ends in a disable is checked the same way, and one that ends in reset must
