@@ -1894,6 +1894,76 @@
     $display("METRIC urgent_shared_cq_fetch_cycles %0d seed_index %0d", worst, index);
   endtask
 
+  // DELETION AGAINST A FULL EVENT QUEUE
+  // Refused doorbells fill the event queue and the doorbell check queue
+  // behind it while firmware takes no event, which the first lost doorbell
+  // event shows. A finished SQ deletion must then wait for room instead of
+  // losing its EvtSqDeleted.
+
+  localparam int unsigned RoomNoQueue = 100;        // doorbells here raise EvtDoorbellReg
+  localparam int unsigned RoomDoorbellEvents = 4;   // held by the doorbell check queue
+  localparam int unsigned RoomHold = 2000;          // cycles the deletion waits for room
+
+  task automatic test_finish_full_event_queue();
+    bit [31:0] status, count;
+    longint unsigned stamp;
+    int unsigned rings, refused_before, deleted_before, kept;
+    bit seen;
+    knobs_fast();
+    bring_up();
+    host_create_pair(1, 16, 1);
+    host_submit(meet_cmd(1));
+    wait_sq_idle(1);
+
+    // both queues full
+    fw_event_hold = 1;
+    repeat (100) @(posedge vif.clk);
+    refused_before = fw_event_count(EvtDoorbellReg);
+    deleted_before = fw_event_count(EvtSqDeleted);
+    rings = 0;
+    do begin
+      ring_sq(RoomNoQueue, 1, 0, stamp);
+      rings++;
+      repeat (4) @(posedge vif.clk);
+      fw_read(FwStatus, status);
+    end while (!status[FwStatusEvtLostBit] && rings < 2 * HnvDefaultCfg.event_fifo_entries);
+    if (!status[FwStatusEvtLostBit])
+      tb_error($sformatf("no doorbell event lost after %0d refused doorbells", rings));
+    fw_write(FwStatus, 32'd1 << FwStatusEvtLostBit);
+
+    // the deletion waits for room
+    fw_queue_cmd(QopDeleteSq, 1, 0, '0);
+    repeat (RoomHold) @(posedge vif.clk);
+    fw_read(FwEvtCount, count);
+    if (count != HnvDefaultCfg.event_fifo_entries)
+      tb_error($sformatf("FwEvtCount reads %0d while the deletion waits, expected %0d", count,
+                         HnvDefaultCfg.event_fifo_entries));
+    fw_read(FwStatus, status);
+    if (status[FwStatusEvtLostBit])
+      tb_error("FwStatus bit 5 set while the SQ deletion waited for event room");
+    if (fw_event_count(EvtSqDeleted) != deleted_before)
+      tb_error("EvtSqDeleted taken while firmware took no event");
+
+    // firmware makes room, and the deletion event comes last
+    fw_event_hold = 0;
+    wait_event(EvtSqDeleted, deleted_before, MeetLimit, seen);
+    if (!seen) begin
+      tb_error("no EvtSqDeleted for SQ 1 after firmware took the queued events");
+    end else begin
+      if (fw_events[last_event(EvtSqDeleted)].event_word.arg != 24'd1)
+        tb_error($sformatf("EvtSqDeleted argument %h, expected 1",
+                           fw_events[last_event(EvtSqDeleted)].event_word.arg));
+      if (last_event(EvtDoorbellReg) > last_event(EvtSqDeleted))
+        tb_error("a doorbell event queued before the deletion came after EvtSqDeleted");
+    end
+    kept = fw_event_count(EvtDoorbellReg) - refused_before;
+    $display("  %0d refused doorbells, %0d events kept", rings, kept);
+    if (kept != HnvDefaultCfg.event_fifo_entries + RoomDoorbellEvents)
+      tb_error($sformatf("%0d doorbell events kept, expected %0d", kept,
+                         HnvDefaultCfg.event_fifo_entries + RoomDoorbellEvents));
+    model_drop_sq(1);
+  endtask
+
   // DISPATCH
 
   task automatic run_test_queues(input string name, output bit found);
@@ -1915,6 +1985,7 @@
       "admin_cq_two_entries": test_admin_cq_two_entries();
       "resume_before_reads_return": test_resume_before_reads_return();
       "urgent_shared_cq": test_urgent_shared_cq();
+      "finish_full_event_queue": test_finish_full_event_queue();
       default: found = 0;
     endcase
   endtask
