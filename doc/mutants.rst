@@ -179,12 +179,29 @@ unit without rows, and when a unit whose tests pass is not on that line.
 Results
 -------
 
-The table holds 36 rows, 18 of control and 18 of data. Rows m37 to m41 were
+The table holds 44 rows, 23 of control and 21 of data. Rows m37 to m41 were
 placed by hand, one on each ordering rule that a top-level check had only
 been shown to catch on a changed copy of the testbench (a transfer answer
 after its host B, a CQE after its data B, an MSI-X after a counted CQE,
 SQHD behind the returned SQE reads, and a deletion abort after its Delete
 SQ). Each lists only the top-level test that kills it.
+
+Rows m42 to m49 were placed by hand as well, one on each rule of the
+requirements and the interface that no row tested:
+
+- m42 compares the fetch stage's non-empty flag against the registered tail,
+  so a fetch advance that meets a tail doorbell of its SQ clears the flag.
+- m43 chains a PRP list that exactly fills its page.
+- m44 flips the phase tag one entry before the CQ wraps.
+- m45 takes a read slot with none free, so a 65th data read reuses an open
+  ID.
+- m46 counts a CQE whose B is an error toward the MSI-X vector.
+- m47 checks the Bit Bucket against the wrong direction.
+- m48 ends a weighted turn after HPW grants instead of HPW + 1.
+- m49 lets a finished SQ deletion or resume push into a full event queue.
+
+Each lists only the test that kills it, and together they take about 4
+minutes of the mutants stage at ``JOBS=2``.
 
 Every row was last run by ``make mutants`` in a ``.ci/run`` on a clean clone
 of ``8872675``, whose RTL is the RTL that ships. The run killed 35 rows, and
@@ -233,6 +250,14 @@ or failed. The proof of m28 passed on ``c494ded``, whose RTL is that of
    m39   irq_coalesce  control  ``hnv_irq_coalesce.sv``    killed             ``top_strict_reads_ahead``
    m40   queue_state   control  ``hnv_queue_ptrs.sv``      killed             ``top_resume_before_reads_return``
    m41   queue_state   data     ``hnv_queue_state.sv``     killed             ``top_resume_before_reads_return``
+   m42   queue_state   data     ``hnv_queue_ptrs.sv``      killed             ``queue_state_collide`` (assertion)
+   m43   desc_walk     control  ``hnv_desc_list.sv``       killed             ``desc_walk_prp``
+   m44   cpl_engine    data     ``hnv_cpl_engine.sv``      killed             ``cpl_wrap_phase`` (watchdog)
+   m45   dma_h2c       control  ``hnv_dma_h2c.sv``         killed             ``dma_h2c_latency`` (assertion)
+   m46   cpl_engine    control  ``hnv_cpl_engine.sv``      killed             ``cpl_b_error`` (assertion)
+   m47   desc_walk     control  ``hnv_desc_fill.sv``       killed             ``desc_walk_sgl``
+   m48   sq_arbiter    control  ``hnv_sq_arbiter.sv``      killed             ``sq_arbiter_random_1``
+   m49   queue_state   data     ``hnv_queue_events.sv``    killed             ``top_finish_full_event_queue`` (assertion)
    ====  ============  =======  =========================  =================  =====================================
 
 Five rows are removed, because edits rewrote their lines. The text of each is
@@ -255,6 +280,15 @@ Survivors
 ---------
 
 Earlier survivors led to these testbench checks, which now kill their rows:
+
+- m49 survived the queue-state unit tests and ``top_delete_meets_traffic``,
+  because no test filled the event queue and the doorbell check queue before
+  a deletion finished. ``top_finish_full_event_queue`` fills both with
+  refused doorbells while firmware takes no event, then deletes SQ 1.
+  FwEvtCount must read 32 and FwStatus bit 5 stay clear for 2,000 cycles, and
+  EvtSqDeleted must follow the 36 doorbell events once firmware takes them.
+  The assertion ``a_loss_only_doorbell`` fires first. With it removed on a
+  scratch copy, the FwStatus and EvtSqDeleted checks fail as well.
 
 - m07 resets ``active_q`` to 1, so ``buf_b_ready_o`` is high while the H2C
   engine is in reset. Both DMA testbenches check that every ready and valid

@@ -485,6 +485,11 @@ seeds of one test.
                                            opens. Each new queue and the old CQ 1 must then take exactly
                                            63 SQEs of a 64-entry CQ that the host holds.
    cqe_write_error_delete                  SLVERR on a CQE write, the CQ halt, then deletion
+   finish_full_event_queue                 Refused doorbells fill the event queue and the doorbell check
+                                           queue while firmware takes no event, then SQ 1 is deleted. For
+                                           2,000 cycles FwEvtCount reads 32 and FwStatus bit 5 stays
+                                           clear, and EvtSqDeleted follows the 36 doorbell events once
+                                           firmware takes them
    cqe_error_last_aw                       24 failed CQE writes among Flushes on two CQs, with the B
                                            latency swept from 1 to 8 cycles and the slot from 3 to 7,
                                            the CQ deleted and created again each time. Fails unless a
