@@ -771,6 +771,76 @@
     rw_one(1, OpcRead, Ns4k, 77, 1, layout_default());
   endtask
 
+  // DISABLE MEETING THE TAG REQUEST
+
+  // A parsed command asks for its tag in the one cycle after it leaves the
+  // parser pipeline, and every unit sees the stop one cycle after BVALID of
+  // the CC write. Each round therefore writes CC.EN = 0 a swept number of
+  // cycles after the last R beat of an eight-SQE read, so that some BVALID
+  // lands on the cycle in which one of the eight asks.
+  task automatic test_disable_meets_tag();
+    localparam int unsigned Batch = 8;
+    localparam int unsigned Rounds = 40;
+    tb_cmd batch[$];
+    longint unsigned rdy_low, start, data_end;
+    int unsigned done_before, completed, dropped;
+    bit [31:0] data;
+
+    knobs_fast();
+    apply_reset();
+    start_processes();
+    repeat (4) @(posedge vif.clk);
+    fw_bring_up();
+    completed = 0;
+    dropped = 0;
+
+    for (int unsigned delay = 0; delay < Rounds; delay++) begin
+      host_enable(8, 8);
+      host_create_pair(1, 2 * Batch, 1);
+
+      // one doorbell for the whole batch
+      batch.delete();
+      for (int unsigned i = 0; i < Batch; i++) begin
+        batch.push_back(meet_cmd(1));
+        host_place(batch[i]);
+      end
+      done_before = cmds_done;
+      host_ring(1);
+
+      start = cycle;
+      while (batch[Batch-1].sqe_data_cycle == 0 && cycle - start < MeetLimit)
+        @(posedge vif.clk);
+      if (batch[Batch-1].sqe_data_cycle == 0) begin
+        tb_error($sformatf("round %0d: the SQE read returned no data", delay));
+        break;
+      end
+      data_end = batch[Batch-1].sqe_data_cycle;
+      while (cycle < data_end + delay) @(posedge vif.clk);
+
+      host_disable(rdy_low);
+      completed += cmds_done - done_before;
+      dropped += Batch - (cmds_done - done_before);
+      repeat (100) @(posedge vif.clk);
+      if (be_open_commands != 0)
+        tb_error($sformatf("round %0d: back end still holds %0d commands after the drain", delay,
+                           be_open_commands));
+      fw_read(FwStatus, data);
+      if (fw_status_state(data) != 0)
+        tb_error($sformatf("round %0d: recovery state %0d after the drain", delay,
+                           fw_status_state(data)));
+      forget_all();
+      disable_pending = 0;
+    end
+    $display("  %0d rounds: %0d commands completed before the drain ended, %0d dropped", Rounds,
+             completed, dropped);
+
+    // every tag and context is free again
+    host_enable();
+    host_create_pair(1, 64, 1);
+    place_reads(1, 48, 64'h4000, 1);
+    host_wait_idle();
+  endtask
+
   // DISPATCH
 
   task automatic run_test_coverage(input string name, output bit found);
@@ -779,6 +849,7 @@
       "sgl_count": test_sgl_count();
       "fw_window_regs": test_fw_window_regs();
       "sgl_lengths": test_sgl_lengths();
+      "disable_meets_tag": test_disable_meets_tag();
       default: found = 0;
     endcase
   endtask
