@@ -773,11 +773,10 @@
 
   // DISABLE MEETING THE TAG REQUEST
 
-  // A parsed command asks for its tag in the one cycle after it leaves the
-  // parser pipeline, and every unit sees the stop one cycle after BVALID of
-  // the CC write. Each round therefore writes CC.EN = 0 a swept number of
-  // cycles after the last R beat of an eight-SQE read, so that some BVALID
-  // lands on the cycle in which one of the eight asks.
+  // A parsed command asks for its tag for a single cycle, and a stop in that
+  // cycle sends it back without one. Each round therefore writes CC.EN = 0 a
+  // swept number of cycles after the last R beat of an eight-SQE read, so
+  // that in some rounds the stop meets one of the eight asking.
   task automatic test_disable_meets_tag();
     localparam int unsigned Batch = 8;
     localparam int unsigned Rounds = 40;
@@ -834,7 +833,7 @@
     $display("  %0d rounds: %0d commands completed before the drain ended, %0d dropped", Rounds,
              completed, dropped);
 
-    // every tag and context is free again
+    // reads after the last enable
     host_enable();
     host_create_pair(1, 64, 1);
     place_reads(1, 48, 64'h4000, 1);
