@@ -485,6 +485,9 @@ seeds of one test.
                                            opens. Each new queue and the old CQ 1 must then take exactly
                                            63 SQEs of a 64-entry CQ that the host holds.
    cqe_write_error_delete                  SLVERR on a CQE write, the CQ halt, then deletion
+   disable_meets_tag                       40 rounds of one eight-SQE doorbell and CC.EN = 0 written 0 to
+                                           39 cycles after the last R beat of the SQE read, so the stop
+                                           meets a command that waits for its tag in the parser
    finish_full_event_queue                 Refused doorbells fill the event queue and the doorbell check
                                            queue while firmware takes no event, then SQ 1 is deleted. For
                                            2,000 cycles FwEvtCount reads 32 and FwStatus bit 5 stays
@@ -655,7 +658,12 @@ branch arm as ``rtl/<file>:<line>:<arm>``, each with its reason.
    ``hnv_cmd_parser.sv:320``,           Default arm of a state case. The state register is
    ``hnv_desc_list.sv:315``,            reset and only ever assigned named states, each of
    ``hnv_seg_walk.sv:418``,             which has an arm of its own.
-   ``hnv_sq_fetch.sv:204``
+   ``hnv_sq_fetch.sv:207``
+   ``hnv_desc_pool.sv:277-278``         A translation that leaves at a full count needs
+                                        four descriptor reads open, and the segment
+                                        walker, the only reader, keeps one. An
+                                        assertion of a count of at most 1 held in 15
+                                        list tests on a scratch copy.
    ===================================  ===================================================
 
 Verilator 5.052 never counts a branch arm whose statement is a ``return``, as
