@@ -437,8 +437,7 @@ SDC's BUFx2 drive on the inputs and 4 fF on the outputs.
    ``hnv_dma_c2h``       ``11daf78``  ``cca15ab``  routed with no DRC, BC hold fails   84.4   -1.9
    ``hnv_dma_h2c``       ``11daf78``  ``56eda21``  pass                                135.0  6.9
    ``hnv_queue_state``   ``78a082b``  ``56eda21``  pass at 33 queues                   266.8  23.2
-   ``hnv_desc_fetch``    ``bfd89d2``  ``cca15ab``  passed CTS and global route,
-                                                   detail route not run
+   ``hnv_desc_fetch``    ``bfd89d2``  ``559f9a7``  pass                                61.9   20.5
    ``hnv_ctx_table``     ``8c468db``  ``cca15ab``  passed CTS and global route,
                                                    detail route not run
    ====================  ===========  ===========  ==================================  =====  =====
@@ -600,8 +599,10 @@ Unit layouts
 
 ``make pnr SYN_TOP=<unit>``, each in a clean clone of the commit given, with
 ``SYN_F=syn/hnv_reduced.f`` for the two ``_reduced`` wrappers at 33 queues.
-The first seven rows ran with ``NUM_CORES=2`` and the last six with
-``NUM_CORES=3``. ``hnv_dma_h2c`` runs at the 60 % utilization that
+The first seven rows ran with ``NUM_CORES=2`` and the others with
+``NUM_CORES=3``, except that the descriptor prefetch placed with 5 cores
+and its run time includes 5 minutes of a detail route with 6 threads that
+was stopped before the one that passed (60 minutes). ``hnv_dma_h2c`` runs at the 60 % utilization that
 ``syn/config.mk`` sets for it. The run time of the queue state leaves out
 the 69 minutes its detail route waited for the machine after global
 routing. Instances are the placed cells and macros after routing,
@@ -646,13 +647,16 @@ out again on ``8872675`` because ``1a15e2c`` changed it.
                                                                      15,587
    ``hnv_dispatch``             ``8872675``  ``1a15e2c``  17,720     42 % of      17,129  0 (4)       190.1  36.4  540.8    36.7  28 min   5.8 GB
                                                                      5,719
+   ``hnv_desc_fetch``           ``559f9a7``  ``bfd89d2``  57,581     53 % of      49,037  0 (7)       61.9   69.6  621.8    20.5  119 min  16.3 GB
+                                                                     35,344
    ===========================  ===========  ===========  =========  ===========  ======  ==========  =====  ====  =======  ====  =======  =======
 
 The slacks are from ``syn/final_timing.tcl`` on ``6_final.odb`` with the
 extracted ``6_final.spef``. The routed netlist of every unit in the table
 but ``hnv_cmd_parser`` and ``hnv_sq_arbiter_reduced``, which had no
 gate-level testbench then, passed its gate-level testbench at the cycle of
-the RTL (Gate-level runs).
+the RTL (Gate-level runs). ``scripts/check_pnr.py`` with its error-line check
+was run again on the descriptor prefetch layout and passed.
 
 Layouts that did not pass
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -678,6 +682,12 @@ now gives each unit.
                                      macro halo 4 by 4 um
    ``hnv_desc_fetch``   ``cca15ab``  utilization 50 %,     global route  CTS and global route passed, detail route not
                                      macro halo 4 by 4 um                run
+   ``hnv_desc_fetch``   ``559f9a7``  utilization 50 %,     detail route  stopped with ``NUM_CORES=6`` after the kernel's
+                                     macro halo 4 by 4 um                out-of-memory killer had ended the context
+                                                                         table's detail route beside it, then run again
+                                                                         with 3 threads and passed (Unit layouts)
+   ``hnv_ctx_table``    ``559f9a7``  utilization 45 %,     detail route  ended by the out-of-memory killer at 19.5 GB
+                                     macro halo 4 by 4 um                with 6 threads, 70 % into the first iteration
    ``hnv_ctx_table``    ``2a19bb1``  utilization 50 %,     CTS           five of 4,027 hold buffers found no place near
                                      macro halo 4 by 4 um                the macro pins
    ``hnv_ctx_table``    ``cca15ab``  utilization 45 %,     global route  CTS and global route passed, detail route not
@@ -752,6 +762,7 @@ Their sources in ``e879bcc`` are those of ``f6e5b87`` (fetcher) and
    ``hnv_dma_h2c``               synthesized (42,460 cells, 5 macros)    ``11daf78``  9,688  no
    ``hnv_dma_h2c``               routed (layout of ``56eda21``)          ``11daf78``  9,688  no
    ``hnv_queue_state_reduced``   routed (layout of ``56eda21``)          ``78a082b``  518    no
+   ``hnv_desc_fetch``            routed (layout of ``559f9a7``)          ``bfd89d2``  4,137  no
    ============================  ======================================  ===========  =====  ===========
 
 The testbenches of ``hnv_cmd_parser`` and ``hnv_sq_arbiter_reduced`` draw
@@ -767,8 +778,9 @@ every output against a model of the unit in the bench. Where the documents
 state no cycle they check order, or idle after eight quiet cycles. Both ran
 on the netlists of ``make synth`` in clones of ``56eda21`` (the
 host-to-device DMA's from its layout run on ``cca15ab``), with the same RTL,
-and took 102 s and 232 s in Icarus. Of the four, only the host-to-device DMA
-testbench has run on a routed netlist, in 241 s in Icarus. The queue state
+and took 102 s and 232 s in Icarus. The host-to-device DMA and descriptor
+prefetch testbenches have also run on their routed netlists, in 241 s and
+97 s in Icarus. The queue state
 testbench at 33 queues passed on its routed netlist at cycle 518 in 18 s.
 
 The four testbenches were also run in Verilator on scratch copies of the RTL
