@@ -197,16 +197,23 @@ pnr:
 # of SYN_F, which must end on the same cycle. GATE_WORK and GATE_STAGE select
 # another flow work area and stage, for example the routed 6_final of a
 # layout, and GATE_NETLIST names the netlist of a single unit. For hnv_top
-# the Icarus bench checks reset alone, and the top-level testbench then runs
-# one short test in Verilator on the same netlist, with its cells replaced by
-# their Liberty functions. The wrappers of syn/hnv_reduced.f have testbenches
-# of their own (hnv_queue_state_reduced, hnv_cpl_engine_reduced and
+# the Icarus bench checks reset alone, and the top-level tests of
+# GATE_TOP_TESTS then run in Verilator on one build of the same netlist, with
+# its cells replaced by their Liberty functions, and on the RTL, and must end
+# on the same cycle. The wrappers of syn/hnv_reduced.f have testbenches of
+# their own (hnv_queue_state_reduced, hnv_cpl_engine_reduced and
 # hnv_sq_arbiter_reduced) and run with SYN_F=syn/hnv_reduced.f.
 GATE_UNITS ?= $(SYN_TOP)
 GATE_WORK ?= build/syn
 GATE_STAGE ?= 1_2_yosys
 GATE_NETLIST ?=
 GATE_DIR = $(if $(SYN_PARAMS),$(SYN_VARIANT),$$unit)
+
+# PRP list, SGL, host errors, disable, reset, deletion, SQE fetch error,
+# firmware transfers, coalescing and a full CQ, each under 65,000 cycles
+GATE_TOP_TESTS ?= top_qd1_prp_list top_sgl top_errors_directed top_disable_late_b \
+	top_reset_stale_tag top_delete_sq_in_flight top_sqe_fetch_error top_fw_routed_list \
+	top_shared_vectors top_cq_full
 
 gate:
 	@test -n "$${FLOW_HOME:-}" || { echo "gate: FLOW_HOME is not set" >&2; exit 1; }
@@ -216,7 +223,8 @@ gate:
 	failed=0; \
 	for unit in $(GATE_UNITS); do \
 	  netlist=$(if $(GATE_NETLIST),$(GATE_NETLIST),$(GATE_WORK)/results/asap7/hnv/$(GATE_DIR)/$(GATE_STAGE).v); \
-	  python3 scripts/gate_sim.py $$unit $$netlist --rtl-list $(SYN_F) || failed=1; \
+	  python3 scripts/gate_sim.py $$unit $$netlist --rtl-list $(SYN_F) \
+	    --top-tests $(GATE_TOP_TESTS) || failed=1; \
 	done; \
 	exit $$failed
 

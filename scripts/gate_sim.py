@@ -10,13 +10,15 @@ import sys
 import time
 from pathlib import Path
 
+from run_tests import FAILURE, VERILATOR, read_lines, seed_of
+
 ROOT = Path(__file__).resolve().parent.parent
 GATE = ROOT / "dv" / "gate"
 MODELS = GATE / "models"
 TIMEOUT = 1800
-TOP_TEST = "qd1_prp_list"
 TOP_TIMEOUT = 3600
-FAILURE = re.compile(r"%Error|%Fatal|FAIL|Assertion failed")
+RTL_TIMEOUT = 900
+TEST_END = re.compile(r"^\S+: (\d+) commands submitted, (\d+) completed, (\d+) cycles$", re.M)
 
 
 def fail(message):
@@ -33,6 +35,8 @@ def main():
                         help="RTL file compiled with the bench")
     parser.add_argument("--rtl-list", type=Path,
                         help="file list of the unit's RTL, to run the same bench on it in Verilator")
+    parser.add_argument("--top-tests", nargs="*", default=[],
+                        help="tests of dv/top/tests.txt to run on a netlist of hnv_top")
     args = parser.parse_args()
 
     name = args.bench.removeprefix("hnv_")
@@ -75,7 +79,7 @@ def main():
     print(f"PASS   {args.bench} gate-level test on {target} in Icarus "
           f"(build {compiled - start:.0f} s, run {time.time() - compiled:.0f} s)")
     if name == "top" and args.netlist is not None:
-        top_test(args.netlist, models, build)
+        top_tests(args.netlist, models, build, args.top_tests)
     if args.rtl_list is None:
         return
 
@@ -98,15 +102,21 @@ def main():
     print(f"PASS   {args.bench} on the RTL to the same cycle {cycles}")
 
 
-# TOP-LEVEL TEST
+# TOP-LEVEL TESTS
 # The top-level testbench uses classes and virtual interfaces, which Icarus
 # does not take, so it runs in Verilator, with random initial values instead
 # of X. Verilator does not finish inlining half a million cell instances, so
 # Yosys first replaces each cell by its Liberty function (see cell_logic.tcl).
-def top_test(netlist, models, build):
+# Every test runs with the seed of run_tests.py, first on the RTL and then on
+# the netlist, and must end on the same cycle on both.
+def top_tests(netlist, models, build, names):
     for tool in ("yosys", "verilator"):
         if shutil.which(tool) is None:
             fail(f"{tool} is not installed")
+    tests = listed_tests(names)
+    rtl = rtl_runs(tests, build)
+
+    # NETLIST BUILD
     logic = build / "hnv_top_logic.v"
     environment = dict(os.environ, HNV_NETLIST=str(netlist.resolve()), HNV_TOP="hnv_top",
                        HNV_LOGIC=str(logic), TMPDIR="/tmp")
@@ -128,21 +138,102 @@ def top_test(netlist, models, build):
 
     # The C++ is compiled after Verilator has ended, which frees its 6 GB.
     # Without optimization the compile takes a third of the time and half the
-    # memory, and the test is short.
+    # memory.
     command = ["make", "-C", str(top_build), "-f", "Vtb_top.mk", "-j", "4"]
     command += [f"{option}=-O0" for option in ("OPT_FAST", "OPT_SLOW", "OPT_GLOBAL")]
     limited(command, build / "tb_top_make.log", "C++ build of tb_top")
     built = time.time()
+    print(f"PASS   tb_top built on {netlist} (Yosys {converted - start:.0f} s, "
+          f"Verilator and C++ {built - converted:.0f} s)")
 
-    log_path = build / "tb_top_run.log"
-    result = limited([str(top_build / "Vtb_top"), "+verilator+rand+reset+2", "+verilator+seed+1",
-                      f"+TEST={TOP_TEST}"], log_path, f"top-level test {TOP_TEST}", check=False)
+    # NETLIST RUNS
+    failed = 0
+    for name, plusargs in tests:
+        end, reason, seconds = run_top(top_build / "Vtb_top", name, plusargs,
+                                       build / f"{name}.log", TOP_TIMEOUT)
+        rtl_end, rtl_reason, rtl_seconds = rtl[name]
+        times = f"run {seconds:.0f} s, {rtl_seconds:.0f} s on the RTL"
+        if reason or rtl_reason:
+            failed += 1
+            if reason:
+                print(f"FAIL   {name} on the netlist: {reason} ({times})")
+            if rtl_reason:
+                print(f"FAIL   {name} on the RTL: {rtl_reason}")
+        elif end != rtl_end:
+            failed += 1
+            print(f"FAIL   {name} ends at cycle {end[2]} with {end[1]} of {end[0]} commands "
+                  f"completed on the netlist and at cycle {rtl_end[2]} with {rtl_end[1]} of "
+                  f"{rtl_end[0]} on the RTL ({times})")
+        else:
+            print(f"PASS   {name} on the netlist at cycle {end[2]} as on the RTL ({times})")
+    if failed:
+        fail(f"{failed} of {len(tests)} top-level tests on {netlist}")
+
+
+def listed_tests(names):
+    if not names:
+        fail("no top-level test given for the netlist")
+    listed = {}
+    for line in read_lines(ROOT / "dv" / "top" / "tests.txt"):
+        words = line.split()
+        if len(words) >= 2 and words[0] == "tb_top":
+            listed[words[1]] = words[2:]
+    missing = [name for name in names if name not in listed]
+    if missing:
+        fail(f"not a test of tb_top in dv/top/tests.txt: {', '.join(missing)}")
+    return [(name, listed[name]) for name in names]
+
+
+# The RTL build takes the options of run_tests.py, so each run here is the
+# same as that test in make test.
+def rtl_runs(tests, build):
+    rtl_build = build / "tb_top_rtl"
+    command = VERILATOR + ["-f", "dv/top/files.f", "--top-module", "tb_top", "-Mdir",
+                           str(rtl_build), "-j", "2"]
+    start = time.time()
+    limited(command, build / "tb_top_rtl_build.log", "Verilator build of tb_top on the RTL",
+            cwd=ROOT)
+    print(f"PASS   tb_top built on the RTL ({time.time() - start:.0f} s)")
+    results = {}
+    for name, plusargs in tests:
+        results[name] = run_top(rtl_build / "Vtb_top", name, plusargs,
+                                build / f"{name}_rtl.log", RTL_TIMEOUT)
+        end, reason, seconds = results[name]
+        if reason:
+            print(f"FAIL   {name} on the RTL: {reason}")
+        else:
+            print(f"PASS   {name} on the RTL at cycle {end[2]} ({seconds:.0f} s)")
+    return results
+
+
+# Returns the end line's commands submitted, completed and cycle, or a reason
+def run_top(binary, name, plusargs, log_path, timeout):
+    command = [str(binary), "+verilator+rand+reset+2",
+               f"+verilator+seed+{seed_of(name)}"] + plusargs
+    start = time.time()
+    try:
+        with open(log_path, "w") as log:
+            code = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, cwd=ROOT,
+                                  timeout=timeout).returncode
+    except subprocess.TimeoutExpired:
+        return None, f"time-out after {timeout} s, see {log_path}", time.time() - start
+    except OSError as error:
+        return None, str(error), 0.0
+    seconds = time.time() - start
     text = log_path.read_text(errors="replace")
-    if result != 0 or FAILURE.search(text) or "TEST PASSED" not in text:
-        fail(f"top-level test {TOP_TEST} on {netlist}, see {log_path}")
-    print(f"PASS   top-level test {TOP_TEST} on {netlist} in Verilator (Yosys "
-          f"{converted - start:.0f} s, Verilator and C++ {built - converted:.0f} s, "
-          f"run {time.time() - built:.0f} s)")
+    failures = [line.strip() for line in text.splitlines() if FAILURE.search(line)]
+    ends = TEST_END.findall(text)
+    if code != 0:
+        reason = f"exit code {code}"
+    elif failures:
+        reason = failures[0]
+    elif "TEST PASSED" not in text:
+        reason = "no TEST PASSED line"
+    elif not ends:
+        reason = "no line with the end cycle"
+    else:
+        return tuple(int(figure) for figure in ends[-1]), "", seconds
+    return None, f"{reason}, see {log_path}", seconds
 
 
 # Runs a long step in a process group of its own, so that a time-out also
