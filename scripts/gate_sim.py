@@ -292,4 +292,6 @@ def run(log_path, command, bench, timeout=TIMEOUT):
 
 
 if __name__ == "__main__":
+    # A whole-block run takes most of an hour, so each line goes out as it is printed
+    sys.stdout.reconfigure(line_buffering=True)
     main()
