@@ -17,7 +17,6 @@ GATE = ROOT / "dv" / "gate"
 MODELS = GATE / "models"
 TIMEOUT = 1800
 TOP_TIMEOUT = 3600
-FAILURE = re.compile(r"%Error|%Fatal|FAIL|\bERROR\b|Assertion failed")
 RTL_TIMEOUT = 900
 TEST_END = re.compile(r"^\S+: (\d+) commands submitted, (\d+) completed, (\d+) cycles$", re.M)
 
