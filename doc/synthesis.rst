@@ -445,17 +445,16 @@ SDC's BUFx2 drive on the inputs and 4 fF on the outputs.
 Whole-block synthesis
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` on ``7df652d``, whose RTL is the RTL that ships except the
-dispatcher change of ``1a15e2c``, with ``NUM_CORES=2`` took
-59 minutes and a largest process of 1.5 GB, beside five layouts at a load of
-15 to 20 on the 8 cores.
+``make synth`` on ``559f9a7``, whose RTL is the RTL that ships, with
+``NUM_CORES=1`` took 70 minutes and a largest process of 1.3 GB, beside two
+layouts and test runs at a load of 10 to 20 on the 8 cores.
 
 .. table::
 
    ==============  =====  =====
    Slack           WC     BC
    ==============  =====  =====
-   Setup           104.1  570.7
+   Setup           104.1  657.5
    Hold            47.8   -1.9
    ==============  =====  =====
 
@@ -465,7 +464,7 @@ setup path runs from the ``u_pick`` index of ``u_cpl_engine`` to
 ``s1_tag_q``, and 804 ps of it is one AO221 cell that drives 25 loads before
 placement buffers it. The layout of the completion engine at 33 queues
 times the same path after placement. The worst BC setup path is
-``be_rsp_i`` to ``be_req_o`` through the dispatcher (570.7 ps), which takes
+``be_rsp_i`` to ``be_req_o`` through the dispatcher (657.5 ps), which takes
 both port budgets and the BUFx2 drive and the 4 fF load of the SDC.
 
 Per unit, the cells include flops and macros, and the area includes the
@@ -483,7 +482,7 @@ and grant flags into the queue state.
    ``hnv_cpl_engine``    ``f340da6``  85,107   12,795  24      17,728
    ``hnv_ctx_table``     ``8c468db``  31,108   3,584   36      23,826
    ``hnv_desc_fetch``    ``bfd89d2``  36,351   5,214   26      17,474
-   ``hnv_dispatch``      ``3acf012``  16,826   2,940   0       2,292
+   ``hnv_dispatch``      ``1a15e2c``  17,013   2,947   0       2,298
    ``hnv_dma_c2h``       ``11daf78``  42,316   7,035   4       6,813
    ``hnv_dma_h2c``       ``11daf78``  42,850   7,132   5       17,104
    ``hnv_fw_queue``      ``11daf78``  14,318   2,744   12      3,018
@@ -496,7 +495,7 @@ and grant flags into the queue state.
    ``hnv_sq_arbiter``    ``90d9cb8``  44,183   2,795   0       5,354
    ``hnv_sq_fetch``      ``7df652d``  22,844   4,144   1       5,961
    ``hnv_top``           ``7df652d``  132      0       0       11
-   Total                              486,327  72,431  121     124,242
+   Total                              486,514  72,438  121     124,247
    ====================  ===========  =======  ======  ======  =======
 
 The cell counts of units whose RTL did not change since the run on
@@ -849,14 +848,18 @@ whole-block ``make synth``.
   X or Z on those outputs, ``abort_all`` or the firmware interrupt once reset
   ends. It then reads CAP (offered across the reset release), VS and CSTS and
   checks 32 quiet cycles.
-- The top-level case runs ``top_qd1_prp_list`` of ``tb_top`` with its
-  reference model and all its checks: two admin commands that create queue
-  pair 1, then a 16 KiB Write and Read (four 4 KiB LBAs) over a PRP list of
-  three entries that chains after its first entry. It runs in Verilator,
-  because Icarus cannot take ``tb_top``, which uses classes, virtual
-  interfaces and the named pattern of ``hnv_cfg_t``. Verilator has two states,
-  so the flops start from random values (``+verilator+rand+reset+2``, seed 1)
-  instead of X.
+- The top-level case runs the tests of ``GATE_TOP_TESTS`` (Makefile) of
+  ``tb_top`` with their reference model and all their checks, on one
+  Verilator build of the netlist. Each test runs first on a build of the RTL
+  with the options of ``make test`` and then on the netlist, with
+  ``+verilator+rand+reset+2`` and the seed that ``scripts/run_tests.py``
+  gives it. It must pass on both and end on the same cycle with the same
+  numbers of commands submitted and completed. A test that does not run,
+  crashes, times out after an hour or prints no end line fails. The tests
+  run in Verilator, because Icarus cannot take ``tb_top``, which uses
+  classes, virtual interfaces and the named pattern of ``hnv_cfg_t``.
+  Verilator has two states, so the flops start from random values instead
+  of X.
 
 Verilator does not build the cell netlist of the whole block. Its inlining
 step had not finished after 41 minutes with the units flattened, nor after
