@@ -438,8 +438,8 @@ SDC's BUFx2 drive on the inputs and 4 fF on the outputs.
    ``hnv_dma_h2c``       ``11daf78``  ``56eda21``  pass                                135.0  6.9
    ``hnv_queue_state``   ``78a082b``  ``56eda21``  pass at 33 queues                   266.8  23.2
    ``hnv_desc_fetch``    ``bfd89d2``  ``559f9a7``  pass                                61.9   20.5
-   ``hnv_ctx_table``     ``8c468db``  ``cca15ab``  passed CTS and global route,
-                                                   detail route not run
+   ``hnv_ctx_table``     ``8c468db``  ``559f9a7``  routed with no DRC, 199 cells       44.5   30.5
+                                                   without VSS (PSM-0069)
    ====================  ===========  ===========  ==================================  =====  =====
 
 Whole-block synthesis
@@ -687,6 +687,20 @@ now gives each unit.
                                                                          with 3 threads and passed (Unit layouts)
    ``hnv_ctx_table``    ``559f9a7``  utilization 45 %,     detail route  ended by the out-of-memory killer at 19.5 GB
                                      macro halo 4 by 4 um                with 6 threads, 70 % into the first iteration
+   ``hnv_ctx_table``    ``559f9a7``  utilization 45 %,     final report  detail route with 3 threads passed, with no DRC
+                                     macro halo 4 by 4 um                in 9 iterations and no antenna violation
+                                                                         (57,768 instances, 48 % of 53,804 um2 of
+                                                                         core, 46,681 nets, 54 min, 20.3 GB peak).
+                                                                         The final report stopped on PSM-0069: 199
+                                                                         cells (132 fillers, 60 row-end cells and 7
+                                                                         logic cells) in rows between y = 3 and 82 um
+                                                                         at x = 163 to 167 um have no VSS connection.
+                                                                         WC setup 44.5, WC hold 77.9, BC setup 436.8
+                                                                         and BC hold 30.5 ps from a scratch run of
+                                                                         ``syn/final_timing.tcl`` with the routed SDC
+   ``hnv_dma_c2h``      ``9c1ca2f``  defaults, hold        global route  hold repaired to 10 ps at CTS and global
+                                     margin 10 ps                        route (worst hold 10.1 ps, setup 13.6 ps at
+                                                                         global route), detail route not run
    ``hnv_ctx_table``    ``2a19bb1``  utilization 50 %,     CTS           five of 4,027 hold buffers found no place near
                                      macro halo 4 by 4 um                the macro pins
    ``hnv_ctx_table``    ``cca15ab``  utilization 45 %,     global route  CTS and global route passed, detail route not
@@ -696,17 +710,22 @@ now gives each unit.
 The device-to-host DMA has now missed BC hold in two complete layouts, by
 33.6 ps on the older RTL of ``e4cb413`` without the drive and load of the
 SDC, and by 1.9 ps on ``cca15ab``, both at the write data of its stage RAM
-macros. The flow's hold repair ran in both with its default margin. A third
-run with a larger hold margin for this unit has not been tried.
+macros. The flow's hold repair ran in both with its default margin, which
+the routed parasitics then took away. ``syn/config.mk`` now repairs hold
+of this unit to a 10 ps margin. That third run reached global routing with
+10.1 ps of hold slack and was not detail routed, because the context table
+had the machine.
+
+The context table's routed layout has cells cut off from the VSS grid in a
+strip of rows at x = 163 to 167 um, between its macros. The power grid and
+the macro placement of this unit have not been changed since, so its next
+layout is expected to stop the same way.
 
 Detail routing memory follows the instance count (5.9 GB at 14,500
-instances, 8.8 GB at 25,800, 15.0 GB at 46,400, 17.1 GB at 46,900 and 16.2
-GB at 52,000), so the two units still to be detail routed need the machine
-to themselves, one at a time, for one to three hours each. Their global
-routes on ``cca15ab`` were not carried on for lack of time. Earlier detail routes of the context
-table and the descriptor prefetch on ``859451e`` and ``e695b70`` were
-stopped, by us or by the kernel's out-of-memory killer, while two or three
-detail routes shared the 24 GB of the machine.
+instances, 8.8 GB at 25,800, 15.0 GB at 46,400, 17.1 GB at 46,900, 16.2 GB at
+52,000, 16.3 GB at 57,600 for the descriptor prefetch and 20.3 GB at 57,800
+for the context table), so these units need the machine nearly to
+themselves, one at a time.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
@@ -890,28 +909,53 @@ itself. The Verilator C++ is compiled after Verilator has ended, with
 ``make -j4`` and ``-O0``, so that its 6.5 GB are free for the compilers. Each
 of the Yosys, Verilator, compile and run steps fails at one hour.
 
-We last ran ``make gate SYN_TOP=hnv_top`` in a clone of ``cca15ab``, whose
-RTL is the RTL that ships, on the netlist of its own whole-block ``make
-synth``, beside layouts on the same machine. Memory was not measured in that
-run. The figures from the earlier run on ``83d4840`` (485,012 cells, of which
-24,631 are ``DFFASRHQNx1`` and 47,798 ``DFFHQx4``, and 121 macros) were 4.7 GB
-for Yosys and 6.6 GB for the Verilator build.
+We last ran ``make gate SYN_TOP=hnv_top`` on the netlist of ``make synth``
+on ``559f9a7``, whose RTL is the RTL that ships, beside a layout and test
+runs on the same machine. The largest processes were about 4.8 GB for Yosys,
+6.3 GB for Verilator and 4.8 GB for one C++ compile.
 
 .. table::
 
    ============================  ===============  =========
    Step                          Tool             Wall time
    ============================  ===============  =========
-   Reset case, compile           Icarus 13.0      55 s
-   Reset case, run               Icarus 13.0      48 s
-   Cells to Liberty functions    Yosys 0.69       150 s
-   Verilation and C++ compile    Verilator 5.052  531 s
-   ``top_qd1_prp_list``          Verilator 5.052  15 s
+   Reset case, compile           Icarus 13.0      44 s
+   Reset case, run               Icarus 13.0      39 s
+   Cells to Liberty functions    Yosys 0.69       119 s
+   Verilation and C++ compile    Verilator 5.052  467 s
    ============================  ===============  =========
 
-Both cases passed. The reset case ended at cycle 46 as on the RTL. On
-``83d4840`` ``top_qd1_prp_list`` completed its four commands at cycle 2,910,
-as it does on the RTL with the same seed.
+The reset case passed. The top-level tests gave these end cycles:
+
+.. table::
+
+   ===========================  ===========================================  =======  =======  ====
+   Test                         Drives                                       Netlist  RTL      Same
+   ===========================  ===========================================  =======  =======  ====
+   ``top_qd1_prp_list``         PRP list Write and Read                      2,920    2,920    yes
+   ``top_sgl``                  SGL with Bit Buckets and segments            36,178   36,178   yes
+   ``top_errors_directed``      host SLVERR and DECERR                       14,864   14,864   yes
+   ``top_disable_late_b``       disable and drain with host writes open      13,961   13,778   no
+   ``top_reset_stale_tag``      reset in mid-traffic                         17,521   16,762   no
+   ``top_delete_sq_in_flight``  SQ and CQ deletion                           17,164   17,972   no
+   ``top_sqe_fetch_error``      SQE fetch error, halt and resume             20,388   20,388   yes
+   ``top_fw_routed_list``       routed command, descriptor fetch, firmware   21,030   21,030   yes
+                                transfers
+   ``top_shared_vectors``       MSI-X with coalescing                        9,025    9,025    yes
+   ``top_cq_full``              full CQ                                      64,437   64,437   yes
+   ===========================  ===========================================  =======  =======  ====
+
+Every test passed all its checks on the netlist, but three ended on other
+cycles, so ``make gate`` fails. In ``top_disable_late_b`` the first
+difference that the testbench logs is in the drain after the disable, where
+the transfer responses of tags 4 and 9 are taken 43 cycles later on the
+netlist (cycle 4,029 against 3,986). The other two differ earlier, and
+``top_reset_stale_tag`` completes 222 commands on the netlist against 203 on
+the RTL. Each build gives its own cycle with random, zero and one initial
+values, and the RTL built with the options of the netlist build (``--cc``,
+``--timescale 1ns/1ps``, ``-O0``) ends ``top_disable_late_b`` at 13,778 as
+the RTL does, so the difference comes from the netlist or its cell
+conversion and not from the build. Its cause has not been found.
 
 The top-level case failed on a scratch copy of the netlist in which one
 ``AO21x1`` of the host port's W register slice (W data bit 71) was changed to
@@ -929,16 +973,18 @@ against 90 s for the RTL alone. The test passed both ways at cycle 2,910.
 Not run
 -------
 
-- A detail route of ``hnv_desc_fetch`` and ``hnv_ctx_table`` alone on the
-  machine, and a third layout of ``hnv_dma_c2h`` with a larger hold margin
-  (see Layouts that did not pass). The full-size ``hnv_cpl_engine`` and
-  ``hnv_queue_state`` were not laid out (see Layout plan).
-- Top-level tests on a netlist other than ``top_qd1_prp_list``.
+- The detail route of the third ``hnv_dma_c2h`` layout, with the 10 ps hold
+  margin, and a layout of ``hnv_ctx_table`` with its power grid or macro
+  placement changed (see Layouts that did not pass). The full-size
+  ``hnv_cpl_engine`` and ``hnv_queue_state`` were not laid out (see Layout
+  plan).
+- A traced run that finds the first port difference of the three top-level
+  tests that end on other cycles on the whole-block netlist.
 - A gate-level testbench of the full-size ``hnv_queue_state`` and
   ``hnv_sq_arbiter``.
-- The testbenches of ``hnv_cmd_parser``, ``hnv_sq_arbiter_reduced`` and
-  ``hnv_desc_fetch`` on a routed netlist, and the completion engine
-  testbench at full size.
-- The ``hnv_ctx_table`` testbench on a routed netlist.
+- The testbenches of ``hnv_cmd_parser`` and ``hnv_sq_arbiter_reduced`` on a
+  routed netlist, and the completion engine testbench at full size.
+- The ``hnv_ctx_table`` testbench on its routed netlist, whose layout did
+  not pass.
 - Simulation with back-annotated delays.
 - A reduced-size ``hnv_top``, which we decided against (see Layout plan).
