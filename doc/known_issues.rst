@@ -8,16 +8,26 @@ fail CI while it stays open. A release has no data corruption or hang entry.
 Targets not yet met
 -------------------
 
-- Three of the 16 units have no passing layout on the RTL that ships with
-  the port drive and load of the SDC (Sign-off by unit in
-  ``doc/synthesis.rst``). ``hnv_dma_c2h`` missed BC hold in two complete
-  layouts, the best by 1.9 ps on ``cca15ab`` (routed with no DRC or antenna
-  violation, WC setup 84.4 ps), from ``fill_data_q`` to the write data of
-  its stage RAM macro. The earlier layout on older RTL missed by 33.6 ps at
-  the same macro pins. ``hnv_desc_fetch`` and ``hnv_ctx_table`` passed CTS
-  and global routing on ``cca15ab`` and were not detail routed, because each
-  needs the machine to itself for one to three hours. Earlier detail routes
-  of both were stopped by the machine's memory.
+- Two of the 16 units have no passing layout on the RTL that ships with the
+  port drive and load of the SDC (Sign-off by unit in ``doc/synthesis.rst``).
+  ``hnv_dma_c2h`` missed BC hold in two complete layouts, the best by 1.9 ps
+  on ``cca15ab`` (routed with no DRC or antenna violation, WC setup 84.4 ps),
+  from ``fill_data_q`` to the write data of its stage RAM macro. A third run
+  with hold repaired to a 10 ps margin reached global routing with 10.1 ps
+  of hold slack and was not detail routed. ``hnv_ctx_table`` was routed on
+  ``559f9a7`` with no DRC or antenna violation and no negative slack (WC
+  setup 44.5 ps, BC hold 30.5 ps), but the final report stopped because 199
+  cells, 7 of them logic cells, in a strip of rows at x = 163 to 167 um
+  between its macros have no VSS connection. Its power grid or macro
+  placement must change before its next layout.
+- Three of ten top-level tests on the whole-block netlist of ``559f9a7``
+  (``top_disable_late_b``, ``top_reset_stale_tag`` and
+  ``top_delete_sq_in_flight``) pass every check but end on other cycles
+  than on the RTL, so ``make gate SYN_TOP=hnv_top`` fails. The RTL built
+  with the netlist build's options ends on the RTL's cycle, so the netlist
+  or its cell conversion behaves differently from the RTL somewhere. Until
+  the first port difference is found, a mismatch between RTL and netlist
+  cannot be ruled out.
 - ``hnv_queue_state`` synthesizes to 88,617 cells and ``hnv_cpl_engine`` to
   85,169 in the whole block, above the 45,000 or so cells whose detail
   routing fits the memory of these machines (12.6 GB at 44,000 instances).
@@ -51,10 +61,11 @@ Targets not yet met
 Not yet run
 -----------
 
-- Detail routes of the two units above that stopped after global routing.
-- Top-level tests on the whole-block netlist other than
-  ``top_qd1_prp_list``. That case runs in Verilator from random initial
-  values, and only the reset case starts from X.
+- The detail route of the third ``hnv_dma_c2h`` layout, and a layout of
+  ``hnv_ctx_table`` with its power grid or macro placement changed.
+- A traced netlist run of the three tests above. Only the reset case starts
+  the whole-block netlist from X, and the top-level tests start it from
+  random values in Verilator.
 
 Weaknesses found by reasoning or review
 ---------------------------------------

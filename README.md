@@ -124,10 +124,10 @@ gate-level benches and a figure the host model counts for one test, and a
 | Cover points of the test plan hit | all | 42 of 42 | `make coverage` | `8872675` |
 | Mutants killed | 30, at most two waived | 35 of 36 killed, m28 waived as proved equivalent | `make mutants` | `8872675` |
 | Acceptance, random commands with every check passing | 200,000 | 200,000 in 16 of 16 jobs | `make acceptance JOBS=4` | `cca15ab` |
-| Whole-block setup slack | 0 or more | +104.1 ps WC, +570.7 ps BC | `make synth` | `7df652d` |
-| Unit layouts with every net routed, no DRC, no negative slack at WC and BC | every unit | 13 of 16 on the RTL that ships, with the port drive and load of the SDC (see Layout by unit) | `make pnr SYN_TOP=<unit>` | per unit |
-| Whole-block netlist from X, control outputs known after reset | pass | pass, at cycle 46 as on the RTL | `make gate`, `tb_gate_top` | `cca15ab` |
-| One top-level test on the whole-block netlist | pass | pass, `top_qd1_prp_list` in Verilator | `make gate` | `cca15ab` |
+| Whole-block setup slack | 0 or more | +104.1 ps WC, +657.5 ps BC | `make synth` | `559f9a7` |
+| Unit layouts with every net routed, no DRC, no negative slack at WC and BC | every unit | 14 of 16 on the RTL that ships, with the port drive and load of the SDC (see Layout by unit) | `make pnr SYN_TOP=<unit>` | per unit |
+| Whole-block netlist from X, control outputs known after reset | pass | pass | `make gate`, `tb_gate_top` | `559f9a7` |
+| Top-level tests on the whole-block netlist, each passing and ending on the cycle of the RTL | 10 of 10 | 7 of 10, not met: `top_disable_late_b`, `top_reset_stale_tag` and `top_delete_sq_in_flight` pass every check but end on other cycles (see known issues) | `make gate` | `559f9a7` |
 
 CI took 21 minutes for the whole `.ci/run` with `JOBS=6` on the 8-core
 machine beside one layout (on `8872675`).
@@ -153,22 +153,20 @@ slack at WC and BC with the extracted parasitics. Details are in
 | `hnv_sq_fetch` | `7df652d` | `7df652d` | pass |
 | `hnv_cpl_engine` | `f340da6` | `3c75f1f` | pass at 33 queues |
 | `hnv_sq_arbiter` | `90d9cb8` | `3c75f1f` | pass at 33 queues |
-| `hnv_dma_c2h` | `11daf78` | `cca15ab` | routed with no DRC, BC hold slack -1.9 ps (see known issues) |
+| `hnv_dma_c2h` | `11daf78` | `cca15ab` | routed with no DRC, BC hold slack -1.9 ps; a third run with a 10 ps hold margin was not detail routed (see known issues) |
 | `hnv_dma_h2c` | `11daf78` | `56eda21` | pass |
 | `hnv_queue_state` | `78a082b` | `56eda21` | pass at 33 queues |
-| `hnv_desc_fetch` | `bfd89d2` | `cca15ab` | passed CTS and global route, detail route not run |
-| `hnv_ctx_table` | `8c468db` | `cca15ab` | passed CTS and global route, detail route not run |
+| `hnv_desc_fetch` | `bfd89d2` | `559f9a7` | pass |
+| `hnv_ctx_table` | `8c468db` | `559f9a7` | routed with no DRC and no negative slack, but 199 cells have no VSS connection (see known issues) |
 
 ## Not run
 
-- Detail routes of `hnv_desc_fetch` and `hnv_ctx_table`. Each needs about
-  15 GB and the machine to itself, and their global routes on `cca15ab`
-  were not carried on for lack of time. A third layout of `hnv_dma_c2h`,
-  after two that missed BC hold.
-- Top-level tests on a netlist other than `top_qd1_prp_list`, and
+- The detail route of the third `hnv_dma_c2h` layout, whose hold is
+  repaired to a 10 ps margin, and a layout of `hnv_ctx_table` with its power
+  grid or macro placement changed.
+- A traced run that finds where the three top-level tests that end on other
+  cycles on the whole-block netlist first differ from the RTL, and
   simulation with back-annotated delays.
-- The acceptance run, the whole-block `make synth` and the whole-block
-  netlist tests on the dispatcher RTL of `1a15e2c`, which holds its own
-  transfer answers behind earlier transfers. They ran on `cca15ab` and
-  `7df652d`, whose other RTL is that of the release. The dispatcher alone
-  was laid out on the new RTL.
+- The acceptance run on the dispatcher RTL of `1a15e2c`, which holds its
+  own transfer answers behind earlier transfers. It ran on `cca15ab`, whose
+  other RTL is that of the release.
