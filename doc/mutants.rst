@@ -204,10 +204,11 @@ Each lists only the test that kills it, and together they take about 4
 minutes of the mutants stage at ``JOBS=2``.
 
 Every row was last run by ``make mutants`` in a ``.ci/run`` on a clean clone
-of ``8872675``, whose RTL is the RTL that ships. The run killed 35 rows, and
+of ``d3cecbd``, whose RTL is the RTL that ships. The run killed 43 rows, and
 m28 survived under its waiver. No row ended as no build, timeout, line gone
 or failed. The proof of m28 passed on ``c494ded``, whose RTL is that of
-``8872675`` (see Survivors).
+``d3cecbd`` (see Survivors), and again after the proof runner was made to
+count the assertions of each task (2 in the miter, 1 in the fetch task).
 
 .. table::
 

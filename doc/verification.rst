@@ -785,26 +785,24 @@ Results
 -------
 
 The simulation figures come from one ``.ci/run`` on a clean clone of
-``8872675``, whose RTL is that of this release, and are printed by the
-coverage build that CI runs. A later run on ``eeec07d``, whose testbenches
-differ only in a shared random step of the gate-level benches and a figure
-the host model counts for one test, passed the same 246 tests with the same
-coverage. Latencies are in cycles.
+``d3cecbd``, whose RTL is that of this release, and are printed by the
+coverage build that CI runs. Every figure that the earlier run on
+``8872675`` also measured came out the same. Latencies are in cycles.
 
 .. table::
 
    ===================================  =======  ==========================  =========================================
    Figure                               Target   Result                      Test
    ===================================  =======  ==========================  =========================================
-   Tests passed                         all      246 of 246                  every test of the ``tests.txt`` files
+   Tests passed                         all      257 of 257                  every test of the ``tests.txt`` files
    QD1 4 KiB read, cycles added         <= 120   118 on each seed            ``top_latency_s1`` to ``_s5``
    Urgent SQE doorbell to fetch         <= 256   23 (18 to 23)               ``top_urgent_latency_s1`` to ``_s5``
    4 KiB random reads, M/s              >= 3.0   3.72 (3.72 to 3.74)         ``top_perf_reads_s1`` to ``_s3``
    128 KiB sequential reads, GB/s       >= 13.5  15.36 on each seed          ``top_perf_seq_read_s1`` to ``_s3``
    128 KiB sequential writes, GB/s      >= 13.5  15.32 on each seed          ``top_perf_seq_write_s1`` to ``_s3``
-   ``N_stop``                           <= 2     1                           34 tests with a disable
+   ``N_stop``                           <= 2     1                           43 tests with a disable
    ``T_drain``                          <= 82    62                          ``top_drain_worst`` on three seeds, the
-                                                                                 other 31 tests 1 to 19
+                                                                                 other 40 tests 1 to 19
    Added wait behind a 1 MiB Read       <= 420   368                         ``top_hol_blocking``
    CQ head doorbell to SQE fetch of     <= 387   21                          ``top_credit_flag_last``
    the last SQ waiting for credit
@@ -815,17 +813,20 @@ coverage. Latencies are in cycles.
    loaded normal SQs
    Transfers of 4 to 100 bytes, data    <= 4     4.00                        ``top_small_xfers_read`` and ``_write``
    in PRP1, cycles per transfer
-   RTL lines hit                        90 %     99.6 % (4,133 of 4,148)     all
-   RTL branch arms hit                  90 %     99.5 % (4,771 of 4,793)     all
+   RTL lines hit                        90 %     99.7 % (4,135 of 4,147)     all
+   RTL branch arms hit                  90 %     99.6 % (4,773 of 4,791)     all
    Cover points hit                     all      42 of 42                    all
    ===================================  =======  ==========================  =========================================
 
-Every test passed, with four lines excluded, each with its reason. The 34
-tests with a disable that print the two disable figures are
+Every test passed, with five lines and one branch arm excluded, each with its
+reason. The 43 tests with a disable that print the two disable figures are
 ``top_disable``, its five port variants, ``top_disable_full_cq``,
 ``top_disable_full_rcmd``, ``top_disable_routed_fifo``,
-``top_disable_late_b`` and ``top_drain_worst``, each on three seeds, and
-``top_rcmd_header_reset``. The bounds on SQE reads after a delete or a halt are met in
+``top_disable_late_b``, ``top_drain_worst`` and the three
+``top_disable_fw_xfer`` tests, each on three seeds, and
+``top_rcmd_header_reset``. In the ``top_disable_fw_xfer`` tests the last
+response owed was the drain acknowledge, and firmware took the last
+EvtXferDone 2,640 to 2,766 cycles after the CC.EN = 0 write. The bounds on SQE reads after a delete or a halt are met in
 ``top_sq_stop_late_reads`` with ``N_delete`` 4 of 7, ``K_delete`` 2 of 2,
 ``N_halt`` 5 of 5 and ``K_halt`` 2 of 2, and in ``top_halt_rready_low``,
 where cycle 0 of all eight halts moved to the end of a run of low RREADY,
