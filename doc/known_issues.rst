@@ -190,18 +190,18 @@ belongs to RTL that was taken back and is not in the block.
    ================================================  ===================================================
    Item                                              Reason
    ================================================  ===================================================
-   Layouts of three units with the SDC drive, load   c2h BC hold -1.9 ps, two not detail routed
+   Layouts of two units with the SDC drive, load     c2h BC hold -1.9 ps, ctx table VSS connectivity
    Queue state and completion engine size            88,617 and 85,169 cells after two attempts each
    Small-transfer intake of list and SGL transfers   one-transfer walk, overlapped walk taken back
    Urgent SQ on a shared CQ                          reported only, bound applies with a free slot
-   Netlist tests other than ``top_qd1_prp_list``     not run
+   Top-level tests on the whole-block netlist        three of ten end on other cycles
    Doorbell error event dropped on a full queue      FwStatus bit 5 only
    Halts skipped for unpopped fetch error events     counted from port signals
    Back-end twins that move no host data             bench fails rather than guess
    Firmware transfers on a back-end tag, buffer B    no test, not checked
    Coverage-build METRIC figures                     random order differs from the plain build
    Internal probes and unstated timings in benches   five unit testbenches
-   Return arms and two parser lines                  Verilator limitation, not traced
+   Return arms                                       Verilator limitation, left as misses
    Formal gaps                                       bounded credit proof, no DMA or arbiter proof
    Credit meeting a waiting FwVectorCtrl write       unit test only
    Transfer service order per tag                    wait bound only once offered
