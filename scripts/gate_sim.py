@@ -10,7 +10,7 @@ import sys
 import time
 from pathlib import Path
 
-from run_tests import FAILURE, VERILATOR, read_lines, seed_of
+from run_tests import VERILATOR, discover, seed_of, verdict
 
 ROOT = Path(__file__).resolve().parent.parent
 GATE = ROOT / "dv" / "gate"
@@ -173,11 +173,10 @@ def top_tests(netlist, models, build, names):
 def listed_tests(names):
     if not names:
         fail("no top-level test given for the netlist")
-    listed = {}
-    for line in read_lines(ROOT / "dv" / "top" / "tests.txt"):
-        words = line.split()
-        if len(words) >= 2 and words[0] == "tb_top":
-            listed[words[1]] = words[2:]
+    errors = []
+    listed = {test.name: test.plusargs for test in discover(errors) if test.top == "tb_top"}
+    if errors:
+        fail(f"test lists: {'; '.join(errors)}")
     missing = [name for name in names if name not in listed]
     if missing:
         fail(f"not a test of tb_top in dv/top/tests.txt: {', '.join(missing)}")
@@ -221,17 +220,11 @@ def run_top(binary, name, plusargs, log_path, timeout):
         return None, str(error), 0.0
     seconds = time.time() - start
     text = log_path.read_text(errors="replace")
-    failures = [line.strip() for line in text.splitlines() if FAILURE.search(line)]
     ends = TEST_END.findall(text)
-    if code != 0:
-        reason = f"exit code {code}"
-    elif failures:
-        reason = failures[0]
-    elif "TEST PASSED" not in text:
-        reason = "no TEST PASSED line"
-    elif not ends:
+    reason = verdict(code, text.splitlines())
+    if not reason and not ends:
         reason = "no line with the end cycle"
-    else:
+    if not reason:
         return tuple(int(figure) for figure in ends[-1]), "", seconds
     return None, f"{reason}, see {log_path}", seconds
 

@@ -130,16 +130,20 @@ def run(test, timeout):
     except subprocess.TimeoutExpired:
         test.reason = f"timed out after {timeout} s"
         return
-    text = log_path.read_text(errors="replace").splitlines()
-    failures = [line for line in text if FAILURE.search(line)]
+    test.reason = verdict(code, log_path.read_text(errors="replace").splitlines())
+    test.passed = not test.reason
+
+
+# The reason a run failed, or "" when it passed
+def verdict(code, lines):
+    failures = [line.strip() for line in lines if FAILURE.search(line)]
     if code != 0:
-        test.reason = f"exit code {code}" + (f", {failures[0].strip()}" if failures else "")
-    elif failures:
-        test.reason = failures[0].strip()
-    elif not any("TEST PASSED" in line for line in text):
-        test.reason = "no TEST PASSED line"
-    else:
-        test.passed = True
+        return f"exit code {code}" + (f", {failures[0]}" if failures else "")
+    if failures:
+        return failures[0]
+    if not any("TEST PASSED" in line for line in lines):
+        return "no TEST PASSED line"
+    return ""
 
 
 # COVERAGE
