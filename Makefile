@@ -18,7 +18,7 @@ require = for file in $(1); do \
 	  test -f "$$file" || { echo "$@: $$file is missing" >&2; exit 1; }; done
 
 .PHONY: all format lint lint-common lint-top elab test test-one coverage acceptance mutants model formal \
-	synth unit-stat pnr gate clean
+	synth unit-stat pnr pnr-step pnr-unit gate clean
 
 all: lint test elab
 
@@ -189,7 +189,44 @@ unit-stat:
 	  yosys -q -l build/syn/unit_stat.log -c syn/unit_stat.tcl
 	python3 syn/unit_table.py build/syn/unit_stat.txt
 
+# make pnr lays out every unit of hnv_top alone (the whole block is past the
+# 40,000 cells of the requirements), the three per-queue units at 33 queues
+# through the wrappers of syn/hnv_reduced.f. scripts/pnr_units.py runs the
+# units side by side within a memory budget, checks each with pnr-unit, runs
+# its gate-level bench on the routed netlist, and fails when any unit fails.
+# The whole-block netlist of make synth then runs GATE_TOP_TESTS (make gate
+# SYN_TOP=hnv_top). make pnr SYN_TOP=<unit> (or PNR_UNITS=...) lays out the
+# units named and skips the whole-block netlist.
+PNR_ALL_UNITS := hnv_recovery hnv_host_port hnv_regs hnv_dispatch hnv_irq_coalesce \
+	hnv_cmd_parser hnv_fw_queue hnv_seg_walk hnv_sq_fetch hnv_sq_arbiter_reduced \
+	hnv_cpl_engine_reduced hnv_queue_state_reduced hnv_dma_c2h hnv_dma_h2c \
+	hnv_desc_fetch hnv_ctx_table
+PNR_UNITS ?= $(if $(filter command line,$(origin SYN_TOP)),$(SYN_TOP),$(PNR_ALL_UNITS))
+PNR_JOBS ?= 3
+PNR_CORES ?= 4
+PNR_MEM_GB ?= 0
+
 pnr:
+	@test -n "$${FLOW_HOME:-}" -a -f "$${FLOW_HOME:-}/Makefile" || \
+	  { echo "pnr: FLOW_HOME does not point to the OpenROAD flow" >&2; exit 1; }
+	@$(call require,rtl/hnv.f syn/hnv_reduced.f syn/config.mk syn/constraints.sdc)
+	status=0; \
+	python3 scripts/pnr_units.py $(PNR_UNITS) \
+	  $(if $(filter $(PNR_ALL_UNITS),$(PNR_UNITS)),$(if $(filter-out $(PNR_UNITS),$(PNR_ALL_UNITS)),,--all)) \
+	  --jobs $(PNR_JOBS) --cores $(PNR_CORES) --mem-gb $(PNR_MEM_GB) || status=1; \
+	if [ "$(strip $(PNR_UNITS))" = "$(strip $(PNR_ALL_UNITS))" ]; then \
+	  $(MAKE) --no-print-directory gate SYN_TOP=$(TOP) SYN_F=$(DESIGN_F) || status=1; \
+	fi; \
+	exit $$status
+
+# One unit of SYN_TOP and SYN_F, to the step PNR_STEP of the flow
+pnr-step:
+	@test -n "$(PNR_STEP)" || { echo "pnr-step: PNR_STEP is not set" >&2; exit 1; }
+	$(FLOW) $(PNR_STEP)
+
+# One unit of SYN_TOP and SYN_F to the final report, timed at both corners
+# with the extracted parasitics and checked by scripts/check_pnr.py
+pnr-unit:
 	@test -n "$${FLOW_HOME:-}" -a -f "$${FLOW_HOME:-}/Makefile" || \
 	  { echo "pnr: FLOW_HOME does not point to the OpenROAD flow" >&2; exit 1; }
 	@$(call require,$(SYN_F) syn/config.mk syn/constraints.sdc)

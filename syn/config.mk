@@ -59,6 +59,7 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+export TAPCELL_TCL = $(HNV_ROOT)/syn/tapcell.tcl
 
 # Macros take about two thirds of the area of these units. At 40% most of
 # the die is empty, and the detail router's memory grows with the die.

@@ -1,0 +1,200 @@
+#!/usr/bin/env python3
+"""Lays out the units of hnv_top one by one for make pnr.
+
+Each unit runs the flow to global route and then to the final report, in its
+own flow variant under build/syn, is checked by scripts/check_pnr.py (through
+make pnr-unit) and then runs its gate-level bench on the routed netlist. Units
+run side by side while the memory that the table below states for their
+current step fits the budget. Every unit of hnv_top must be in the list of a
+full run. The run fails when any unit fails any step, or is not run.
+"""
+import argparse
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TOP_RTL = ROOT / "rtl" / "hnv_top.sv"
+LOGS = ROOT / "build" / "syn" / "pnr"
+
+# Peak memory in GB of the steps up to global route and of detail route, per
+# unit, rounded up from the peaks of the layouts in the Unit layouts table of
+# doc/synthesis.rst. A unit missing here is taken at the whole budget.
+MEMORY_GB = {
+    "hnv_recovery": (2, 2),
+    "hnv_host_port": (3, 5),
+    "hnv_regs": (3, 6),
+    "hnv_irq_coalesce": (3, 5),
+    "hnv_cmd_parser": (4, 9),
+    "hnv_fw_queue": (4, 7),
+    "hnv_seg_walk": (4, 7),
+    "hnv_dispatch": (4, 7),
+    "hnv_sq_arbiter_reduced": (4, 8),
+    "hnv_sq_fetch": (5, 10),
+    "hnv_queue_state_reduced": (6, 17),
+    "hnv_dma_c2h": (6, 17),
+    "hnv_dma_h2c": (6, 18),
+    "hnv_desc_fetch": (6, 18),
+    "hnv_cpl_engine_reduced": (6, 19),
+    "hnv_ctx_table": (6, 22),
+}
+
+INSTANCE = re.compile(r"^\s*(hnv_\w+)\s*#\s*\(", re.M)
+PEAK = re.compile(r"Peak memory: (\d+)KB")
+
+
+def units_of_top():
+    return sorted(set(INSTANCE.findall(TOP_RTL.read_text())))
+
+
+def file_list(unit):
+    return "syn/hnv_reduced.f" if unit.endswith("_reduced") else "rtl/hnv.f"
+
+
+def mem_available_gb():
+    for line in Path("/proc/meminfo").read_text().splitlines():
+        if line.startswith("MemAvailable:"):
+            return int(line.split()[1]) / 1e6
+    return 0.0
+
+
+class Unit:
+    def __init__(self, name, cores):
+        self.name = name
+        self.cores = cores
+        self.steps = ["grt", "route", "gate"]
+        self.step = 0
+        self.proc = None
+        self.log = None
+        self.failed = ""
+        self.started = None
+        self.minutes = 0.0
+
+    def memory(self):
+        pre, route = MEMORY_GB.get(self.name, (None, None))
+        if pre is None:
+            return float("inf")
+        return pre if self.steps[self.step] == "grt" else route if self.steps[self.step] == "route" else 2
+
+    def command(self):
+        common = [f"SYN_TOP={self.name}", f"SYN_F={file_list(self.name)}", f"NUM_CORES={self.cores}"]
+        step = self.steps[self.step]
+        if step == "grt":
+            return ["make", "--no-print-directory", "pnr-step", "PNR_STEP=grt"] + common
+        if step == "route":
+            return ["make", "--no-print-directory", "pnr-unit"] + common
+        return ["make", "--no-print-directory", "gate", "GATE_WORK=build/syn",
+                "GATE_STAGE=6_final"] + common
+
+    def start(self):
+        LOGS.mkdir(parents=True, exist_ok=True)
+        step = self.steps[self.step]
+        self.log = LOGS / f"{self.name}.{step}.log"
+        if self.started is None:
+            self.started = time.time()
+        handle = open(self.log, "w")
+        self.proc = subprocess.Popen(self.command(), cwd=ROOT, stdout=handle,
+                                     stderr=subprocess.STDOUT)
+        handle.close()
+        print(f"start  {self.name} {step} ({' '.join(self.command())}), log {self.log}", flush=True)
+
+    def poll(self):
+        code = self.proc.poll()
+        if code is None:
+            return False
+        step = self.steps[self.step]
+        self.proc = None
+        if code != 0:
+            self.failed = f"{step} failed with exit code {code}, see {self.log}"
+            print(f"FAIL   {self.name} {step}: exit code {code}, see {self.log}", flush=True)
+        else:
+            print(f"done   {self.name} {step}", flush=True)
+            self.step += 1
+        if self.failed or self.step == len(self.steps):
+            self.minutes = (time.time() - self.started) / 60
+        return True
+
+    def finished(self):
+        return bool(self.failed) or self.step == len(self.steps)
+
+
+def flow_peak_gb(unit):
+    peak = 0
+    for path in (ROOT / "build" / "syn" / "logs" / "asap7" / "hnv" / unit).glob("*.log"):
+        for value in PEAK.findall(path.read_text(errors="replace")):
+            peak = max(peak, int(value))
+    return peak / 1e6
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("units", nargs="+")
+    parser.add_argument("--all", action="store_true",
+                        help="the list must hold every unit of hnv_top, or its _reduced wrapper")
+    parser.add_argument("--cores", type=int, default=4, help="NUM_CORES of each flow run")
+    parser.add_argument("--jobs", type=int, default=3, help="flow runs at a time")
+    parser.add_argument("--mem-gb", type=float, default=0.0,
+                        help="memory budget in GB, by default 90 %% of MemAvailable at the start")
+    args = parser.parse_args()
+
+    if args.all:
+        listed = set(args.units)
+        missing = [unit for unit in units_of_top()
+                   if unit not in listed and f"{unit}_reduced" not in listed]
+        if not units_of_top():
+            print(f"FAIL   no unit instance found in {TOP_RTL}")
+            return 1
+        if missing:
+            print(f"FAIL   units of hnv_top not in the layout list: {', '.join(missing)}")
+            return 1
+    budget = args.mem_gb or 0.9 * mem_available_gb()
+    print(f"pnr: {len(args.units)} units, {args.jobs} flow runs at a time with "
+          f"NUM_CORES={args.cores}, memory budget {budget:.1f} GB", flush=True)
+
+    units = [Unit(name, args.cores) for name in args.units]
+    # Largest detail route first, so that the small units fill in around it.
+    waiting = sorted(units, key=lambda unit: -MEMORY_GB.get(unit.name, (0, 99))[1])
+    running = []
+    while waiting or running:
+        for unit in list(running):
+            if unit.poll():
+                running.remove(unit)
+                if not unit.finished():
+                    waiting.insert(0, unit)
+        in_use = sum(unit.memory() for unit in running)
+        for unit in list(waiting):
+            if len(running) >= args.jobs:
+                break
+            need = unit.memory()
+            alone = not running
+            fits = alone or (in_use + need <= budget and need <= mem_available_gb())
+            # A detail route that does not fit holds back every later start,
+            # so that the small units cannot keep it waiting.
+            if not fits and unit.steps[unit.step] == "route":
+                break
+            if fits:
+                if alone and need > budget:
+                    print(f"note   {unit.name} {unit.steps[unit.step]} states {need} GB, "
+                          f"over the budget, and runs alone", flush=True)
+                waiting.remove(unit)
+                unit.start()
+                running.append(unit)
+                in_use += need
+        time.sleep(10)
+
+    print(f"\n{'unit':<26} {'result':<8} {'minutes':>7} {'peak GB':>7}")
+    failed = 0
+    for unit in units:
+        result = "FAIL" if unit.failed else "PASS"
+        failed += bool(unit.failed)
+        print(f"{unit.name:<26} {result:<8} {unit.minutes:7.0f} {flow_peak_gb(unit.name):7.1f}")
+        if unit.failed:
+            print(f"    {unit.failed}")
+    print(f"pnr: {len(units) - failed} of {len(units)} units pass")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
