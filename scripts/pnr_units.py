@@ -1,13 +1,4 @@
 #!/usr/bin/env python3
-"""Lays out the units of hnv_top one by one for make pnr.
-
-Each unit runs the flow to global route and then to the final report, in its
-own flow variant under build/syn, is checked by scripts/check_pnr.py (through
-make pnr-unit) and then runs its gate-level bench on the routed netlist. Units
-run side by side while the memory that the table below states for their
-current step fits the budget. Every unit of hnv_top must be in the list of a
-full run. The run fails when any unit fails any step, or is not run.
-"""
 import argparse
 import re
 import subprocess
