@@ -203,7 +203,8 @@ PNR_ALL_UNITS := hnv_recovery hnv_host_port hnv_regs hnv_dispatch hnv_irq_coales
 	hnv_desc_fetch hnv_ctx_table
 PNR_UNITS ?= $(if $(filter command line,$(origin SYN_TOP)),$(SYN_TOP),$(PNR_ALL_UNITS))
 PNR_JOBS ?= 3
-PNR_CORES ?= 4
+PNR_CORES ?= 2
+PNR_ROUTE_CORES ?= $(shell nproc)
 PNR_MEM_GB ?= 0
 
 pnr:
@@ -213,7 +214,7 @@ pnr:
 	status=0; \
 	python3 scripts/pnr_units.py $(PNR_UNITS) \
 	  $(if $(filter $(PNR_ALL_UNITS),$(PNR_UNITS)),$(if $(filter-out $(PNR_UNITS),$(PNR_ALL_UNITS)),,--all)) \
-	  --jobs $(PNR_JOBS) --cores $(PNR_CORES) --mem-gb $(PNR_MEM_GB) || status=1; \
+	  --jobs $(PNR_JOBS) --cores $(PNR_CORES) --route-cores $(PNR_ROUTE_CORES) --mem-gb $(PNR_MEM_GB) || status=1; \
 	if [ "$(strip $(PNR_UNITS))" = "$(strip $(PNR_ALL_UNITS))" ]; then \
 	  $(MAKE) --no-print-directory gate SYN_TOP=$(TOP) SYN_F=$(DESIGN_F) || status=1; \
 	fi; \

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import os
 import re
 import subprocess
 import sys
@@ -10,27 +11,30 @@ ROOT = Path(__file__).resolve().parent.parent
 TOP_RTL = ROOT / "rtl" / "hnv_top.sv"
 LOGS = ROOT / "build" / "syn" / "pnr"
 
-# Peak memory in GB of the steps up to global route and of detail route, per
-# unit, rounded up from the peaks of the layouts in the Unit layouts table of
-# doc/synthesis.rst. A unit missing here is taken at the whole budget.
-MEMORY_GB = {
-    "hnv_recovery": (2, 2),
-    "hnv_host_port": (3, 5),
-    "hnv_regs": (3, 6),
-    "hnv_irq_coalesce": (3, 5),
-    "hnv_cmd_parser": (4, 9),
-    "hnv_fw_queue": (4, 7),
-    "hnv_seg_walk": (4, 7),
-    "hnv_dispatch": (4, 7),
-    "hnv_sq_arbiter_reduced": (4, 8),
-    "hnv_sq_fetch": (5, 10),
-    "hnv_queue_state_reduced": (6, 17),
-    "hnv_dma_c2h": (6, 17),
-    "hnv_dma_h2c": (6, 18),
-    "hnv_desc_fetch": (6, 18),
-    "hnv_cpl_engine_reduced": (6, 19),
-    "hnv_ctx_table": (6, 22),
+# Peak memory in GB of detail route per unit, rounded up from the layouts of
+# the Unit layouts table of doc/synthesis.rst. Detail route holds most of the
+# memory of a layout and hardly grows with its threads (16.2 GB with 3 and
+# 16.8 GB with 4 for hnv_dma_h2c). Every other step of a unit, and its gate
+# bench, stays under 2 GB. A unit missing here is taken at the whole budget.
+ROUTE_GB = {
+    "hnv_recovery": 2,
+    "hnv_host_port": 4,
+    "hnv_regs": 5,
+    "hnv_irq_coalesce": 4,
+    "hnv_cmd_parser": 8,
+    "hnv_fw_queue": 6,
+    "hnv_seg_walk": 6,
+    "hnv_dispatch": 6,
+    "hnv_sq_arbiter_reduced": 7,
+    "hnv_sq_fetch": 9,
+    "hnv_queue_state_reduced": 15,
+    "hnv_dma_c2h": 15,
+    "hnv_dma_h2c": 17,
+    "hnv_desc_fetch": 17,
+    "hnv_cpl_engine_reduced": 18,
+    "hnv_ctx_table": 21,
 }
+OTHER_GB = 2
 
 INSTANCE = re.compile(r"^\s*(hnv_\w+)\s*#\s*\(", re.M)
 PEAK = re.compile(r"Peak memory: (\d+)KB")
@@ -52,9 +56,10 @@ def mem_available_gb():
 
 
 class Unit:
-    def __init__(self, name, cores):
+    def __init__(self, name, cores, route_cores):
         self.name = name
         self.cores = cores
+        self.route_cores = route_cores
         self.steps = ["grt", "route", "gate"]
         self.step = 0
         self.proc = None
@@ -64,14 +69,14 @@ class Unit:
         self.minutes = 0.0
 
     def memory(self):
-        pre, route = MEMORY_GB.get(self.name, (None, None))
-        if pre is None:
-            return float("inf")
-        return pre if self.steps[self.step] == "grt" else route if self.steps[self.step] == "route" else 2
+        if self.steps[self.step] != "route":
+            return OTHER_GB
+        return ROUTE_GB.get(self.name, float("inf"))
 
     def command(self):
-        common = [f"SYN_TOP={self.name}", f"SYN_F={file_list(self.name)}", f"NUM_CORES={self.cores}"]
         step = self.steps[self.step]
+        cores = self.route_cores if step == "route" else self.cores
+        common = [f"SYN_TOP={self.name}", f"SYN_F={file_list(self.name)}", f"NUM_CORES={cores}"]
         if step == "grt":
             return ["make", "--no-print-directory", "pnr-step", "PNR_STEP=grt"] + common
         if step == "route":
@@ -124,7 +129,9 @@ def main():
     parser.add_argument("units", nargs="+")
     parser.add_argument("--all", action="store_true",
                         help="the list must hold every unit of hnv_top, or its _reduced wrapper")
-    parser.add_argument("--cores", type=int, default=4, help="NUM_CORES of each flow run")
+    parser.add_argument("--cores", type=int, default=2, help="NUM_CORES of each step before detail route")
+    parser.add_argument("--route-cores", type=int, default=os.cpu_count(),
+                        help="NUM_CORES of detail route")
     parser.add_argument("--jobs", type=int, default=3, help="flow runs at a time")
     parser.add_argument("--mem-gb", type=float, default=0.0,
                         help="memory budget in GB, by default 90 %% of MemAvailable at the start")
@@ -142,11 +149,11 @@ def main():
             return 1
     budget = args.mem_gb or 0.9 * mem_available_gb()
     print(f"pnr: {len(args.units)} units, {args.jobs} flow runs at a time with "
-          f"NUM_CORES={args.cores}, memory budget {budget:.1f} GB", flush=True)
+          f"NUM_CORES={args.cores}, {args.route_cores} in detail route, memory budget {budget:.1f} GB", flush=True)
 
-    units = [Unit(name, args.cores) for name in args.units]
+    units = [Unit(name, args.cores, args.route_cores) for name in args.units]
     # Largest detail route first, so that the small units fill in around it.
-    waiting = sorted(units, key=lambda unit: -MEMORY_GB.get(unit.name, (0, 99))[1])
+    waiting = sorted(units, key=lambda unit: -ROUTE_GB.get(unit.name, 99))
     running = []
     while waiting or running:
         for unit in list(running):
@@ -155,16 +162,20 @@ def main():
                 if not unit.finished():
                     waiting.insert(0, unit)
         in_use = sum(unit.memory() for unit in running)
+        route_blocked = False
         for unit in list(waiting):
             if len(running) >= args.jobs:
                 break
             need = unit.memory()
             alone = not running
             fits = alone or (in_use + need <= budget and need <= mem_available_gb())
-            # A detail route that does not fit holds back every later start,
-            # so that the small units cannot keep it waiting.
+            # A detail route that does not fit holds back every later detail
+            # route, so that smaller routes cannot keep it waiting.
             if not fits and unit.steps[unit.step] == "route":
-                break
+                route_blocked = True
+                continue
+            if route_blocked and unit.steps[unit.step] == "route":
+                continue
             if fits:
                 if alone and need > budget:
                     print(f"note   {unit.name} {unit.steps[unit.step]} states {need} GB, "
