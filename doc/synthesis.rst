@@ -34,31 +34,107 @@ area are exact. It takes about a tenth of the time of ``make synth``, and it
 stops when a unit's cell types do not add up to its cell count or a flop is
 left unmapped.
 
-``make pnr`` runs the flow to the final report, times the routed design at
-each corner with the extracted parasitics (``syn/final_timing.tcl``, written
-to ``6_timing.log``) and then runs ``scripts/check_pnr.py``, which fails when
-any of these is missing or out of range:
+``make pnr`` lays out the 16 units of ``hnv_top`` (Layout plan) through
+``scripts/pnr_units.py``. It stops at once when the list lacks a unit that
+``rtl/hnv_top.sv`` instantiates. Each unit runs in three steps, and a unit
+fails at its first failed step:
+
+- ``make pnr-step PNR_STEP=grt`` runs the flow from synthesis to global
+  route.
+- ``make pnr-unit`` runs the flow on to the final report, times the routed
+  design at each corner with the extracted parasitics
+  (``syn/final_timing.tcl``, written to ``6_timing.log``) and runs
+  ``scripts/check_pnr.py`` (below).
+- ``make gate`` runs the unit's gate-level testbench on the routed
+  ``6_final.v`` (Gate-level simulation).
+
+The units run side by side, at most ``PNR_JOBS`` (3) at a time, while the
+detail routes of the running units fit the memory budget (``PNR_MEM_GB``, by
+default 90 % of the memory free at the start). The detail route of each
+unit is taken at the peak of its last layout, rounded up, and every other
+step at 2 GB. Detail routing holds most of the memory and hardly grows with
+its threads (16.2 GB with 3 and 16.8 GB with 4 for ``hnv_dma_h2c``), so it
+runs with every core (``PNR_ROUTE_CORES``) and the other steps with 2
+(``PNR_CORES``). A detail route that does not fit holds back the smaller
+detail routes behind it, so that they cannot keep it waiting. Once every
+unit has run, ``make pnr`` runs ``make gate SYN_TOP=hnv_top`` on the netlist
+of ``make synth`` (Whole-block netlist), and it fails when any unit or that
+run fails. The driver writes one log per unit and step in
+``build/syn/pnr`` and ends with a table of units, results, run times and
+peak memory.
+
+``scripts/check_pnr.py`` checks a unit's log folder. The timing run also
+writes the SDC as OpenSTA read it (``6_timing.sdc``) and the port list
+(``6_timing_ports.txt``) to that folder. A check fails when its source is missing or a line of it does not parse:
 
 .. table::
 
-   ========================================  ==============================================  ===========
-   Check                                     Source                                          Passes when
-   ========================================  ==============================================  ===========
-   Liberty read at every corner              every ``*.log`` of the run                      no
-                                                                                             ``STA-1140``
-   Every step ended without error            every ``*.log`` of the run                      no error
-                                                                                             line
-   Setup and hold slack at WC and BC,        ``6_timing.log``                                all four 0
-   extracted parasitics                                                                      or more
-   Setup slack, worst of WC and BC           ``finish__timing__setup__ws``                   0 or more
-   Hold slack, worst of WC and BC            ``finish__timing__hold__ws``                    0 or more
-   Global route violations                   ``globalroute__design__violations``             0
-   Router DRC violations                     ``detailedroute__route__drc_errors``            0
-   Antenna violations                        ``detailedroute__antenna__violating__nets``     0
-   ========================================  ==============================================  ===========
+   ==============================  =======================================  ============================
+   Check                           Source                                   Passes when
+   ==============================  =======================================  ============================
+   Every step ran, in order        ``.log`` and ``.json`` of each step      all there, none older than
+                                                                            the step before, no
+                                                                            ``.tmp.log``
+   Liberty read at every corner    every ``*.log``                          no ``STA-1140``
+   Every step ended without error  every ``*.log``                          no error line
+   Global route violations         ``globalroute__design__violations``      0
+                                   in ``5_1_grt.json``
+   Router DRC violations           ``detailedroute__route__drc_errors``     0
+                                   in ``5_2_route.json``
+   Antenna violations              ``detailedroute__antenna__``             0
+                                   ``violating__nets`` in
+                                   ``5_2_route.json``
+   Setup and hold slack, worst of  ``finish__timing__setup__ws`` and        0 or more
+   WC and BC                       ``..hold__ws`` in ``6_report.json``
+   Power grid of VDD and VSS       ``6_report.log``                         ``PSM-0040`` and an IR
+                                                                            report for each net, no PSM
+                                                                            warning
+   Corner libraries                ``read_liberty`` lines of                WC reads SS and BC reads FF
+                                   ``6_timing.log``                         cell libraries, no other
+                                                                            corner
+   Setup and hold slack at WC and  ``6_timing.log``                         all four a number of 0 or
+   BC, extracted parasitics                                                 more
+   Every net routed                ``design_is_routed`` in                  1
+                                   ``6_timing.log``
+   Every load on its net's route   ``report_parasitic_annotation`` in       0 partially unannotated
+                                   ``6_timing.log``                         drivers
+   Every endpoint constrained      ``check_setup`` in ``6_timing.log``      no unclocked flop,
+                                                                            unconstrained endpoint, port
+                                                                            without delay or loop
+   Clock                           ``6_timing.sdc``                         one clock, ``core_clock`` of
+                                                                            2,083 ps
+   Port delays                     ``6_timing.sdc`` and                     a minimum and a maximum
+                                   ``6_timing_ports.txt``                   delay at both edges,
+                                                                            relative to ``core_clock``,
+                                                                            on every port but the clock
+                                                                            and the supplies
+   No other constraint             ``6_timing.sdc``                         only the commands of
+                                                                            ``syn/constraints.sdc``
+   ==============================  =======================================  ============================
 
-``SYN_TOP``, ``SYN_F`` and ``SYN_PARAMS`` select another block, file list or
-parameter set from the same configuration and SDC.
+Some of these checks need a word of explanation:
+
+- ``design_is_routed`` finds only a net that has no wire at all. A wire that
+  misses one of its loads still counts as routed, and the router's DRC count
+  does not show it either. Extraction then leaves that load out of the
+  driver's parasitic network, which is why the partially unannotated drivers
+  are counted. Drivers without any parasitics are not counted. In the layouts
+  checked they were inputs without loads and the clock tree's dummy loads
+  (``clkload``).
+- The final report stops on a PSM error but only warns on some faults of the
+  grid, and it skips the analysis when the platform names no supply voltage.
+  So each supply net must be reported as connected and analysed.
+- A timing exception or any other command outside ``syn/constraints.sdc``
+  fails the check until it is added to ``scripts/check_pnr.py`` with its
+  reason.
+- The step order is taken from the file times, so a log folder that is
+  copied to be checked again must keep them (``cp -a``).
+
+``make pnr SYN_TOP=<unit>`` (with ``SYN_F=syn/hnv_reduced.f`` chosen for
+the ``_reduced`` wrappers) or ``PNR_UNITS='<unit> ...'`` lays out only the
+units named, and then skips the whole-block netlist. ``SYN_TOP``, ``SYN_F``
+and ``SYN_PARAMS`` select another block, file list or parameter set for
+``make synth`` and ``make pnr-unit``, from the same configuration and SDC.
 
 Macro Liberty at BC
 ~~~~~~~~~~~~~~~~~~~
@@ -149,6 +225,18 @@ halo of 2 um, except three units whose macros take most of their area:
                                              50 % five of its 4,027 hold buffers
                                              found no place.
    ====================  ===========  =====  =====================================
+
+After macro placement the rows are cut 2 um around each macro, as the ASAP7
+platform does, and every row piece shorter than 10.8 um is then removed
+(``syn/tapcell.tcl``). The M5 power straps of the platform's grid come in
+VDD and VSS pairs 5.4 um apart, so a piece narrower than that between two
+macros can lie between two pairs and reach neither. A 4 um wide strip of
+such pieces in the context table left 199 cells without VSS (Layouts that
+did not pass). In the context table the macro placement leaves 6,208 of its
+6,647 row pieces under 10.8 um, and 439 rows remain. In the completion
+engine, both DMA units and every unit without macros no row piece is that
+short, so the rule changes nothing there. ``syn/short_rows.tcl`` counts
+them on a unit's ``2_2_floorplan_macro.odb``.
 
 Units are laid out each in a clean clone of its commit with ``NUM_CORES`` of
 2 or 3. Detail routing holds most of the memory of a layout. It grows with

@@ -36,7 +36,7 @@ ROUTE_GB = {
 }
 OTHER_GB = 2
 
-INSTANCE = re.compile(r"^\s*(hnv_\w+)\s*#\s*\(", re.M)
+INSTANCE = re.compile(r"^\s*(hnv_\w+)\s*(?:#\s*\(|\w+\s*(?:\[[^\]]*\]\s*)?\()", re.M)
 PEAK = re.compile(r"Peak memory: (\d+)KB")
 
 

@@ -73,23 +73,35 @@ make test-one T='dma_c2h_throughput dma_h2c_throughput'
 make coverage                        # line, branch and cover-point coverage
 make acceptance JOBS=4               # 200,000 random commands in 16 jobs
 make model                           # needs rumur
-make synth                           # needs FLOW_HOME
-make pnr SYN_TOP=hnv_irq_coalesce
+make synth                           # whole block, needs FLOW_HOME
+make pnr                             # every unit, after make synth
+make pnr SYN_TOP=hnv_irq_coalesce    # one unit
 make gate SYN_TOP=hnv_irq_coalesce   # after make synth of the same unit
 ```
 
 The checks need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys
 and bitwuzla. `.ci/run` installs the tools that Debian packages and stops if
-another is missing. `make synth` and `make pnr` take the whole design by
-default, and `SYN_TOP`, `SYN_F` and `SYN_PARAMS` select another block, file
-list or parameter set from the same configuration and SDC. The whole block is
-far above 40,000 cells, so it is synthesized and timed whole and laid out unit
-by unit (`SYN_TOP` set to a unit of `hnv_top`). Every unit is laid out at full
-size except `hnv_queue_state`, `hnv_cpl_engine` and `hnv_sq_arbiter`, which
-are laid out with 33 queues instead of 129 through the wrappers of
-`syn/hnv_reduced.f` (`SYN_TOP=hnv_queue_state_reduced`,
-`hnv_cpl_engine_reduced` or `hnv_sq_arbiter_reduced`). Their full-size timing
-comes from `make synth` alone.
+another is missing.
+
+`make synth` synthesizes and times the whole block. The whole block is far
+above the 40,000 cells past which the requirements allow a layout by unit, so
+`make pnr` lays out each of the 16 units of `hnv_top` alone, from the same
+configuration and SDC, and fails if any unit misses. Every unit is laid out
+at full size except `hnv_queue_state`, `hnv_cpl_engine` and
+`hnv_sq_arbiter`, which are laid out with 33 queues instead of 129 through
+the wrappers of `syn/hnv_reduced.f` (`hnv_queue_state_reduced`,
+`hnv_cpl_engine_reduced` and `hnv_sq_arbiter_reduced`). Their full-size
+timing comes from `make synth` alone. Each unit must route every net with no
+router DRC or antenna violation and no negative setup or hold slack at WC
+and BC, and its routed netlist must pass its gate-level testbench. `make pnr`
+then runs the top-level tests of `make gate SYN_TOP=hnv_top` on the netlist
+of `make synth`. Units run side by side while their detail routes fit the
+memory, and a detail route holds up to 21 GB, so on 8 cores and 24 GB a full
+run takes several hours. `PNR_JOBS`, `PNR_CORES`, `PNR_ROUTE_CORES` and
+`PNR_MEM_GB` set the runs at a time, the cores of each step and of detail
+route, and the memory budget. `make pnr SYN_TOP=<unit>` or
+`PNR_UNITS='<unit> ...'` lays out the units named and skips the whole-block
+netlist.
 
 ## Measured results
 
