@@ -70,6 +70,16 @@ reads as a hash of its address, so unwritten host memory, data buffer and
 media all have known and distinct contents. The back end's media and the
 media that the reference model expects share that hash.
 
+Random values come from streams of our own, one for each model, one for the
+register port master and one for the test stimulus (the builder, the host
+driver and the tests). Each is a SplitMix64 generator seeded from the test
+seed and the stream's name, so a model's values depend only on its own
+draws. In a Verilator build, ``$urandom`` serves every process from one
+generator, and the order in which the models' always blocks run within a
+time step follows the compiled design. With ``$urandom``, a latency drawn for
+the host memory on the RTL could go to the data buffer on the netlist, and
+the two runs would get different stimulus although the block answered alike.
+
 .. table::
 
    ===============  ==========================================================================
