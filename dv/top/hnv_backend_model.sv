@@ -52,6 +52,7 @@ module hnv_backend_model
   longint unsigned buf_next;
   int unsigned     xfer_number;
   bit              abort_seen;
+  tb_random        stream = new("back end");
 
   // COMMAND INTAKE
 
@@ -121,7 +122,7 @@ module hnv_backend_model
     entry.data_len = is_rw ? longint'(request.nlb + 1) * lba_bytes(request.nsid) : 0;
     entry.media_base = media_addr(request.nsid, request.slba * lba_bytes(request.nsid));
     entry.next_offset = 0;
-    entry.due = cycle + urange(be_lat_min, be_lat_max);
+    entry.due = cycle + stream.urange(be_lat_min, be_lat_max);
     if (entry.due < be_due_at) entry.due = be_due_at;
     entry.aborted = abort_seen;
     live[request.tag] = entry;
@@ -155,7 +156,7 @@ module hnv_backend_model
   function automatic longint unsigned buf_alloc(longint unsigned length);
     longint unsigned addr;
     if (buf_next + length + 64 > BufSpan) buf_next = 0;
-    addr = buf_next + (be_buf_unaligned ? 4 * urange(0, 7) : 0);
+    addr = buf_next + (be_buf_unaligned ? 4 * stream.urange(0, 7) : 0);
     buf_next = (addr + length + 31) & ~64'd31;
     return addr;
   endfunction
@@ -195,7 +196,7 @@ module hnv_backend_model
     if (be_breach_kind >= 0) return make_breach(entry);
     cmd = owner(entry);
     remaining = entry.data_len - entry.next_offset;
-    length = (be_xfer_max == 0) ? remaining : 4 * urange(be_xfer_min / 4, be_xfer_max / 4);
+    length = (be_xfer_max == 0) ? remaining : 4 * stream.urange(be_xfer_min / 4, be_xfer_max / 4);
     if (length == 0) length = 4;
     if (cmd == null && length > 512) length = 512;
     if (length > remaining) length = remaining;
@@ -271,7 +272,7 @@ module hnv_backend_model
       drop_error(xfer);
     end
     if (entry.open.size() == 0 && (entry.next_offset == entry.data_len || entry.aborted))
-      entry.due = cycle + urange(be_crsp_lat_min, be_crsp_lat_max);
+      entry.due = cycle + stream.urange(be_crsp_lat_min, be_crsp_lat_max);
     if (entry.crsp_taken && entry.open.size() == 0) command_done(entry);
   endfunction
 
@@ -351,7 +352,7 @@ module hnv_backend_model
         ready.push_back(entry);
     end
     if (ready.size() == 0) return null;
-    return be_reorder ? ready[$urandom%ready.size()] : ready[0];
+    return be_reorder ? ready[stream.pick(ready.size())] : ready[0];
   endfunction
 
   function automatic be_cmd next_crsp();
@@ -365,7 +366,7 @@ module hnv_backend_model
         ready.push_back(entry);
     end
     if (ready.size() == 0) return null;
-    return be_reorder ? ready[$urandom%ready.size()] : ready[0];
+    return be_reorder ? ready[stream.pick(ready.size())] : ready[0];
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -389,7 +390,7 @@ module hnv_backend_model
       if (req_i.cmd_valid && rsp_o.cmd_ready) accept_cmd(req_i.cmd);
       if (rsp_o.xreq_valid && req_i.xreq_ready) begin
         if (be_crsp_early && xreq_owner.next_offset == xreq_owner.data_len)
-          xreq_owner.due = cycle + urange(be_crsp_lat_min, be_crsp_lat_max);
+          xreq_owner.due = cycle + stream.urange(be_crsp_lat_min, be_crsp_lat_max);
         xreq_pending.taken = cycle;
         xreq_owner.open.push_back(xreq_pending);
         if (xreq_owner.twin != null) xreq_owner.twin.open++;
@@ -464,8 +465,8 @@ module hnv_backend_model
       be_open_commands = live.num() - (be_stray_tag >= 0 && live.exists(be_stray_tag));
       be_open_xfers = 0;
       foreach (live[tag]) be_open_xfers += live[tag].open.size();
-      rsp_o.cmd_ready <= chance(be_cmd_ready_pct);
-      rsp_o.xrsp_ready <= chance(be_xrsp_ready_pct);
+      rsp_o.cmd_ready <= stream.chance(be_cmd_ready_pct);
+      rsp_o.xrsp_ready <= stream.chance(be_xrsp_ready_pct);
     end
   end
 

@@ -14,6 +14,7 @@ module hnv_buf_mem
   tb_burst    bresps[$];
   hnv_buf_w_t wbeats[$];
   tb_burst    r_current;
+  tb_random   stream = new("data buffer");
 
   function automatic tb_burst accept(hnv_buf_ax_t ax, bit is_write);
     tb_burst burst;
@@ -37,7 +38,7 @@ module hnv_buf_mem
     burst.addr = ax.addr;
     burst.len = ax.len;
     burst.beat = 0;
-    burst.due = cycle + urange(buf_rd_lat_min, buf_rd_lat_max);
+    burst.due = cycle + stream.urange(buf_rd_lat_min, buf_rd_lat_max);
     burst.resp = err_lookup(1, is_write, ax.addr, hi);
     return burst;
   endfunction
@@ -74,7 +75,7 @@ module hnv_buf_mem
       burst.beat++;
       if (burst.beat > burst.len) begin
         void'(writes.pop_front());
-        burst.due = cycle + urange(buf_b_lat_min, buf_b_lat_max);
+        burst.due = cycle + stream.urange(buf_b_lat_min, buf_b_lat_max);
         bresps.push_back(burst);
       end
     end
@@ -122,20 +123,21 @@ module hnv_buf_mem
       if (rsp_o.b_valid && req_i.b_ready) void'(bresps.pop_front());
 
       if (!(rsp_o.r_valid && !req_i.r_ready)) begin
-        send = next_r(reads, r_current, SpBuffer, buf_reorder, 1'b0, buf_resp_gap_pct, beat);
+        send = next_r(reads, r_current, SpBuffer, buf_reorder, 1'b0, buf_resp_gap_pct, stream,
+                      beat);
         rsp_o.r_valid <= send;
         if (send) rsp_o.r <= '{beat.id[BufIdW-1:0], beat.data, beat.resp, beat.last};
       end
 
       if (!(rsp_o.b_valid && !req_i.b_ready)) begin
-        burst = next_b(bresps, buf_reorder, buf_resp_gap_pct);
+        burst = next_b(bresps, buf_reorder, buf_resp_gap_pct, stream);
         rsp_o.b_valid <= burst != null;
         if (burst != null) rsp_o.b <= '{burst.id[BufIdW-1:0], burst.resp};
       end
 
-      rsp_o.ar_ready <= chance(buf_ready_pct);
-      rsp_o.aw_ready <= chance(buf_ready_pct);
-      rsp_o.w_ready <= wbeats.size() < 32 && chance(buf_ready_pct);
+      rsp_o.ar_ready <= stream.chance(buf_ready_pct);
+      rsp_o.aw_ready <= stream.chance(buf_ready_pct);
+      rsp_o.w_ready <= wbeats.size() < 32 && stream.chance(buf_ready_pct);
     end
   end
 

@@ -24,6 +24,7 @@ module hnv_host_mem
   bit          fail_going;        // the beats of a failed SQE read but its last go
   bit          fail_counting;     // descriptor beats ahead of its last beat are counted
   int unsigned fail_desc;         // descriptor beats taken since then
+  tb_random    stream = new("host memory");
 
   // REQUEST CHECKS
 
@@ -159,7 +160,7 @@ module hnv_host_mem
     burst.addr = ax.addr;
     burst.len = ax.len;
     burst.beat = 0;
-    burst.due = cycle + urange(host_rd_lat_min, host_rd_lat_max);
+    burst.due = cycle + stream.urange(host_rd_lat_min, host_rd_lat_max);
     longest = host_rd_lat_max;
     last = (ax.addr & ~64'd31) + 32 * ax.len + 32;
     burst.resp = err_lookup(0, 0, ax.addr, last);
@@ -339,8 +340,8 @@ module hnv_host_mem
       burst.beat++;
       if (burst.beat > burst.len) begin
         void'(writes.pop_front());
-        burst.due = cycle + (burst.is_cqe ? urange(host_cqe_b_lat_min, host_cqe_b_lat_max) :
-                                            urange(host_b_lat_min, host_b_lat_max));
+        burst.due = cycle + (burst.is_cqe ? stream.urange(host_cqe_b_lat_min, host_cqe_b_lat_max) :
+                                            stream.urange(host_b_lat_min, host_b_lat_max));
         check_latency("write", burst, burst.is_cqe ? host_cqe_b_lat_max : host_b_lat_max);
         bresps.push_back(burst);
       end
@@ -559,14 +560,14 @@ module hnv_host_mem
         if (host_r_staged) send = next_r_staged(beat);
         else
           send = next_r(reads, r_current, SpHost, host_reorder, host_interleave, host_resp_gap_pct,
-                        beat);
+                        stream, beat);
         rsp_o.r_valid <= send;
         if (send) rsp_o.r <= beat;
       end
 
       // B for the next cycle
       if (!(rsp_o.b_valid && !req_i.b_ready)) begin
-        burst = next_b(bresps, host_reorder, host_resp_gap_pct);
+        burst = next_b(bresps, host_reorder, host_resp_gap_pct, stream);
         rsp_o.b_valid <= burst != null;
         if (burst != null) rsp_o.b <= '{burst.id[HostIdW-1:0], burst.resp};
       end
@@ -577,10 +578,10 @@ module hnv_host_mem
       foreach (writes[i]) if (writes[i].is_cqe) host_cqe_b_owed++;
       foreach (bresps[i]) if (bresps[i].is_cqe) host_cqe_b_owed++;
 
-      rsp_o.ar_ready <= chance(host_ready_pct) && !host_ar_hold;
-      rsp_o.aw_ready <= chance(host_ready_pct);
+      rsp_o.ar_ready <= stream.chance(host_ready_pct) && !host_ar_hold;
+      rsp_o.aw_ready <= stream.chance(host_ready_pct);
       rsp_o.w_ready <= (writes.size() > 0 || host_w_before_aw) && wbeats.size() < 32 &&
-          chance(host_ready_pct);
+          stream.chance(host_ready_pct);
     end
   end
 

@@ -33,6 +33,7 @@ module hnv_msix_sink
   int unsigned     handshake_thr[NumQueuesMax];  // settings at the last handshake or reset
   int unsigned     handshake_time[NumQueuesMax];
   bit              handshake_cd[NumQueuesMax];
+  tb_random        stream = new("msix sink");
 
   function automatic longint unsigned credit_cycle(longint unsigned stamp);
     return stamp + CreditDelay;
@@ -268,7 +269,7 @@ module hnv_msix_sink
           tb_error($sformatf("MSI-X vector %0d out of range", vector_i));
         else take(vector_i);
       end
-      ready_o <= chance(msix_ready_pct);
+      ready_o <= stream.chance(msix_ready_pct);
     end
   end
 

@@ -76,6 +76,22 @@ package hnv_ref_pkg;
 
   class hnv_ref_model;
 
+    // STIMULUS
+    // The builder, the host driver and the tests draw from one stream. Their
+    // processes are resumed in an order that depends only on the testbench
+    // and the port values, so the draws reach them in the same order on the
+    // RTL and on the netlist.
+
+    static tb_random stimulus = new("stimulus");
+
+    static function automatic int unsigned urange(int unsigned lo, int unsigned hi);
+      return stimulus.urange(lo, hi);
+    endfunction
+
+    static function automatic bit chance(int unsigned percent);
+      return stimulus.chance(percent);
+    endfunction
+
     static function automatic hnv_status_t status_of(bit [2:0] sct, bit [7:0] sc);
       hnv_status_t status;
       status = '0;

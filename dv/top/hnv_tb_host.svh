@@ -4,6 +4,7 @@
   localparam int unsigned LiteTimeout = 20000;
 
   semaphore        lite_lock = new(1);
+  tb_random        lite_stream = new("register port");
   bit              lite_manual;  // a test drives reg_req by hand
   longint unsigned lite_b_cycle;
   longint unsigned lite_r_cycle;
@@ -67,8 +68,8 @@
     stamp = cycle;
     waited = 0;
     forever begin
-      if (is_write) vif.reg_req.b_ready <= chance(lite_ready_pct);
-      else vif.reg_req.r_ready <= chance(lite_ready_pct);
+      if (is_write) vif.reg_req.b_ready <= lite_stream.chance(lite_ready_pct);
+      else vif.reg_req.r_ready <= lite_stream.chance(lite_ready_pct);
       @(posedge vif.clk);
       if (!vif.rst_n || epoch != my_epoch || ++waited > LiteTimeout) begin
         if (waited > LiteTimeout) tb_error($sformatf("register access to %h not answered", addr));
@@ -217,7 +218,7 @@
     sqs[q].head_seq = 0;
     sqs[q].slot_cmd.delete();
     unrung[q].delete();
-    next_cid[q] = $urandom & 16'hffff;
+    next_cid[q] = urange(0, 16'hffff);
     sq_stop_clear(q);
     queue_register(0, q, base, entries * SqeBytes);
   endfunction

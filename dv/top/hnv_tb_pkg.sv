@@ -22,14 +22,63 @@ package hnv_tb_pkg;
     if (verbose) $display("INFO  [%0d] %s", cycle, msg);
   endfunction
 
-  function automatic int unsigned urange(int unsigned lo, int unsigned hi);
-    if (hi <= lo) return lo;
-    return $urandom_range(hi, lo);
+  // RANDOM STREAMS
+  // Each model, the register port master and the test stimulus draw from a
+  // stream of their own, seeded from the test seed and the stream's name.
+  // In a Verilator build every process takes $urandom from one generator,
+  // and the order in which the models' always blocks run within a time step
+  // changes with the compiled design, so a shared generator would hand a
+  // value to a different model on the netlist than on the RTL.
+
+  longint unsigned stream_base;
+  bit              stream_base_set = 0;
+
+  function automatic longint unsigned stream_seed(string name);
+    longint unsigned hash;
+    int unsigned     seed;
+    if (!stream_base_set) begin
+      if (!$value$plusargs("verilator+seed+%d", seed)) seed = $urandom;
+      stream_base = 64'(seed) * 64'h9e37_79b9_7f4a_7c15;
+      stream_base_set = 1;
+    end
+
+    // FNV-1a
+    hash = 64'hcbf2_9ce4_8422_2325;
+    foreach (name[i]) hash = (hash ^ 64'(name[i])) * 64'h0000_0100_0000_01b3;
+    return stream_base ^ hash;
   endfunction
 
-  function automatic bit chance(int unsigned percent);
-    return ($urandom % 100) < percent;
-  endfunction
+  // SplitMix64
+  class tb_random;
+    local longint unsigned state;
+
+    function new(string name);
+      state = stream_seed(name);
+    endfunction
+
+    function longint unsigned next();
+      longint unsigned mix;
+      state += 64'h9e37_79b9_7f4a_7c15;
+      mix = state;
+      mix = (mix ^ (mix >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+      mix = (mix ^ (mix >> 27)) * 64'h94d0_49bb_1331_11eb;
+      return mix ^ (mix >> 31);
+    endfunction
+
+    function int unsigned urange(int unsigned lo, int unsigned hi);
+      if (hi <= lo) return lo;
+      return lo + 32'(next() % (64'(hi - lo) + 1));
+    endfunction
+
+    function bit chance(int unsigned percent);
+      return next() % 100 < 64'(percent);
+    endfunction
+
+    // index into a list of count entries, count at least 1
+    function int unsigned pick(int unsigned count);
+      return 32'(next() % 64'(count));
+    endfunction
+  endclass
 
   // KNOBS
   // Latencies are in cycles from the request handshake to the first response
@@ -571,7 +620,8 @@ package hnv_tb_pkg;
 
   // Bursts of one ID are answered in their order. Across IDs any burst that
   // is due may go first when reordering is on.
-  function automatic int pick_burst(ref tb_burst list[$], input bit reorder);
+  function automatic int pick_burst(ref tb_burst list[$], input bit reorder,
+                                    input tb_random stream);
     bit [255:0] seen;
     int candidates[$];
     seen = '0;
@@ -582,7 +632,7 @@ package hnv_tb_pkg;
     end
     if (candidates.size() == 0) return -1;
     if (!reorder) return candidates[0];
-    return candidates[$urandom%candidates.size()];
+    return candidates[stream.pick(candidates.size())];
   endfunction
 
   function automatic longint unsigned beat_addr(tb_burst burst, int unsigned beat);
@@ -595,14 +645,15 @@ package hnv_tb_pkg;
   // given with the host ID width.
   function automatic bit next_r(ref tb_burst reads[$], ref tb_burst current, input space_e space,
                                 input bit reorder, input bit interleave,
-                                input int unsigned gap_pct, output hnv_host_r_t beat);
+                                input int unsigned gap_pct, input tb_random stream,
+                                output hnv_host_r_t beat);
     int index;
     beat = '0;
     if (current == null || interleave) begin
-      index = pick_burst(reads, reorder);
+      index = pick_burst(reads, reorder, stream);
       if (index >= 0) current = reads[index];
     end
-    if (current == null || chance(gap_pct)) return 0;
+    if (current == null || stream.chance(gap_pct)) return 0;
     beat.id = current.id[7:0];
     beat.data = line_rd(space, beat_addr(current, current.beat) & ~64'd31);
     beat.resp = current.resp;
@@ -613,11 +664,11 @@ package hnv_tb_pkg;
   // The B for the next cycle moves to the front, where its handshake pops it.
   // A gap cycle or no due burst returns null.
   function automatic tb_burst next_b(ref tb_burst bresps[$], input bit reorder,
-                                     input int unsigned gap_pct);
+                                     input int unsigned gap_pct, input tb_random stream);
     tb_burst burst;
     int index;
-    index = pick_burst(bresps, reorder);
-    if (index < 0 || chance(gap_pct)) return null;
+    index = pick_burst(bresps, reorder, stream);
+    if (index < 0 || stream.chance(gap_pct)) return null;
     burst = bresps[index];
     bresps.delete(index);
     bresps.push_front(burst);

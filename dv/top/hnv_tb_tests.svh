@@ -570,7 +570,7 @@
     // a Read with the back-end fields of one in flight
     if (opcode == OpcRead && lba_busy.size() > 0 && chance(25)) begin
       lba_range_t twin;
-      twin = lba_busy[$urandom%lba_busy.size()];
+      twin = lba_busy[urange(0, lba_busy.size() - 1)];
       if (!twin.is_write) begin
         nsid = twin.nsid;
         slba = twin.lo;
@@ -632,7 +632,7 @@
     for (int unsigned i = 1; i <= queues; i++) sq_list.push_back(i);
     issued = 0;
     while (issued < count && epoch == my_epoch) begin
-      q = sq_list[$urandom%sq_list.size()];
+      q = sq_list[urange(0, sq_list.size() - 1)];
       tries = 0;
       while ((sqs[q].outstanding >= depth || sq_free(q) == 0) && tries < queues) begin
         q = (q % queues) + 1;
