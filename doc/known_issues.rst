@@ -20,14 +20,6 @@ Targets not yet met
   cells, 7 of them logic cells, in a strip of rows at x = 163 to 167 um
   between its macros have no VSS connection. Its power grid or macro
   placement must change before its next layout.
-- Three of ten top-level tests on the whole-block netlist of ``559f9a7``
-  (``top_disable_late_b``, ``top_reset_stale_tag`` and
-  ``top_delete_sq_in_flight``) pass every check but end on other cycles
-  than on the RTL, so ``make gate SYN_TOP=hnv_top`` fails. The RTL built
-  with the netlist build's options ends on the RTL's cycle, so the netlist
-  or its cell conversion behaves differently from the RTL somewhere. Until
-  the first port difference is found, a mismatch between RTL and netlist
-  cannot be ruled out.
 - ``hnv_queue_state`` synthesizes to 88,617 cells and ``hnv_cpl_engine`` to
   85,169 in the whole block, above the 45,000 or so cells whose detail
   routing fits the memory of these machines (12.6 GB at 44,000 instances).
@@ -63,9 +55,6 @@ Not yet run
 
 - The detail route of the third ``hnv_dma_c2h`` layout, and a layout of
   ``hnv_ctx_table`` with its power grid or macro placement changed.
-- A traced netlist run of the three tests above. Only the reset case starts
-  the whole-block netlist from X, and the top-level tests start it from
-  random values in Verilator.
 
 Weaknesses found by reasoning or review
 ---------------------------------------
@@ -194,7 +183,6 @@ belongs to RTL that was taken back and is not in the block.
    Queue state and completion engine size            88,617 and 85,169 cells after two attempts each
    Small-transfer intake of list and SGL transfers   one-transfer walk, overlapped walk taken back
    Urgent SQ on a shared CQ                          reported only, bound applies with a free slot
-   Top-level tests on the whole-block netlist        three of ten end on other cycles
    Doorbell error event dropped on a full queue      FwStatus bit 5 only
    Halts skipped for unpopped fetch error events     counted from port signals
    Back-end twins that move no host data             bench fails rather than guess

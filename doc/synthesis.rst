@@ -997,10 +997,10 @@ itself. The Verilator C++ is compiled after Verilator has ended, with
 ``make -j4`` and ``-O0``, so that its 6.5 GB are free for the compilers. Each
 of the Yosys, Verilator, compile and run steps fails at one hour.
 
-We last ran ``make gate SYN_TOP=hnv_top`` on the netlist of ``make synth``
-on ``559f9a7``, whose RTL is the RTL that ships, beside a layout and test
-runs on the same machine. The largest processes were about 4.8 GB for Yosys,
-6.3 GB for Verilator and 4.8 GB for one C++ compile.
+The step times below are from a run on the netlist of ``make synth`` on
+``559f9a7``, beside a layout and test runs on the same machine. The largest
+processes were about 4.8 GB for Yosys, 6.3 GB for Verilator and 4.8 GB for
+one C++ compile.
 
 .. table::
 
@@ -1013,37 +1013,40 @@ runs on the same machine. The largest processes were about 4.8 GB for Yosys,
    Verilation and C++ compile    Verilator 5.052  467 s
    ============================  ===============  =========
 
-The reset case passed. The top-level tests gave these end cycles:
+On that netlist three of the ten tests passed every check but ended on other
+cycles than on the RTL. The RTL itself ended each of them on other cycles
+when only ``+verilator+seed`` changed, and on the same cycle with zero, one
+and random initial values, so the stimulus and not the block moved. In a
+Verilator build every process takes ``$urandom`` from one generator, and the
+order in which the models' always blocks run within a time step follows the
+compiled design, so a value drawn for one model on the RTL could go to
+another on the netlist. The testbench now gives each model, the register
+port master and the test stimulus a random stream of its own, seeded from
+the test seed and the stream's name (``hnv_tb_pkg``).
+
+With those streams the top-level case ran on the netlist of ``make synth``
+on ``b5fafe6``, whose RTL is the RTL that ships, with the testbench of
+``38fe370``. Every test passed on both and ended on the same cycle with the
+same command counts. The reset case passed on the same netlist, at cycle 46
+as on the RTL.
 
 .. table::
 
-   ===========================  ===========================================  =======  =======  ====
-   Test                         Drives                                       Netlist  RTL      Same
-   ===========================  ===========================================  =======  =======  ====
-   ``top_qd1_prp_list``         PRP list Write and Read                      2,920    2,920    yes
-   ``top_sgl``                  SGL with Bit Buckets and segments            36,178   36,178   yes
-   ``top_errors_directed``      host SLVERR and DECERR                       14,864   14,864   yes
-   ``top_disable_late_b``       disable and drain with host writes open      13,961   13,778   no
-   ``top_reset_stale_tag``      reset in mid-traffic                         17,521   16,762   no
-   ``top_delete_sq_in_flight``  SQ and CQ deletion                           17,164   17,972   no
-   ``top_sqe_fetch_error``      SQE fetch error, halt and resume             20,388   20,388   yes
-   ``top_fw_routed_list``       routed command, descriptor fetch, firmware   21,030   21,030   yes
+   ===========================  ===========================================  =======  =======
+   Test                         Drives                                       Netlist  RTL
+   ===========================  ===========================================  =======  =======
+   ``top_qd1_prp_list``         PRP list Write and Read                      2,920    2,920
+   ``top_sgl``                  SGL with Bit Buckets and segments            34,043   34,043
+   ``top_errors_directed``      host SLVERR and DECERR                       14,904   14,904
+   ``top_disable_late_b``       disable and drain with host writes open      13,792   13,792
+   ``top_reset_stale_tag``      reset in mid-traffic                         17,759   17,759
+   ``top_delete_sq_in_flight``  SQ and CQ deletion                           17,736   17,736
+   ``top_sqe_fetch_error``      SQE fetch error, halt and resume             19,995   19,995
+   ``top_fw_routed_list``       routed command, descriptor fetch, firmware   21,348   21,348
                                 transfers
-   ``top_shared_vectors``       MSI-X with coalescing                        9,025    9,025    yes
-   ``top_cq_full``              full CQ                                      64,437   64,437   yes
-   ===========================  ===========================================  =======  =======  ====
-
-Every test passed all its checks on the netlist, but three ended on other
-cycles, so ``make gate`` fails. In ``top_disable_late_b`` the first
-difference that the testbench logs is in the drain after the disable, where
-the transfer responses of tags 4 and 9 are taken 43 cycles later on the
-netlist (cycle 4,029 against 3,986). The other two differ earlier, and
-``top_reset_stale_tag`` completes 222 commands on the netlist against 203 on
-the RTL. Each build gives its own cycle with random, zero and one initial
-values, and the RTL built with the options of the netlist build (``--cc``,
-``--timescale 1ns/1ps``, ``-O0``) ends ``top_disable_late_b`` at 13,778 as
-the RTL does, so the difference comes from the netlist or its cell
-conversion and not from the build. Its cause has not been found.
+   ``top_shared_vectors``       MSI-X with coalescing                        9,039    9,039
+   ``top_cq_full``              full CQ                                      63,923   63,923
+   ===========================  ===========================================  =======  =======
 
 The top-level case failed on a scratch copy of the netlist in which one
 ``AO21x1`` of the host port's W register slice (W data bit 71) was changed to
@@ -1051,7 +1054,7 @@ an ``OA21x2`` on the same pins. The Read returned ``8fa53765`` at data offset
 8 where the model expected ``8fa537e5``. With that register bit given a D of
 0 instead, the cell count check failed first, because a host port flop then
 drove nothing and ``opt_clean`` removed it (1,508 plain flops in the netlist,
-1,507 after Yosys).
+1,507 after Yosys). These two faults were run on the ``559f9a7`` netlist.
 
 On the ``hnv_queue_state`` netlist of ``make synth SYN_TOP=hnv_queue_state``
 (88,718 cells) inside the RTL of the other units, the Verilator build of

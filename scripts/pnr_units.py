@@ -32,7 +32,7 @@ ROUTE_GB = {
     "hnv_dma_h2c": 17,
     "hnv_desc_fetch": 17,
     "hnv_cpl_engine_reduced": 18,
-    "hnv_ctx_table": 21,
+    "hnv_ctx_table": 22,
 }
 OTHER_GB = 2
 

@@ -138,36 +138,40 @@ same.
 | Acceptance, random commands with every check passing | 200,000 | 200,000 in 16 of 16 jobs | `make acceptance JOBS=4` | `cca15ab` |
 | Whole-block setup slack | 0 or more | +104.1 ps WC, +657.5 ps BC | `make synth` | `559f9a7` |
 | Unit layouts with every net routed, no DRC, no negative slack at WC and BC | every unit | 14 of 16 on the RTL that ships, with the port drive and load of the SDC (see Layout by unit) | `make pnr SYN_TOP=<unit>` | per unit |
-| Whole-block netlist from X, control outputs known after reset | pass | pass | `make gate`, `tb_gate_top` | `559f9a7` |
-| Top-level tests on the whole-block netlist, each passing and ending on the cycle of the RTL | 10 of 10 | 7 of 10, not met: `top_disable_late_b`, `top_reset_stale_tag` and `top_delete_sq_in_flight` pass every check but end on other cycles (see known issues) | `make gate` | `559f9a7` |
-
+| Whole-block netlist from X, control outputs known after reset | pass | pass | `make gate SYN_TOP=hnv_top`, `tb_gate_top` | `b5fafe6` |
+| Top-level tests on the whole-block netlist, each passing and ending on the cycle of the RTL | 10 of 10 | 10 of 10 | `make gate SYN_TOP=hnv_top` | netlist of `b5fafe6`, testbench of `38fe370` |
 
 ## Layout by unit
 
-Each unit of `hnv_top` is laid out alone by `make pnr SYN_TOP=<unit>`. "RTL
-of" is the last commit that changed a file of the unit. A pass has every net
-routed, no router DRC or antenna violation and no negative setup or hold
-slack at WC and BC with the extracted parasitics. Details are in
-`doc/synthesis.rst` (Sign-off by unit).
+`make pnr` lays out each unit of `hnv_top` alone. "RTL of" is the last commit
+that changed a file of the unit, and every row is on the RTL that ships. A
+pass has every net routed, no router DRC or antenna violation and no negative
+setup or hold slack at WC and BC with the extracted parasitics, and its
+routed netlist passed the unit's gate-level testbench. Since `b5fafe6`, row
+pieces under 10.8 um between macros are removed before placement. Rows marked
+"before" were laid out earlier and not again. Of those, `hnv_desc_fetch` and
+`hnv_fw_queue` lose row pieces to that rule, so their earlier layouts are not
+the ones `make pnr` now makes, and no row piece of the others is that short.
+Details are in `doc/synthesis.rst` (Sign-off by unit).
 
-| Unit | RTL of | Layout on | Result |
-| --- | --- | --- | --- |
-| `hnv_recovery` | `42a5fad` | `81cfbd2` | pass |
-| `hnv_host_port` | `c9854c9` | `81cfbd2` | pass |
-| `hnv_regs` | `18ce4ec` | `83d4840` | pass |
-| `hnv_dispatch` | `1a15e2c` | `8872675` | pass |
-| `hnv_irq_coalesce` | `11daf78` | `81cfbd2` | pass |
-| `hnv_cmd_parser` | `6bea80e` | `83d4840` | pass |
-| `hnv_fw_queue` | `11daf78` | `81cfbd2` | pass |
-| `hnv_seg_walk` | `0d49bd9` | `81cfbd2` | pass |
-| `hnv_sq_fetch` | `7df652d` | `7df652d` | pass |
-| `hnv_cpl_engine` | `f340da6` | `3c75f1f` | pass at 33 queues |
-| `hnv_sq_arbiter` | `90d9cb8` | `3c75f1f` | pass at 33 queues |
-| `hnv_dma_c2h` | `11daf78` | `cca15ab` | routed with no DRC, BC hold slack -1.9 ps; a third run with a 10 ps hold margin was not detail routed (see known issues) |
-| `hnv_dma_h2c` | `11daf78` | `56eda21` | pass |
-| `hnv_queue_state` | `78a082b` | `56eda21` | pass at 33 queues |
-| `hnv_desc_fetch` | `bfd89d2` | `559f9a7` | pass |
-| `hnv_ctx_table` | `8c468db` | `559f9a7` | routed with no DRC and no negative slack, but 199 cells have no VSS connection (see known issues) |
+| Unit | RTL of | Layout on | Result | Setup, ps | Hold, ps |
+| --- | --- | --- | --- | --- | --- |
+| `hnv_recovery` | `42a5fad` | `81cfbd2`, before | pass | 922.7 | 34.4 |
+| `hnv_host_port` | `c9854c9` | `81cfbd2`, before | pass | 529.0 | 38.1 |
+| `hnv_regs` | `18ce4ec` | `83d4840`, before | pass | 399.5 | 36.9 |
+| `hnv_dispatch` | `1a15e2c` | `8872675`, before | pass | 190.1 | 36.4 |
+| `hnv_irq_coalesce` | `11daf78` | `81cfbd2`, before | pass | 368.7 | 20.8 |
+| `hnv_cmd_parser` | `6bea80e` | `83d4840`, before | pass | 668.9 | 37.7 |
+| `hnv_fw_queue` | `11daf78` | `81cfbd2`, before | pass | 315.2 | 12.2 |
+| `hnv_seg_walk` | `0d49bd9` | `81cfbd2`, before | pass | 577.0 | 15.0 |
+| `hnv_sq_fetch` | `7df652d` | `7df652d`, before | pass | 378.0 | 14.7 |
+| `hnv_cpl_engine` | `f340da6` | `3c75f1f`, before | pass at 33 queues | 145.2 | 19.4 |
+| `hnv_sq_arbiter` | `90d9cb8` | `3c75f1f`, before | pass at 33 queues | 107.8 | 30.1 |
+| `hnv_dma_c2h` | `11daf78` | `b5fafe6` | C2H_RESULT | C2H_SETUP | C2H_HOLD |
+| `hnv_dma_h2c` | `11daf78` | `b5fafe6` | pass | 135.0 | 6.9 |
+| `hnv_queue_state` | `78a082b` | `56eda21`, before | pass at 33 queues | 266.8 | 23.2 |
+| `hnv_desc_fetch` | `bfd89d2` | `559f9a7`, before | pass | 61.9 | 20.5 |
+| `hnv_ctx_table` | `8c468db` | `b5fafe6` | pass | 61.4 | 31.1 |
 
 ## Not run
 
