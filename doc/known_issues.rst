@@ -8,18 +8,21 @@ fail CI while it stays open. A release has no data corruption or hang entry.
 Targets not yet met
 -------------------
 
-- Two of the 16 units have no passing layout on the RTL that ships with the
-  port drive and load of the SDC (Sign-off by unit in ``doc/synthesis.rst``).
-  ``hnv_dma_c2h`` missed BC hold in two complete layouts, the best by 1.9 ps
-  on ``cca15ab`` (routed with no DRC or antenna violation, WC setup 84.4 ps),
-  from ``fill_data_q`` to the write data of its stage RAM macro. A third run
-  with hold repaired to a 10 ps margin reached global routing with 10.1 ps
-  of hold slack and was not detail routed. ``hnv_ctx_table`` was routed on
-  ``559f9a7`` with no DRC or antenna violation and no negative slack (WC
-  setup 44.5 ps, BC hold 30.5 ps), but the final report stopped because 199
-  cells, 7 of them logic cells, in a strip of rows at x = 163 to 167 um
-  between its macros have no VSS connection. Its power grid or macro
-  placement must change before its next layout.
+- ``hnv_dma_c2h`` has no passing layout, so ``make pnr`` fails. Its third
+  complete layout (``b5fafe6``, hold repaired to a 10 ps margin, no DRC or
+  antenna violation, WC setup 87.2 ps) misses BC hold by 19.0 ps from
+  ``fill_data_q`` to the write data of a stage RAM macro, whose clock arrives
+  39.7 ps after the flop's. The best of the three missed by 1.9 ps on
+  ``cca15ab`` with the default margin (Layouts by make pnr in
+  ``doc/synthesis.rst``).
+- ``make pnr`` as a whole was not run to its end. Of the 16 units, the
+  context table, both DMA units and the firmware queue were laid out by its
+  steps on ``b5fafe6``. The descriptor prefetch loses row pieces to the row
+  rule of ``b5fafe6``, and its passing layout is older. The other eleven
+  have no row that the rule removes and passed on older commits with the
+  same RTL and settings. Only the context table, the host-to-device DMA and
+  the firmware queue were checked by every check of ``scripts/check_pnr.py``
+  as it now stands.
 - ``hnv_queue_state`` synthesizes to 88,617 cells and ``hnv_cpl_engine`` to
   85,169 in the whole block, above the 45,000 or so cells whose detail
   routing fits the memory of these machines (12.6 GB at 44,000 instances).
@@ -53,8 +56,8 @@ Targets not yet met
 Not yet run
 -----------
 
-- The detail route of the third ``hnv_dma_c2h`` layout, and a layout of
-  ``hnv_ctx_table`` with its power grid or macro placement changed.
+- A layout of the descriptor prefetch with the row rule of ``b5fafe6``, and
+  a full ``make pnr`` in one run.
 
 Weaknesses found by reasoning or review
 ---------------------------------------
@@ -179,7 +182,7 @@ belongs to RTL that was taken back and is not in the block.
    ================================================  ===================================================
    Item                                              Reason
    ================================================  ===================================================
-   Layouts of two units with the SDC drive, load     c2h BC hold -1.9 ps, ctx table VSS connectivity
+   Layout of the device-to-host DMA                  BC hold -19.0 ps after three layouts
    Queue state and completion engine size            88,617 and 85,169 cells after two attempts each
    Small-transfer intake of list and SGL transfers   one-transfer walk, overlapped walk taken back
    Urgent SQ on a shared CQ                          reported only, bound applies with a free slot

@@ -238,8 +238,8 @@ engine, both DMA units and every unit without macros no row piece is that
 short, so the rule changes nothing there. ``syn/short_rows.tcl`` counts
 them on a unit's ``2_2_floorplan_macro.odb``.
 
-Units are laid out each in a clean clone of its commit with ``NUM_CORES`` of
-2 or 3. Detail routing holds most of the memory of a layout. It grows with
+The layouts of the Unit layouts table below ran each in a clean clone of its
+commit with ``NUM_CORES`` of 2 or 3. Detail routing holds most of the memory of a layout. It grows with
 the instances and even more with the macros: 8.8 GB for ``hnv_sq_fetch``
 (26,452 instances, one macro) and 16.5 GB for the completion engine at 33
 queues (39,298 cells, 24 macros) in its third iteration. So a unit with many
@@ -517,17 +517,16 @@ SDC's BUFx2 drive on the inputs and 4 fF on the outputs.
    ``hnv_dispatch``      ``1a15e2c``  ``8872675``  pass                                190.1  36.4
    ``hnv_irq_coalesce``  ``11daf78``  ``81cfbd2``  pass                                368.7  20.8
    ``hnv_cmd_parser``    ``6bea80e``  ``83d4840``  pass                                668.9  37.7
-   ``hnv_fw_queue``      ``11daf78``  ``81cfbd2``  pass                                315.2  12.2
+   ``hnv_fw_queue``      ``11daf78``  ``b5fafe6``  pass                                354.1  11.1
    ``hnv_seg_walk``      ``0d49bd9``  ``81cfbd2``  pass                                577.0  15.0
    ``hnv_sq_fetch``      ``7df652d``  ``7df652d``  pass                                378.0  14.7
    ``hnv_cpl_engine``    ``f340da6``  ``3c75f1f``  pass at 33 queues                   145.2  19.4
    ``hnv_sq_arbiter``    ``90d9cb8``  ``3c75f1f``  pass at 33 queues                   107.8  30.1
-   ``hnv_dma_c2h``       ``11daf78``  ``cca15ab``  routed with no DRC, BC hold fails   84.4   -1.9
-   ``hnv_dma_h2c``       ``11daf78``  ``56eda21``  pass                                135.0  6.9
+   ``hnv_dma_c2h``       ``11daf78``  ``b5fafe6``  routed with no DRC, BC hold fails   87.2   -19.0
+   ``hnv_dma_h2c``       ``11daf78``  ``b5fafe6``  pass                                135.0  6.9
    ``hnv_queue_state``   ``78a082b``  ``56eda21``  pass at 33 queues                   266.8  23.2
    ``hnv_desc_fetch``    ``bfd89d2``  ``559f9a7``  pass                                61.9   20.5
-   ``hnv_ctx_table``     ``8c468db``  ``559f9a7``  routed with no DRC, 199 cells       44.5   30.5
-                                                   without VSS (PSM-0069)
+   ``hnv_ctx_table``     ``8c468db``  ``b5fafe6``  pass                                61.4   31.1
    ====================  ===========  ===========  ==================================  =====  =====
 
 Whole-block synthesis
@@ -795,25 +794,79 @@ now gives each unit.
                                      macro halo 4 by 4 um                run
    ===================  ===========  ====================  ============  ==============================================
 
-The device-to-host DMA has now missed BC hold in two complete layouts, by
-33.6 ps on the older RTL of ``e4cb413`` without the drive and load of the
-SDC, and by 1.9 ps on ``cca15ab``, both at the write data of its stage RAM
-macros. The flow's hold repair ran in both with its default margin, which
-the routed parasitics then took away. ``syn/config.mk`` now repairs hold
-of this unit to a 10 ps margin. That third run reached global routing with
-10.1 ps of hold slack and was not detail routed, because the context table
-had the machine.
+The device-to-host DMA missed BC hold in two complete layouts, by 33.6 ps
+on the older RTL of ``e4cb413`` without the drive and load of the SDC, and
+by 1.9 ps on ``cca15ab``, both at the write data of its stage RAM macros.
+The flow's hold repair ran in both with its default margin, which the routed
+parasitics then took away. ``syn/config.mk`` now repairs hold of this unit to
+a 10 ps margin (Layouts by make pnr below).
 
-The context table's routed layout has cells cut off from the VSS grid in a
-strip of rows at x = 163 to 167 um, between its macros. The power grid and
-the macro placement of this unit have not been changed since, so its next
-layout is expected to stop the same way.
+The context table's routed layout on ``559f9a7`` had cells cut off from the
+VSS grid in a strip of rows at x = 163 to 167 um, between its macros. Since
+``b5fafe6`` such rows are removed before placement (Layout plan), and its
+layout passes (Layouts by make pnr below).
 
 Detail routing memory follows the instance count (5.9 GB at 14,500
 instances, 8.8 GB at 25,800, 15.0 GB at 46,400, 17.1 GB at 46,900, 16.2 GB at
 52,000, 16.3 GB at 57,600 for the descriptor prefetch and 20.3 GB at 57,800
-for the context table), so these units need the machine nearly to
-themselves, one at a time.
+for the context table, 21.3 GB with 8 threads after the row change), so
+these units need the machine nearly to themselves, one at a time.
+
+Layouts by make pnr
+~~~~~~~~~~~~~~~~~~~
+
+These units ran the steps of ``make pnr`` in one clone of ``b5fafe6`` on the
+8-core machine, first through ``scripts/pnr_units.py`` and then, after its
+scheduler had held every other unit behind one detail route, by hand with
+``make pnr-step PNR_STEP=grt`` and ``make pnr-unit``, with 8 threads in
+detail route and 2 to 4 in the other steps. Later commits change no file
+that the flow reads, but ``syn/final_timing.tcl`` and
+``scripts/check_pnr.py``. Run time is wall time from the start of synthesis
+and includes waits for the machine. Instances exclude fill cells.
+
+.. table::
+
+   ==================  =========  ======  ===========  ======  ==========  =====  ====  =====  =====  ======  =======
+   Unit                Instances  Macros  Utilization  Nets    Router DRC  Setup  Hold  Setup  Hold   Detail  Peak
+                                          of core              (iter.)     WC     WC    BC     BC     route   memory
+   ==================  =========  ======  ===========  ======  ==========  =====  ====  =====  =====  ======  =======
+   ``hnv_dma_h2c``     52,021     5       63 % of      50,990  0 (7)       135.0  72.1  567.7  6.9    81 min  16.8 GB
+                                          28,705                                                      4 thr.
+   ``hnv_ctx_table``   46,541     36      47 % of      47,863  0 (7)       61.4   77.9  469.4  31.1   58 min  21.3 GB
+                                          53,804                                                      8 thr.
+   ``hnv_dma_c2h``     46,836     4       43 % of      45,164  0 (5)       87.2   65.9  597.2  -19.0  54 min  16.2 GB
+                                          17,035                                                      8 thr.
+   ``hnv_fw_queue``    17,868     12      43 % of      17,931  0 (6)       354.1  49.9  775.9  11.1   34 min  10.1 GB
+                                          8,108                                                       3 thr.
+   ==================  =========  ======  ===========  ======  ==========  =====  ====  =====  =====  ======  =======
+
+Every row has no global route overflow and no antenna violation. The
+context table, the host-to-device DMA and the firmware queue pass every check of
+``scripts/check_pnr.py`` as it now stands (28 checks, rerun with
+``make pnr-unit`` on the first two finished layouts), and their routed
+netlists passed their gate-level testbenches at the RTL's cycle (122, 9,688
+and 130). The
+host-to-device DMA came out with exactly the slacks of its ``56eda21``
+layout, because none of its rows is short and the flow is deterministic.
+
+The device-to-host DMA misses BC hold by 19.0 ps, again from ``fill_data_q``
+(bit 119) through a hold buffer to ``wdata_in`` of a stage RAM macro, whose
+Liberty hold time is 50 ps. Its clock arrives at the macro 39.7 ps after it
+arrives at the flop (194.1 against 154.4 ps). The hold repair before detail
+route left 10.1 ps and more on every path, and the routed clock tree and
+extracted wires took more than that away. A repair margin of 10 ps is thus not
+enough, and the flow has no hold repair after detail route. The next attempt
+is a repair margin above the 29 ps lost here, or a hold repair on the routed
+design followed by an incremental detail route. Its gate-level testbench was
+not run on this netlist.
+
+The descriptor prefetch and the firmware queue lose row pieces to the row
+rule (4,248 of 4,958 and 78 of 411). The firmware queue was laid out again
+above, and its detail route took 10.1 GB against 5.8 GB in its ``81cfbd2``
+layout. The descriptor prefetch was taken to global route only, so its
+passing layout of ``559f9a7`` is not the one ``make pnr`` now makes. Every
+other unit has no row piece under 10.8 um, and was not laid out again.
+
 
 Gate-level runs
 ~~~~~~~~~~~~~~~

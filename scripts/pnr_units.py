@@ -22,7 +22,7 @@ ROUTE_GB = {
     "hnv_regs": 5,
     "hnv_irq_coalesce": 4,
     "hnv_cmd_parser": 8,
-    "hnv_fw_queue": 6,
+    "hnv_fw_queue": 11,
     "hnv_seg_walk": 6,
     "hnv_dispatch": 6,
     "hnv_sq_arbiter_reduced": 7,

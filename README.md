@@ -111,7 +111,9 @@ items in `doc/known_issues.rst`. The simulation figures come from one
 and are printed by the coverage build that CI runs. That run passed all 257
 tests, and it took 20 minutes with `JOBS=7` on the 8-core machine. Every
 figure below that an earlier run on `8872675` also measured came out the
-same.
+same. Since `38fe370` each model of the testbench draws from a random
+stream of its own, so the same seeds now give other stimulus and other
+figures. `make test` passed all 257 tests with those streams.
 
 | Figure | Target | Result | Measured by | Commit |
 | --- | --- | --- | --- | --- |
@@ -137,7 +139,7 @@ same.
 | Mutants killed | 30, at most two waived | 43 of 44 killed, m28 waived as proved equivalent | `make mutants` | `d3cecbd` |
 | Acceptance, random commands with every check passing | 200,000 | 200,000 in 16 of 16 jobs | `make acceptance JOBS=4` | `cca15ab` |
 | Whole-block setup slack | 0 or more | +104.1 ps WC, +657.5 ps BC | `make synth` | `559f9a7` |
-| Unit layouts with every net routed, no DRC, no negative slack at WC and BC | every unit | 14 of 16 on the RTL that ships, with the port drive and load of the SDC (see Layout by unit) | `make pnr SYN_TOP=<unit>` | per unit |
+| Unit layouts with every net routed, no DRC, no negative slack at WC and BC | every unit | 15 of 16 on the RTL that ships; `hnv_dma_c2h` misses BC hold by 19.0 ps (see Layout by unit and known issues) | `make pnr` by unit | per unit |
 | Whole-block netlist from X, control outputs known after reset | pass | pass | `make gate SYN_TOP=hnv_top`, `tb_gate_top` | `b5fafe6` |
 | Top-level tests on the whole-block netlist, each passing and ending on the cycle of the RTL | 10 of 10 | 10 of 10 | `make gate SYN_TOP=hnv_top` | netlist of `b5fafe6`, testbench of `38fe370` |
 
@@ -149,9 +151,9 @@ pass has every net routed, no router DRC or antenna violation and no negative
 setup or hold slack at WC and BC with the extracted parasitics, and its
 routed netlist passed the unit's gate-level testbench. Since `b5fafe6`, row
 pieces under 10.8 um between macros are removed before placement. Rows marked
-"before" were laid out earlier and not again. Of those, `hnv_desc_fetch` and
-`hnv_fw_queue` lose row pieces to that rule, so their earlier layouts are not
-the ones `make pnr` now makes, and no row piece of the others is that short.
+"before" were laid out earlier and not again. Of those, `hnv_desc_fetch` loses
+row pieces to that rule, so its earlier layout is not the one `make pnr` now
+makes, and no row piece of the others is that short.
 Details are in `doc/synthesis.rst` (Sign-off by unit).
 
 | Unit | RTL of | Layout on | Result | Setup, ps | Hold, ps |
@@ -162,12 +164,12 @@ Details are in `doc/synthesis.rst` (Sign-off by unit).
 | `hnv_dispatch` | `1a15e2c` | `8872675`, before | pass | 190.1 | 36.4 |
 | `hnv_irq_coalesce` | `11daf78` | `81cfbd2`, before | pass | 368.7 | 20.8 |
 | `hnv_cmd_parser` | `6bea80e` | `83d4840`, before | pass | 668.9 | 37.7 |
-| `hnv_fw_queue` | `11daf78` | `81cfbd2`, before | pass | 315.2 | 12.2 |
+| `hnv_fw_queue` | `11daf78` | `b5fafe6` | pass | 354.1 | 11.1 |
 | `hnv_seg_walk` | `0d49bd9` | `81cfbd2`, before | pass | 577.0 | 15.0 |
 | `hnv_sq_fetch` | `7df652d` | `7df652d`, before | pass | 378.0 | 14.7 |
 | `hnv_cpl_engine` | `f340da6` | `3c75f1f`, before | pass at 33 queues | 145.2 | 19.4 |
 | `hnv_sq_arbiter` | `90d9cb8` | `3c75f1f`, before | pass at 33 queues | 107.8 | 30.1 |
-| `hnv_dma_c2h` | `11daf78` | `b5fafe6` | C2H_RESULT | C2H_SETUP | C2H_HOLD |
+| `hnv_dma_c2h` | `11daf78` | `b5fafe6` | routed with no DRC, BC hold fails (see known issues) | 87.2 | -19.0 |
 | `hnv_dma_h2c` | `11daf78` | `b5fafe6` | pass | 135.0 | 6.9 |
 | `hnv_queue_state` | `78a082b` | `56eda21`, before | pass at 33 queues | 266.8 | 23.2 |
 | `hnv_desc_fetch` | `bfd89d2` | `559f9a7`, before | pass | 61.9 | 20.5 |
@@ -175,12 +177,13 @@ Details are in `doc/synthesis.rst` (Sign-off by unit).
 
 ## Not run
 
-- The detail route of the third `hnv_dma_c2h` layout, whose hold is
-  repaired to a 10 ps margin, and a layout of `hnv_ctx_table` with its power
-  grid or macro placement changed.
-- A traced run that finds where the three top-level tests that end on other
-  cycles on the whole-block netlist first differ from the RTL, and
-  simulation with back-annotated delays.
+- A full `make pnr` in one run. The units marked "before" in Layout by unit
+  were not laid out again, and only `hnv_ctx_table`, `hnv_dma_h2c` and
+  `hnv_fw_queue` have passed every check of `scripts/check_pnr.py` as it now stands.
+- A layout of `hnv_desc_fetch` with the row rule of `b5fafe6` (taken to
+  global route only).
+- Simulation with back-annotated delays.
 - The acceptance run on the dispatcher RTL of `1a15e2c`, which holds its
-  own transfer answers behind earlier transfers. It ran on `cca15ab`, whose
-  other RTL is that of the release.
+  own transfer answers behind earlier transfers, and with the testbench's
+  own random streams of `38fe370`. It ran on `cca15ab`, whose other RTL is
+  that of the release.
