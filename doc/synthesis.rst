@@ -1117,18 +1117,13 @@ against 90 s for the RTL alone. The test passed both ways at cycle 2,910.
 Not run
 -------
 
-- The detail route of the third ``hnv_dma_c2h`` layout, with the 10 ps hold
-  margin, and a layout of ``hnv_ctx_table`` with its power grid or macro
-  placement changed (see Layouts that did not pass). The full-size
-  ``hnv_cpl_engine`` and ``hnv_queue_state`` were not laid out (see Layout
-  plan).
-- A traced run that finds the first port difference of the three top-level
-  tests that end on other cycles on the whole-block netlist.
+- A full ``make pnr`` in one run, a layout of ``hnv_desc_fetch`` with the
+  row rule, and a fourth layout of ``hnv_dma_c2h`` (Layouts by make pnr).
+  The full-size ``hnv_cpl_engine`` and ``hnv_queue_state`` were not laid out
+  (see Layout plan).
 - A gate-level testbench of the full-size ``hnv_queue_state`` and
   ``hnv_sq_arbiter``.
 - The testbenches of ``hnv_cmd_parser`` and ``hnv_sq_arbiter_reduced`` on a
   routed netlist, and the completion engine testbench at full size.
-- The ``hnv_ctx_table`` testbench on its routed netlist, whose layout did
-  not pass.
 - Simulation with back-annotated delays.
 - A reduced-size ``hnv_top``, which we decided against (see Layout plan).
