@@ -202,6 +202,7 @@ PNR_ALL_UNITS := hnv_recovery hnv_host_port hnv_regs hnv_dispatch hnv_irq_coales
 	hnv_cpl_engine_reduced hnv_queue_state_reduced hnv_dma_c2h hnv_dma_h2c \
 	hnv_desc_fetch hnv_ctx_table
 PNR_UNITS ?= $(if $(filter command line,$(origin SYN_TOP)),$(SYN_TOP),$(PNR_ALL_UNITS))
+PNR_FULL = $(if $(filter-out $(PNR_UNITS),$(PNR_ALL_UNITS)),,yes)
 PNR_JOBS ?= 3
 PNR_CORES ?= 2
 PNR_ROUTE_CORES ?= $(shell nproc)
@@ -213,9 +214,9 @@ pnr:
 	@$(call require,rtl/hnv.f syn/hnv_reduced.f syn/config.mk syn/constraints.sdc)
 	status=0; \
 	python3 scripts/pnr_units.py $(PNR_UNITS) \
-	  $(if $(filter $(PNR_ALL_UNITS),$(PNR_UNITS)),$(if $(filter-out $(PNR_UNITS),$(PNR_ALL_UNITS)),,--all)) \
+	  $(if $(PNR_FULL),--all) \
 	  --jobs $(PNR_JOBS) --cores $(PNR_CORES) --route-cores $(PNR_ROUTE_CORES) --mem-gb $(PNR_MEM_GB) || status=1; \
-	if [ "$(strip $(PNR_UNITS))" = "$(strip $(PNR_ALL_UNITS))" ]; then \
+	if [ -n "$(PNR_FULL)" ]; then \
 	  $(MAKE) --no-print-directory gate SYN_TOP=$(TOP) SYN_F=$(DESIGN_F) || status=1; \
 	fi; \
 	exit $$status
